@@ -1,0 +1,147 @@
+// Pumlumon-DCLS shared types
+
+package pml_pkg;
+
+  // Covered register files
+  localparam int REG_COUNT = 32;
+  localparam int REG_ADDR_W = 5;
+  localparam int CSR_COUNT = 64;
+  localparam int CSR_ADDR_W = 6;
+
+  // Rollback distance and report ages
+  // Ages can exceed the window before the coordinator range-checks them.
+  localparam int DIST_W = 4;
+  localparam int AGE_W = 5;
+
+  // History depth of the coordinator's discarded-cycle map, N + 4 at most
+  localparam int MAP_MAX = 16;
+
+  // TCM read port
+  localparam int TCM_DATA_W = 64;
+  localparam int TCM_CHECK_W = 8;
+  localparam int TCM_CODE_W = TCM_DATA_W + TCM_CHECK_W;
+  localparam int TCM_ADDR_W = 16;
+
+  // AXI4 fields other than data
+  localparam int AXI_ADDR_W = 32;
+  localparam int AXI_ID_W = 4;
+  localparam int AXI_LEN_W = 8;
+  localparam int AXI_SIZE_W = 3;
+  localparam int AXI_BURST_W = 2;
+  localparam int AXI_CACHE_W = 4;
+  localparam int AXI_PROT_W = 3;
+  localparam int AXI_QOS_W = 4;
+  localparam int AXI_RESP_W = 2;
+
+  // Interrupts and coprocessor links
+  localparam int IRQ_ID_W = 8;
+  localparam int COP_REQ_W = 64;
+  localparam int COP_RSP_W = 64;
+  localparam int COP_PORT_MAX = 2;
+
+  // APB4 completer
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+
+  // Comparator groups
+  typedef enum logic [2:0] {
+    GRP_STATE     = 3'd0,
+    GRP_RF_WRITE  = 3'd1,
+    GRP_CSR_WRITE = 3'd2,
+    GRP_AXI       = 3'd3,
+    GRP_TCM       = 3'd4,
+    GRP_IRQ       = 3'd5,
+    GRP_COP       = 3'd6,
+    GRP_READ_ADDR = 3'd7
+  } group_e;
+  localparam int GROUP_COUNT = 8;
+
+  // Comparator report ages, fixed by the compare pipeline
+  localparam int CMP_AGE = 3;
+  localparam int TCM_AGE = 2;
+
+  // Comparator group widths of one channel's output bundle
+  localparam int AXI_ADDR_CH_W = AXI_ID_W + AXI_ADDR_W + AXI_LEN_W + AXI_SIZE_W + AXI_BURST_W + 1
+      + AXI_CACHE_W + AXI_PROT_W + AXI_QOS_W;
+
+  function automatic int rf_write_group_w(input int issue, input int xlen);
+    return issue * (1 + REG_ADDR_W + xlen);
+  endfunction
+
+  function automatic int csr_write_group_w(input int xlen);
+    return 1 + CSR_ADDR_W + xlen;
+  endfunction
+
+  function automatic int axi_group_w(input int data_w);
+    return 2 * (1 + AXI_ADDR_CH_W) + (1 + data_w + data_w / 8 + 1) + 2;
+  endfunction
+
+  localparam int TCM_GROUP_W = 1 + TCM_ADDR_W;
+  localparam int IRQ_GROUP_W = 1;
+
+  function automatic int cop_group_w(input int ports);
+    return ports * (1 + COP_REQ_W + 1);
+  endfunction
+
+  function automatic int read_addr_group_w(input int read_ports);
+    return read_ports * REG_ADDR_W + CSR_ADDR_W;
+  endfunction
+
+  // Primary inputs that the skew line repeats to the checker
+  function automatic int skew_w(input int data_w, input int ports);
+    return 1 + 3 + (1 + AXI_ID_W + AXI_RESP_W) + (1 + AXI_ID_W + data_w + AXI_RESP_W + 1)
+        + (TCM_DATA_W + 1) + (1 + IRQ_ID_W) + ports * (2 + COP_RSP_W);
+  endfunction
+
+  // Error sources as logged and counted
+  typedef enum logic [2:0] {
+    SRC_CMP_STATE  = 3'd0,
+    SRC_CMP_OUTPUT = 3'd1,
+    SRC_TCM_SINGLE = 3'd2,
+    SRC_TCM_DOUBLE = 3'd3,
+    SRC_LINK       = 3'd4,
+    SRC_OVERFLOW   = 3'd5,
+    SRC_TREE       = 3'd6
+  } source_e;
+
+  // Escalation causes
+  typedef enum logic [2:0] {
+    ESC_NONE     = 3'd0,
+    ESC_DISTANCE = 3'd1,
+    ESC_RETRY    = 3'd2,
+    ESC_OVERFLOW = 3'd3,
+    ESC_RESET    = 3'd4,
+    ESC_LINK     = 3'd5
+  } escalate_e;
+
+  // Single-error-correcting, double-error-detecting (72,64) code
+  // Hsiao odd-weight columns: the 56 weight-three patterns, then the first
+  // eight weight-five patterns in counting order. A single data error gives an
+  // odd syndrome of weight three or five, a check-bit error a weight-one
+  // syndrome, and any double error an even, non-zero one.
+  function automatic logic [TCM_CHECK_W-1:0] secded_column(input int unsigned bit_index);
+    logic [TCM_CHECK_W-1:0] column;
+    int unsigned count;
+    column = '0;
+    count  = 0;
+    for (int unsigned weight = 3; weight <= 5; weight += 2) begin
+      for (int unsigned pattern = 0; pattern < (1 << TCM_CHECK_W); pattern++) begin
+        if ($countones(pattern[TCM_CHECK_W-1:0]) == weight) begin
+          if (count == bit_index) column = pattern[TCM_CHECK_W-1:0];
+          count++;
+        end
+      end
+    end
+    return column;
+  endfunction
+
+  function automatic logic [TCM_CHECK_W-1:0] secded_check(input logic [TCM_DATA_W-1:0] data);
+    logic [TCM_CHECK_W-1:0] check;
+    check = '0;
+    for (int unsigned i = 0; i < TCM_DATA_W; i++) begin
+      if (data[i]) check ^= secded_column(i);
+    end
+    return check;
+  endfunction
+
+endpackage
