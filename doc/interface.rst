@@ -1,0 +1,579 @@
+Pumlumon-DCLS interface specification
+=====================================
+
+Pumlumon-DCLS sits between two copies of a core and the rest of the SoC. The
+primary channel drives the SoC. The checker channel runs the same program two
+cycles later and is fed exactly what the primary saw. The block keeps each
+channel's covered state (the integer register file, 64 control registers and
+the state list) together with the history needed to undo the last N cycles.
+Detectors (the duplex comparator and the TCM checker) report errors with an
+age. The rollback coordinator turns the reports into a distance C and, in the
+next cycle, every unit restores the state it had C cycles earlier and the work
+is replayed. Traffic to the SoC is held in the commit buffer until it can no
+longer be rolled back, and traffic from the SoC is logged in the replay buffer
+so that it can be delivered again.
+
+The mechanisms follow *Micro Rollback in Multi-Module VLSI Systems* (the
+micro-rollback reference paper): section 2 for the delayed-write buffer, the
+shadow registers and the commit and replay boundary, section 3 for the sparse
+buffer, and section 4 for the transducers and the tree topology.
+
+This document states every rule that a testbench needs. Where two requests meet
+on one register, entry or queue, the outcome is given, or the order is stated
+to be free.
+
+Builds
+------
+
+One RTL source serves both builds. The wrappers ``pml_top_large`` and
+``pml_top_small`` set the parameters of ``pml_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Large
+     - Small
+   * - ``XLEN``
+     - Register and control-register width
+     - 64
+     - 32
+   * - ``ISSUE``
+     - Register-file write ports
+     - 2
+     - 1
+   * - ``READ_PORTS``
+     - Register-file read ports
+     - 4
+     - 2
+   * - ``WINDOW`` (N)
+     - Rollback window in core cycles
+     - 8
+     - 4
+   * - ``CSR_SLOTS`` (M)
+     - Sparse-buffer entries
+     - 2
+     - 1
+   * - ``STATE_W``
+     - State-list bits
+     - 1024
+     - 512
+   * - ``AXI_DATA_W``
+     - AXI4 data width, core side and egress
+     - 128
+     - 64
+   * - ``COP_PORTS``
+     - Coprocessor ports
+     - 2
+     - 1
+   * - ``RETRY_LIMIT``
+     - Retries before escalation
+     - 2
+     - 2
+   * - ``SAFE_TIMEOUT``
+     - Cycles from escalation to the safe-state request at the latest
+     - 1024
+     - 1024
+
+The delayed-write buffer holds N times ``ISSUE`` entries (16 in Large, 4 in
+Small). The TCM word is 64 data bits and 8 check bits in both builds. Fixed
+field widths are in the package ``pml_pkg``: 5-bit register addresses, 6-bit
+control-register addresses, 16-bit TCM word addresses, 32-bit AXI addresses,
+4-bit AXI IDs, 8-bit interrupt identifiers, 64-bit coprocessor requests and
+responses, and a 4-bit rollback distance.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Frequency
+   * - Core (both channels, SoC AXI4, TCM, interrupts, APB)
+     - ``i_clk``
+     - ``i_rst_n``
+     - 400 MHz
+   * - Coprocessor port p
+     - ``i_cop_clk[p]``
+     - ``i_cop_rst_n[p]``
+     - 250 MHz
+
+Every reset is active low and asynchronous to its clock at the pins. Inside the
+block each one passes through a two-flop reset synchronizer and is then used
+synchronously, so the logic leaves reset on the second rising edge after the
+pin rises.
+
+Cycle 0 is the first core cycle in which ``o_pri_stall`` is low. While the core
+domain is in reset, both stalls are high and every valid and ready that the
+block drives is low, so no port accepts a transfer. The checker is stalled in
+cycles 0 and 1, because it executes the primary's cycle 0 in cycle 2.
+
+A core-domain reset drops every uncommitted egress entry and every replay-log
+entry. A write burst never leaves in part because of a reset: a burst whose
+first beat has not been presented is dropped, and the egress valids are low
+from the first cycle of reset. Note that a burst already on the egress when the
+reset arrives is cut, so the SoC interconnect must be reset with the core
+domain. The coprocessor-port resets are described with the links.
+
+Ports
+-----
+
+Each channel has the same core-facing ports, with the prefix ``pri`` for the
+primary and ``chk`` for the checker. Directions are seen from the block.
+
+.. list-table:: Per-channel ports (``X`` is ``pri`` or ``chk``)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_X_rf_wr_valid``
+     - in
+     - ``ISSUE``
+     - Register write enables, one per write port
+   * - ``i_X_rf_wr_addr``
+     - in
+     - ``ISSUE`` x 5
+     - Register write addresses
+   * - ``i_X_rf_wr_data``
+     - in
+     - ``ISSUE`` x ``XLEN``
+     - Register write data
+   * - ``i_X_rf_rd_addr``
+     - in
+     - ``READ_PORTS`` x 5
+     - Register read addresses
+   * - ``o_X_rf_rd_data``
+     - out
+     - ``READ_PORTS`` x ``XLEN``
+     - Register read data, combinational in the same cycle
+   * - ``i_X_csr_wr_valid``, ``o_X_csr_wr_ready``
+     - in, out
+     - 1, 1
+     - Control-register write handshake
+   * - ``i_X_csr_wr_addr``, ``i_X_csr_wr_data``
+     - in
+     - 6, ``XLEN``
+     - Control-register write address and data
+   * - ``i_X_csr_rd_addr``, ``o_X_csr_rd_data``
+     - in, out
+     - 6, ``XLEN``
+     - Control-register read, combinational in the same cycle
+   * - ``i_X_state``
+     - in
+     - ``STATE_W``
+     - The core's state list, from its flops, every cycle
+   * - ``o_X_restore_valid``, ``o_X_restore_state``
+     - out
+     - 1, ``STATE_W``
+     - Restore strobe and the state to load at the end of the cycle
+   * - ``o_X_rollback_valid``, ``o_X_rollback_distance``
+     - out
+     - 1, 4
+     - Rollback command of the broadcast cycle
+   * - ``o_X_stall``
+     - out
+     - 1
+     - Hold all state, present nothing new
+   * - ``i_X_axi_aw*``, ``i_X_axi_w*``, ``i_X_axi_ar*``
+     - in
+     - AXI4
+     - Raw AXI4 manager requests (``awid``, ``awaddr``, ``awlen``, ``awsize``,
+       ``awburst``, ``awlock``, ``awcache``, ``awprot``, ``awqos``, likewise
+       for AR, and ``wdata``, ``wstrb``, ``wlast``)
+   * - ``o_X_axi_awready``, ``o_X_axi_wready``, ``o_X_axi_arready``
+     - out
+     - 1 each
+     - Request readies
+   * - ``o_X_axi_b*``, ``i_X_axi_bready``
+     - out, in
+     - AXI4
+     - Write responses (``bvalid``, ``bid``, ``bresp``)
+   * - ``o_X_axi_r*``, ``i_X_axi_rready``
+     - out, in
+     - AXI4
+     - Read data (``rvalid``, ``rid``, ``rdata``, ``rresp``, ``rlast``)
+   * - ``i_X_tcm_req``, ``i_X_tcm_addr``
+     - in
+     - 1, 16
+     - TCM read request and word address
+   * - ``o_X_tcm_data``, ``o_X_tcm_poison``
+     - out
+     - 64, 1
+     - TCM read data and poison flag, in the cycle after the request
+   * - ``o_X_irq_valid``, ``o_X_irq_id``, ``i_X_irq_ack``
+     - out, out, in
+     - 1, 8, 1
+     - Interrupt presentation and acknowledge
+   * - ``i_X_cop_req_valid``, ``o_X_cop_req_ready``, ``i_X_cop_req_data``
+     - in, out, in
+     - per port: 1, 1, 64
+     - Coprocessor requests
+   * - ``o_X_cop_rsp_valid``, ``i_X_cop_rsp_ready``, ``o_X_cop_rsp_data``
+     - out, in, out
+     - per port: 1, 1, 64
+     - Coprocessor responses
+
+.. list-table:: SoC-facing ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Function
+   * - ``o_m_axi_*``, ``i_m_axi_*``
+     - out, in
+     - AXI4 egress manager, ``AXI_DATA_W`` data, committed traffic only
+   * - ``o_tcm_req``, ``o_tcm_addr``
+     - out
+     - TCM read request and word address
+   * - ``i_tcm_rdata``
+     - in
+     - 72-bit codeword (check bits in [71:64]) in the cycle after the request
+   * - ``i_irq_valid``, ``o_irq_ready``, ``i_irq_id``
+     - in, out, in
+     - Interrupt ingress
+   * - ``i_cop_clk``, ``i_cop_rst_n``
+     - in
+     - Coprocessor port clocks and resets
+   * - ``o_cop_req_*``, ``i_cop_req_ready``, ``i_cop_rsp_*``, ``o_cop_rsp_ready``
+     - out, in
+     - Coprocessor request and response channels, in each port's clock
+   * - ``o_cop_rollback_valid``, ``o_cop_rollback_distance``
+     - out
+     - Rollback command to the coprocessor, in port cycles
+   * - ``i_cop_rollback_valid``, ``i_cop_rollback_distance``
+     - in
+     - Rollback report from the coprocessor, in port cycles
+   * - ``i_apb_*``, ``o_apb_*``
+     - in, out
+     - APB4 completer
+   * - ``o_irq``
+     - out
+     - Error interrupt
+   * - ``o_safe_state_req``
+     - out
+     - Escalation to the safe state, held until core reset
+
+Multi-dimensional ports are packed with element 0 in the least significant bits.
+
+Core contract
+-------------
+
+The core's register file and control registers live in the block. Everything
+else that the core must restore is in its state list, which it presents on
+``i_X_state`` every cycle straight from its flops. A core must meet these rules:
+
+- Its outputs and next state are a function of its state list, the read data it
+  gets from the block in the same cycle, and its inputs from the block. It holds
+  no hidden state outside the state list.
+- Read data is combinational: the read addresses must come early enough in the
+  cycle for the register-file read path to complete.
+- In a cycle with ``o_X_restore_valid`` it loads ``o_X_restore_state`` into its
+  state flops at the end of the cycle, whatever else it computed. The block
+  ignores every write and handshake it presents in that cycle.
+- In a cycle with ``o_X_stall`` it holds every flop. The block ignores every
+  write and handshake it presents in that cycle.
+- It does not rely on the value of a ready or of a presented valid in a cycle
+  that the block ignores.
+
+Timing conventions
+------------------
+
+Cycles are numbered in the primary's timeline. The checker executes the
+primary's cycle x in cycle x + 2, and every input of the checker is the
+primary's input of two cycles earlier. This includes the AXI4 readies, the R,
+B and interrupt presentations, the control-register write ready, the TCM data
+and poison flag, and the coprocessor traffic. Only the register-file,
+control-register and restore data come from the checker's own copies.
+
+A detector presents a report in cycle r with an age a. The age names cycle
+r - a, the oldest cycle whose work may have used suspect data. The state at the
+start of that cycle is the restore target. The coordinator registers its
+decision at the end of cycle r and the next cycle, k = r + 1, is the broadcast
+cycle. The distance is C = a + 1, and C runs from 1 to N.
+
+In the broadcast cycle:
+
+- the primary sees ``o_pri_rollback_valid`` with ``o_pri_rollback_distance`` =
+  C, and ``o_pri_restore_valid`` with ``o_pri_restore_state`` equal to the
+  ``i_pri_state`` it presented in cycle k - C;
+- at the end of the cycle every covered register (register file, control
+  registers, state list) is loaded with its value at the start of cycle k - C;
+- the work of cycles k - C to k is discarded, and every unit ignores the writes
+  and handshakes that either channel presents in cycle k;
+- for C of 2 or more the checker sees its own rollback with distance C - 2 and
+  its own state of cycle k - C + 2 (for C = 2 that is its current state); for
+  C = 1 it sees no rollback and completes cycle k normally;
+- the checker is then stalled in cycles k + 1 and k + 2, and in cycle k + 3 it
+  executes the replayed cycle with the inputs that the primary received in
+  cycle k + 1.
+
+A distance of 0, seen only by the checker, discards the current cycle's writes
+and handshakes and restores the current state.
+
+The example below shows a comparator report for the primary's cycle 10 with
+N = 8. Cycles 10 to 14 are discarded and cycle 15 replays cycle 10.
+
+.. list-table:: Rollback of C = 4 after an output mismatch in cycle 10
+   :header-rows: 1
+
+   * - Cycle
+     - Primary
+     - Checker
+     - Block
+   * - 10
+     - executes 10 (bad output)
+     - executes 8
+     -
+   * - 12
+     - executes 12
+     - executes 10
+     - compares the outputs of 10
+   * - 13
+     - executes 13
+     - executes 11
+     - report r = 13, age 3, registered
+   * - 14
+     - restore strobe, state of 10
+     - rollback C - 2 = 2, state of 12 (its cycle 10)
+     - broadcast k = 14, C = 4
+   * - 15
+     - replays 10
+     - stalled
+     -
+   * - 16
+     - replays 11
+     - stalled
+     -
+   * - 17
+     - replays 12
+     - replays 10 with the primary's inputs of 15
+     -
+
+Every history structure works in wall-clock cycles, so a discarded cycle leaves
+a hole that is never a restore target.
+
+Detectors and distances
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Report cycle
+     - Age
+     - C (both builds)
+   * - Comparator, output groups of primary cycle t
+     - t + 3 (compared in t + 2, registered once)
+     - 3
+     - 4
+   * - Comparator, state group of primary cycle t
+     - t + 2 (compared in the cycle the checker's state arrives)
+     - 3 (names t - 1, whose work produced the state)
+     - 4
+   * - TCM single or double error, request in cycle q
+     - q + 2 (codeword in q + 1, registered and decoded in q + 2)
+     - 2 (names the request cycle)
+     - 3
+   * - Coprocessor link
+     - see the link protocol
+     - up to N - 1
+     - up to N
+
+The comparator groups are the state list, register writes, control-register
+writes, AXI4 requests and readies, TCM requests, the interrupt acknowledge,
+coprocessor traffic, and read addresses. A payload is compared only when its
+valid is high. Readies, the acknowledge and read addresses are always compared.
+Output groups are compared only for primary cycles that were neither stalled
+nor discarded, and only when the checker is not stalled. The state group is
+compared whenever neither side is stalled.
+
+Coordinator
+-----------
+
+In cycle r the coordinator takes every valid report. Each report names cycle
+x = r - a. A cycle is discarded when a broadcast k with distance C satisfies
+k - C <= x <= k, including the broadcast being presented in cycle r itself.
+
+- An output-group, TCM or link report whose named cycle is discarded is
+  dropped, because its evidence came from discarded work.
+- A state-group report names x = r - 3 and concerns the state at the start of
+  cycle x + 1. If x is a broadcast cycle, the state was produced by that
+  restore from the snapshot of cycle x - C', so the report names x - C' - 1
+  instead, and escalates if that cycle is itself a broadcast cycle. Otherwise,
+  if x is discarded, the report is dropped.
+- The kept report that names the oldest cycle sets C = r + 1 - x.
+- A C above N escalates. A named cycle before cycle 0 escalates.
+- A broadcast at most N + 1 cycles after the previous broadcast is a retry.
+  The retry count clears when N + 1 cycles pass without a broadcast. A rollback
+  that would take the count above ``RETRY_LIMIT`` escalates instead, so with
+  the default limit of 2 the fourth rollback in a row escalates.
+- A sparse-buffer overflow escalates.
+
+Retries are counted across N + 1 cycles, not N, because a fault that repeats on
+every replay is reported five cycles after each broadcast. In the Small build a
+count that cleared after N error-free cycles would then never reach the limit.
+
+Safe state
+~~~~~~~~~~
+
+On escalation the coordinator enters the safe state at the end of the cycle and
+never broadcasts again until core reset. In the safe state:
+
+- both stalls are high;
+- every egress entry that has not been presented is dropped, and no new AW or
+  AR is presented (one already presented stays valid until accepted, as AXI4
+  requires);
+- each write burst whose AW has been presented is completed with beats whose
+  data and strobes are all zero, through WLAST;
+- R and B responses from the SoC are accepted and discarded, and nothing is
+  presented to either channel;
+- ``o_safe_state_req`` rises once the egress is idle (no burst in progress and
+  no transaction outstanding) or ``SAFE_TIMEOUT`` cycles after escalation,
+  whichever comes first, and stays high until core reset.
+
+Covered state
+-------------
+
+Register file
+~~~~~~~~~~~~~
+
+Each channel has 32 registers of ``XLEN`` bits, all ordinary (the block does
+not know the ISA), reset to zero. Writes enter a delayed-write buffer of N
+cycle slots and reach the register file N cycles later.
+
+- A read returns the value before the same cycle's writes. A write is visible
+  to reads from the next cycle on.
+- Two write ports writing one register in one cycle: the higher port wins.
+- A register written several times within the window reads as its youngest
+  write.
+- A rollback of C in cycle k drops the writes of cycles k - C to k.
+
+Control registers
+~~~~~~~~~~~~~~~~~
+
+Each channel has 64 control registers of ``XLEN`` bits, reset to zero, with one
+write port and one read port. Reads follow the register-file rules.
+
+A write is accepted when ``i_X_csr_wr_valid`` and ``o_X_csr_wr_ready`` are both
+high in a cycle that is neither a broadcast nor stalled. The checker's ready is
+the primary's ready of two cycles earlier. The sparse buffer holds at most M
+accepted writes of the last N cycles. The ready depends on registered state
+only: it is low in cycle x exactly when M writes were accepted in cycles
+x - N + 1 to x - 1. A write refused by the ready waits in the core, which is the
+only stall the block imposes on error-free work. A write offered in a broadcast
+cycle is not accepted. An accepted write that the buffer cannot hold (only
+possible if the checker's state differs from the primary's) is an overflow and
+escalates.
+
+State list
+~~~~~~~~~~
+
+The state list is recorded every cycle in a ring of N snapshots. The restore
+data of the broadcast cycle is the snapshot of cycle k - C, read directly from
+the ring, so the core loads it in the same cycle.
+
+Egress
+------
+
+The primary's AW, W and AR handshakes enter three queues. The checker's
+requests go only to the comparator.
+
+- An entry handshaked in cycle h is presented on the egress no earlier than
+  cycle h + N, and exactly in cycle h + N when no entry is ahead of it and the
+  queue's egress ready allows. With the egress always ready, one write beat per
+  cycle is sustained with exactly N cycles of added latency.
+- In cycle h + N the entry's valid is gated by the broadcast, because a rollback
+  of C = N discards it. Once a valid is presented it stays high with a stable
+  payload until accepted.
+- A rollback of C in cycle k removes the entries handshaked in cycles k - C to
+  k - 1. Nothing rolled back ever leaves.
+- The order within each of the AW, W and AR queues is the handshake order. The
+  order between the queues is free: a read handshaked after a write to the
+  same address may be presented first when the write address channel is
+  stalled. A core that needs a read to see its write must wait for the write
+  response.
+- The first W beat of a burst is not presented before the AW of that burst has
+  been presented. W beats may still be handshaked on the core side before their
+  AW.
+- Each queue's core-side ready comes from its registered occupancy. Each queue
+  holds at least N + 1 entries plus the egress slack, so the ready never falls
+  while the egress accepts a beat every cycle. With the egress stalled, the
+  ready falls when the queue is full, and nothing is lost.
+
+Replay
+------
+
+R beats, B responses and SoC interrupts each enter a log and are presented to
+the primary from it. The checker gets each presentation two cycles later.
+
+- An arrival accepted from the SoC in cycle a is presented from cycle a + 1 on.
+- A delivery is a handshake with the primary (valid with ``rready``, ``bready``
+  or ``irq_ack``) in a cycle that is neither a broadcast nor stalled.
+- After a rollback of C in cycle k, the deliveries of cycles k - C to k - 1 are
+  presented again, exactly once each and in their original order, before any
+  newer arrival.
+- An entry is freed N cycles after its delivery, unless a rollback discards
+  that delivery first. A re-delivery starts the entry's window again.
+- The SoC-side ready of a log falls only when the log is full.
+- Each log keeps its own order. The order between R, B and interrupts is free.
+
+TCM
+---
+
+The TCM port carries reads only. Writes to TCM addresses leave through the
+egress like every other write, so they are committed first. Ordering a TCM read
+behind an earlier write to the same address is the core's job, which it does by
+waiting for the write response.
+
+- The primary's request passes straight to ``o_tcm_req`` and ``o_tcm_addr``.
+  The codeword arrives in the next cycle and its 64 data bits go to the
+  primary in that cycle without correction.
+- The codeword is registered and decoded in the following cycle. A single error
+  allocates a correction entry (address and corrected word). A double error
+  allocates a poison entry. Either reports with age 2, so the rollback restores
+  the cycle of the request and the replay issues it again.
+- A request whose address hits a live entry gets the corrected word, or the raw
+  word with ``o_pri_tcm_poison`` high for a poison entry.
+- In cycle k + 1 after a broadcast, the primary receives the word and poison
+  flag that it received in cycle k - C, corrected if its decode found a single
+  error, because the replayed cycle must see its original input. Live data
+  flows again from cycle k + 2.
+- An entry expires N cycles after the broadcast that followed its report,
+  whether or not it was read again. A read of a word that is still bad starts
+  a new correction. With every entry live, a new error replaces the oldest.
+- A request in a discarded cycle still reaches the TCM, but its result makes no
+  report and no entry.
+
+Coprocessor links
+-----------------
+
+The link transducers are not built in this release. The core-side request
+readies and response valids are low, the SoC-side request valids, response
+readies and rollback commands are low, and the links never report. The link
+protocol that they will implement is specified below.
+
+.. include:: link_protocol.rst
+
+Register block
+--------------
+
+The error management unit and the APB4 register block are not built in this
+release. Every APB4 access completes in its access phase with
+``o_apb_pslverr`` high and read data zero, and ``o_irq`` is low. The retry
+limit and the safe-state timeout are the build parameters.
+
+Limitations
+-----------
+
+- An upset in a word already retired into the register file or the control
+  file is seen by the comparator when the word is read, but the rollback
+  restores the same word. The error repeats on every replay until the retry
+  limit escalates it. This release does not correct stored state.
+- The commit buffer, the replay logs and the shadow ring hold their data
+  without check bits. An upset in a held entry is not detected.
