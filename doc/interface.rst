@@ -560,13 +560,120 @@ protocol that they will implement is specified below.
 
 .. include:: link_protocol.rst
 
-Register block
---------------
+Error management and registers
+------------------------------
 
-The error management unit and the APB4 register block are not built in this
-release. Every APB4 access completes in its access phase with
-``o_apb_pslverr`` high and read data zero, and ``o_irq`` is low. The retry
-limit and the safe-state timeout are the build parameters.
+The error management unit counts every detector report, logs every rollback
+and escalation, and runs the latent-fault self-tests. Software reaches it
+through the APB4 completer, which answers every access with no wait state.
+Read data is taken in the setup phase. An access to an unmapped offset, or a
+write to a read-only register, completes with ``o_apb_pslverr`` high and
+changes nothing. ``i_apb_pstrb`` masks writes by byte. The offsets and fields
+are also in the C header ``sw/pml_regs.h``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x504D4C01
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - [3:0] N, [7:4] M, [11:8] ``ISSUE``, [15:12] ``READ_PORTS``,
+       [19:16] ``COP_PORTS``, [27:20] ``XLEN``
+   * - 0x008
+     - ``CONTROL``
+     - RW
+     - [3:0] retry limit, reset to ``RETRY_LIMIT``
+   * - 0x00C
+     - ``SAFE_TIMEOUT``
+     - RW
+     - [15:0] cycles from escalation to the safe-state request at the latest,
+       reset to ``SAFE_TIMEOUT``
+   * - 0x010
+     - ``SELFTEST_PERIOD``
+     - RW
+     - [15:0] cycles between self-tests, 0 (the reset value) turns them off
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - [0] safe state, [1] safe-state request, [7:4] retry count,
+       [10:8] cause of the escalation (0 none, 1 distance, 2 retry limit,
+       3 overflow, 4 target before reset, 5 link)
+   * - 0x018
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] rollback, [1] escalation, [2] latent fault. An event in the same
+       cycle as the clearing write keeps its bit set.
+   * - 0x01C
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits. ``o_irq`` is the OR of the enabled status bits.
+   * - 0x020
+     - ``LOG_STATUS``
+     - RO
+     - [7:0] entries written, saturating at 8, [15:8] index of the next entry
+   * - 0x024
+     - ``LOG_INDEX``
+     - RW
+     - [2:0] log entry shown in ``LOG_DATA0`` to ``LOG_DATA2``
+   * - 0x028 to 0x030
+     - ``LOG_DATA0`` to ``LOG_DATA2``
+     - RO
+     - The selected 96-bit log entry, low word first
+   * - 0x040 + 4i
+     - ``COUNT[i]``
+     - RO
+     - [15:0] saturating counter i, from 0 to 8: comparator state reports,
+       comparator output reports, TCM single errors, TCM double errors, link
+       reports, rollbacks, escalations, latent faults, self-tests run
+
+The log is a ring of eight entries. An entry is written in every broadcast
+cycle and in the cycle an escalation is signalled, and holds the evidence of the
+report cycle.
+
+.. list-table:: Log entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [95:64]
+     - Cycle stamp (core cycles since reset)
+   * - [63:48]
+     - TCM word address of the TCM report
+   * - [47:40]
+     - TCM syndrome
+   * - [39:32]
+     - Comparator groups that mismatched, bit i for group i in the order of
+       the comparator table
+   * - [31:29]
+     - Escalation cause
+   * - [28]
+     - Escalation
+   * - [27:24]
+     - Rollback distance C
+   * - [23:19]
+     - Reports of the report cycle: [23] link, [22] TCM double, [21] TCM,
+       [20] comparator output, [19] comparator state
+   * - [18:0]
+     - Zero
+
+When ``SELFTEST_PERIOD`` is not zero, a self-test runs every that many cycles,
+alternating between the comparator and the TCM decoders. A comparator self-test
+flips one bit of one group's operand in one of the two compare trees for one
+cycle, walking through the groups and trees, while the other tree carries the
+traffic. A TCM self-test flips one or two codeword bits in the decoder that is
+not serving. Neither changes what the channels see. A self-test that does not
+see its flip, or a disagreement between the two compare trees in normal
+operation, is a latent fault. It is counted and raises ``IRQ_STATUS`` bit 2,
+and it never causes a rollback.
 
 Limitations
 -----------

@@ -104,6 +104,41 @@ package pml_pkg;
     SRC_TREE       = 3'd6
   } source_e;
 
+  // Error counters
+  localparam int COUNT_CMP_STATE = 0;
+  localparam int COUNT_CMP_OUTPUT = 1;
+  localparam int COUNT_TCM_SINGLE = 2;
+  localparam int COUNT_TCM_DOUBLE = 3;
+  localparam int COUNT_LINK = 4;
+  localparam int COUNT_ROLLBACK = 5;
+  localparam int COUNT_ESCALATE = 6;
+  localparam int COUNT_LATENT = 7;
+  localparam int COUNT_SELFTEST = 8;
+  localparam int COUNT_INDEX_COUNT = 9;
+
+  // Register offsets
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CONTROL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_SAFE_TIMEOUT = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_SELFTEST_PERIOD = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_INDEX = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA0 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA1 = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA2 = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_BASE = 12'h040;
+  localparam logic [31:0] BLOCK_ID = 32'h504D_4C01;
+
+  // Interrupt status bits
+  localparam int IRQ_ROLLBACK = 0;
+  localparam int IRQ_ESCALATE = 1;
+  localparam int IRQ_LATENT = 2;
+  localparam int IRQ_COUNT = 3;
+
   // Escalation causes
   typedef enum logic [2:0] {
     ESC_NONE     = 3'd0,

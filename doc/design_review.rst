@@ -1,0 +1,155 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could show.
+A second set of cases came from a later reading of the plan. Each fault below
+was fixed in the plan, and the last column names the test or run that covers
+it. The rules themselves are in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A TCM single error reported with age 1 restores the data cycle, so the
+       replay never reissues the read and takes the word requested in the
+       discarded broadcast cycle instead.
+     - Silent data corruption
+     - TCM reports name the request cycle (age 2, C = 3).
+     - ``test_tcm`` (single flip with another address requested in the
+       broadcast cycle), TCM unit test
+   * - R2
+     - With the egress stalled and a beat per cycle from the core, the commit
+       queue fills with uncommitted entries while ready stays high.
+     - Lost transfer
+     - Core-side ready from registered total occupancy. Each queue holds at
+       least N + 1 entries plus the egress slack.
+     - ``test_egress`` (stalled egress), commit unit test
+   * - R3
+     - A control-register write made in the broadcast cycle survives the
+       rollback, because the invalidate-write counter only counts the earlier
+       cycles.
+     - Data corruption
+     - Every unit ignores the channels' writes and handshakes in the broadcast
+       cycle. At C = N the entry leaving the window is dropped.
+     - Control-file unit test (write in the broadcast cycle for C = 1, 2, N)
+   * - R4
+     - A coprocessor response to a voided request is consumed before the
+       response cut arrives, and the later cut forces the hub back beyond its
+       restore.
+     - Cascade to the safe state, or a duplicated response
+     - The port answers every request cut, and the hub delivers nothing from
+       that port until the answer arrives.
+     - Link protocol model (``make model``). Link RTL not built.
+   * - R5
+     - A cut and the replayed request cross in one port cycle, and the port
+       voids the new request.
+     - Lost transfer, hang
+     - Cuts are ordered against the stream they cut. The link protocol model
+       covers the crossing.
+     - Link protocol model (``make model``). Link RTL not built.
+   * - R6
+     - With a full replay log, an entry is freed in the cycle that a rollback
+       of N rewinds to it, and a new arrival overwrites it.
+     - Silent corruption, duplicated response
+     - The free is gated by the broadcast, and the monitor bits of discarded
+       cycles are cleared.
+     - ``test_replay`` (rollback of N with a full log, then a second error),
+       replay unit test
+   * - R7
+     - Escalation during a write burst drops its remaining beats, so WLAST never
+       comes. Read bursts cannot finish because the core stops taking data.
+     - Hang
+     - A begun burst is completed with all-zero strobes. Responses are accepted
+       and discarded. The safe-state request follows egress idle or a timeout.
+     - ``test_safe_state``, commit unit test
+   * - R8
+     - In the Small build a same-cycle compare of every group cannot close at
+       400 MHz, and a register stage would push C past N.
+     - Timing closure, needless escalation
+     - The state group, from flops, is compared in the cycle it arrives. The
+       other groups are registered once. C = 4 for every comparator report.
+     - ``make synth`` (compare-to-coordinator path), ``test_rollback``
+       (measured C per group)
+   * - R9
+     - A coprocessor rollback of two port cycles in the Small build voids a
+       response consumed three core cycles before the cut arrives, giving C of
+       5 to 6 against N = 4.
+     - Missed target, safe state on a correctable error
+     - The coprocessor's reach is stated, and the hub holds each response for
+       a guard computed from the reach and the synchronizer latency.
+     - Link protocol model (``make model``). Link RTL not built.
+   * - R10
+     - Control-register writes at a rate of one in four stall 14% of cycles
+       with M = 2, N = 8.
+     - Missed target
+     - M is sized by the real control-register write rate. The test plan states
+       the write mix before the throttle is measured.
+     - ``test_throttle``
+   * - R11
+     - A state mismatch in cycle 0 names cycle -1, which has no snapshot. A
+       mismatch in the first cycle after a restore is dropped as evidence from
+       the discarded broadcast cycle.
+     - Unknown restore data, needless escalation
+     - A target before cycle 0 escalates. A state mismatch right after a restore
+       names the cycle before the snapshot and is kept.
+     - ``test_lockstep``, coordinator unit test
+   * - R12
+     - An upset in a retired register-file word is restored unchanged by every
+       rollback, so the error repeats.
+     - Safe state on a likely upset site
+     - Not fixed in this release (correcting stored state belongs with ECC on
+       the stored arrays). The specification lists it as a limitation.
+     - ``test_lockstep`` (repeating fault escalates after exactly the retry
+       limit)
+   * - S1
+     - A rollback between a TCM request and its data lets the replayed cycle
+       take the result of the discarded broadcast cycle's request. The checker
+       sees the same wrong word, so nothing mismatches.
+     - Silent data corruption
+     - The TCM checker keeps the words delivered in the last N cycles and
+       presents the one of cycle k - C in cycle k + 1.
+     - ``test_tcm`` (rollback between request and data), TCM unit test
+   * - S2
+     - A cut queued in-band behind the requests it voids waits for a busy
+       coprocessor, so the link rollback exceeds 8 port cycles or deadlocks
+       when the response path fills.
+     - Hang, missed target
+     - Cuts travel in a separate channel, with epochs on the stream entries.
+     - Link protocol model (``make model``). Link RTL not built.
+   * - S3
+     - In the Small build a persistent upset re-reports every five cycles,
+       while the retry count clears after four error-free cycles, so the core
+       loops forever.
+     - Hang
+     - A broadcast within N + 1 cycles of the previous one is a retry, and the
+       count clears only after N + 1 cycles without a broadcast.
+     - Coordinator unit test, ``test_lockstep`` (Small build)
+   * - S4
+     - A TCM correction entry whose read is never replayed stays live, and a
+       later read of that address, after a write through the egress, returns
+       the old corrected word.
+     - Silent data corruption
+     - Every entry expires N cycles after its rollback, read or not.
+     - ``test_tcm`` (expiry), TCM unit test
+   * - S5
+     - A single upset in a beat held in the commit buffer or the replay log
+       leaves with no report, since these buffers exist once.
+     - Silent data corruption
+     - Open. Check bits on the held entries are not built in this release. The
+       specification lists it as a limitation.
+     - None
+   * - S6
+     - A W beat leaves the egress before its AW, the block then escalates and
+       drops the uncommitted AW, and the fabric holds data with no address.
+     - Data corruption or hang after reset
+     - The first W beat of a burst is presented only after its AW. In the safe
+       state an AW already presented is held until accepted and its burst
+       completed.
+     - ``test_safe_state``, commit unit test

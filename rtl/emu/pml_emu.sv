@@ -1,0 +1,240 @@
+// Error management unit
+
+module pml_emu
+  import pml_pkg::*;
+#(
+    parameter int LOG_DEPTH = 8,
+    localparam int LOG_INDEX_W = $clog2(LOG_DEPTH),
+    localparam int COUNT_W = 16,
+    localparam int LOG_W = 96
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Broadcast and escalation
+    input logic                   i_rollback_valid,
+    input logic      [DIST_W-1:0] i_rollback_distance,
+    input logic                   i_escalate_valid,
+    input escalate_e              i_escalate_cause,
+
+    // Detector reports of the report cycle
+    input logic                   i_cmp_state_valid,
+    input logic                   i_cmp_output_valid,
+    input logic [GROUP_COUNT-1:0] i_cmp_groups,
+    input logic                   i_tcm_valid,
+    input logic                   i_tcm_double,
+    input logic [ TCM_ADDR_W-1:0] i_tcm_addr,
+    input logic [TCM_CHECK_W-1:0] i_tcm_syndrome,
+    input logic                   i_link_valid,
+    input logic                   i_tree_fault,
+
+    // Latent-fault self-tests
+    input  logic [          15:0] i_selftest_period,
+    output logic                  o_cmp_selftest_valid,
+    output logic                  o_cmp_selftest_tree,
+    output logic [           2:0] o_cmp_selftest_group,
+    input  logic                  i_cmp_selftest_done,
+    input  logic                  i_cmp_selftest_pass,
+    output logic                  o_tcm_selftest_valid,
+    output logic [TCM_CODE_W-1:0] o_tcm_selftest_flip,
+    input  logic                  i_tcm_selftest_done,
+    input  logic                  i_tcm_selftest_pass,
+
+    // Counters and log
+    output logic [COUNT_INDEX_COUNT-1:0][COUNT_W-1:0] o_count,
+    input  logic [      LOG_INDEX_W-1:0]              i_log_index,
+    output logic [            LOG_W-1:0]              o_log_entry,
+    output logic [        LOG_INDEX_W:0]              o_log_fill,
+    output logic [      LOG_INDEX_W-1:0]              o_log_head,
+
+    // Interrupt events
+    output logic o_event_rollback,
+    output logic o_event_escalate,
+    output logic o_event_latent
+);
+
+  // Evidence of the report cycle
+  logic                   cmp_state_r;
+  logic                   cmp_output_r;
+  logic [GROUP_COUNT-1:0] cmp_groups_r;
+  logic                   tcm_valid_r;
+  logic                   tcm_double_r;
+  logic [ TCM_ADDR_W-1:0] tcm_addr_r;
+  logic [TCM_CHECK_W-1:0] tcm_syndrome_r;
+  logic                   link_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmp_state_r    <= 1'b0;
+      cmp_output_r   <= 1'b0;
+      cmp_groups_r   <= '0;
+      tcm_valid_r    <= 1'b0;
+      tcm_double_r   <= 1'b0;
+      tcm_addr_r     <= '0;
+      tcm_syndrome_r <= '0;
+      link_valid_r   <= 1'b0;
+    end else begin
+      cmp_state_r    <= i_cmp_state_valid;
+      cmp_output_r   <= i_cmp_output_valid;
+      cmp_groups_r   <= i_cmp_groups;
+      tcm_valid_r    <= i_tcm_valid;
+      tcm_double_r   <= i_tcm_double;
+      tcm_addr_r     <= i_tcm_addr;
+      tcm_syndrome_r <= i_tcm_syndrome;
+      link_valid_r   <= i_link_valid;
+    end
+  end
+
+  // Cycle stamp
+  logic [31:0] stamp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stamp_r <= '0;
+    else stamp_r <= stamp_r + 32'd1;
+  end
+
+  // Self-test scheduler
+  // Tests alternate between the comparator trees and the TCM decoders. The
+  // TCM test alternates a single and a double flip at a walking position.
+  logic [15:0] period_count_r;
+  logic        selftest_due;
+  logic        selftest_tcm_r;
+  logic [ 3:0] selftest_step_r;
+  logic [ 6:0] flip_index_r;
+  logic        flip_double_r;
+
+  assign selftest_due = (i_selftest_period != '0) && (period_count_r == i_selftest_period);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      period_count_r  <= '0;
+      selftest_tcm_r  <= 1'b0;
+      selftest_step_r <= '0;
+      flip_index_r    <= '0;
+      flip_double_r   <= 1'b0;
+    end else if (selftest_due) begin
+      period_count_r <= '0;
+      selftest_tcm_r <= ~selftest_tcm_r;
+      if (selftest_tcm_r) begin
+        flip_double_r <= ~flip_double_r;
+        flip_index_r  <= (flip_index_r == 7'(TCM_CODE_W - 2)) ? '0 : flip_index_r + 7'd1;
+      end else begin
+        selftest_step_r <= selftest_step_r + 4'd1;
+      end
+    end else if (i_selftest_period != '0) begin
+      period_count_r <= period_count_r + 16'd1;
+    end else begin
+      period_count_r <= '0;
+    end
+  end
+
+  assign o_cmp_selftest_valid = selftest_due & ~selftest_tcm_r;
+  assign o_cmp_selftest_tree  = selftest_step_r[3];
+  assign o_cmp_selftest_group = selftest_step_r[2:0];
+  assign o_tcm_selftest_valid = selftest_due & selftest_tcm_r;
+
+  always_comb begin
+    o_tcm_selftest_flip = '0;
+    o_tcm_selftest_flip[flip_index_r] = 1'b1;
+    if (flip_double_r) o_tcm_selftest_flip[flip_index_r+7'd1] = 1'b1;
+  end
+
+  // Latent faults
+  logic cmp_selftest_fail;
+  logic tcm_selftest_fail;
+  logic latent;
+
+  assign cmp_selftest_fail = i_cmp_selftest_done & ~i_cmp_selftest_pass;
+  assign tcm_selftest_fail = i_tcm_selftest_done & ~i_tcm_selftest_pass;
+  assign latent = i_tree_fault | cmp_selftest_fail | tcm_selftest_fail;
+
+  // Saturating counters
+  logic [COUNT_INDEX_COUNT-1:0] count_event;
+  logic [COUNT_INDEX_COUNT-1:0][COUNT_W-1:0] count_r;
+
+  assign count_event[COUNT_CMP_STATE] = i_cmp_state_valid;
+  assign count_event[COUNT_CMP_OUTPUT] = i_cmp_output_valid;
+  assign count_event[COUNT_TCM_SINGLE] = i_tcm_valid & ~i_tcm_double;
+  assign count_event[COUNT_TCM_DOUBLE] = i_tcm_valid & i_tcm_double;
+  assign count_event[COUNT_LINK] = i_link_valid;
+  assign count_event[COUNT_ROLLBACK] = i_rollback_valid;
+  assign count_event[COUNT_ESCALATE] = i_escalate_valid;
+  assign count_event[COUNT_LATENT] = latent;
+  assign count_event[COUNT_SELFTEST] = i_cmp_selftest_done | i_tcm_selftest_done;
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
+      if (!i_rst_n) count_r[index] <= '0;
+      else if (count_event[index] && !(&count_r[index])) count_r[index] <= count_r[index] + 1'b1;
+    end
+  end
+
+  assign o_count = count_r;
+
+  // Error log
+  logic                   log_write;
+  logic [      LOG_W-1:0] log_record;
+  logic [LOG_INDEX_W-1:0] log_head_r;
+  logic [  LOG_INDEX_W:0] log_fill_r;
+  logic [LOG_INDEX_W-1:0] log_read_addr;
+
+  assign log_write = i_rollback_valid | i_escalate_valid;
+
+  assign log_record = {
+    stamp_r,
+    16'(tcm_addr_r),
+    tcm_syndrome_r,
+    cmp_groups_r,
+    3'(i_escalate_cause),
+    i_escalate_valid,
+    DIST_W'(i_rollback_distance),
+    link_valid_r,
+    tcm_double_r,
+    tcm_valid_r,
+    cmp_output_r,
+    cmp_state_r,
+    (LOG_W - 32 - 16 - TCM_CHECK_W - GROUP_COUNT - 4 - DIST_W - 5)'(0)
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_head_r <= '0;
+      log_fill_r <= '0;
+    end else if (log_write) begin
+      log_head_r <= (log_head_r == LOG_INDEX_W'(LOG_DEPTH - 1)) ? '0 : log_head_r + 1'b1;
+      if (log_fill_r != (LOG_INDEX_W + 1)'(LOG_DEPTH)) log_fill_r <= log_fill_r + 1'b1;
+    end
+  end
+
+  assign log_read_addr = i_log_index;
+
+  pml_ram_ar #(
+      .WIDTH(LOG_W),
+      .DEPTH(LOG_DEPTH)
+  ) u_log (
+      .i_clk    (i_clk),
+      .i_wr_en  (log_write),
+      .i_wr_addr(log_head_r),
+      .i_wr_data(log_record),
+      .i_rd_addr(log_read_addr),
+      .o_rd_data(o_log_entry)
+  );
+
+  assign o_log_fill = log_fill_r;
+  assign o_log_head = log_head_r;
+
+  // Interrupt events
+  assign o_event_rollback = i_rollback_valid;
+  assign o_event_escalate = i_escalate_valid;
+  assign o_event_latent = latent;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_fill_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(log_fill_r) <= LOG_DEPTH);
+  a_one_selftest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_cmp_selftest_valid && o_tcm_selftest_valid));
+`endif
+
+endmodule
