@@ -252,6 +252,683 @@ module pml_top
     output logic o_safe_state_req
 );
 
-  // BODY: filled in at integration
+  localparam int SKEW_W = skew_w(AXI_DATA_W, COP_PORTS);
+  localparam int RFW_W = rf_write_group_w(ISSUE, XLEN);
+  localparam int CSRW_W = csr_write_group_w(XLEN);
+  localparam int AXI_W = axi_group_w(AXI_DATA_W);
+  localparam int COP_W = cop_group_w(COP_PORTS);
+  localparam int RA_W = read_addr_group_w(READ_PORTS);
+  localparam int LOG_DEPTH = 8;
+  localparam int LOG_INDEX_W = $clog2(LOG_DEPTH);
+  localparam int LOG_W = 96;
+
+  // Core reset
+  logic rst_n;
+
+  pml_reset_sync u_reset_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
+  // Coordinator command
+  logic                   rollback_valid;
+  logic [     DIST_W-1:0] rollback_distance;
+  logic                   chk_rollback_valid;
+  logic [     DIST_W-1:0] chk_rollback_distance;
+  logic                   pri_stall;
+  logic                   chk_stall;
+  logic                   safe_state;
+  logic                   safe_request;
+  logic                   pri_present;
+
+  // Reports
+  logic                   cmp_state_valid;
+  logic                   cmp_output_valid;
+  logic [GROUP_COUNT-1:0] cmp_groups;
+  logic                   tree_fault;
+  logic                   tcm_report_valid;
+  logic [      AGE_W-1:0] tcm_report_age;
+  logic                   tcm_report_double;
+  logic [ TCM_ADDR_W-1:0] tcm_report_addr;
+  logic [TCM_CHECK_W-1:0] tcm_report_syndrome;
+  logic                   pri_overflow;
+  logic                   chk_overflow;
+  logic                   egress_idle;
+
+  // Primary presentations before the stall gate
+  logic                   pri_csr_wr_ready;
+  logic                   commit_awready;
+  logic                   commit_wready;
+  logic                   commit_arready;
+  logic                   replay_bvalid;
+  logic                   replay_rvalid;
+  logic                   replay_irq_valid;
+  logic [   AXI_ID_W-1:0] replay_bid;
+  logic [ AXI_RESP_W-1:0] replay_bresp;
+  logic [   AXI_ID_W-1:0] replay_rid;
+  logic [ AXI_DATA_W-1:0] replay_rdata;
+  logic [ AXI_RESP_W-1:0] replay_rresp;
+  logic                   replay_rlast;
+  logic [   IRQ_ID_W-1:0] replay_irq_id;
+  logic [ TCM_DATA_W-1:0] tcm_pri_data;
+  logic                   tcm_pri_poison;
+
+  // Skew line
+  logic [     SKEW_W-1:0] pri_inputs;
+  logic [     SKEW_W-1:0] chk_inputs;
+
+  // Comparator groups
+  logic [      RFW_W-1:0] pri_rf_write;
+  logic [      RFW_W-1:0] chk_rf_write;
+  logic [     CSRW_W-1:0] pri_csr_write;
+  logic [     CSRW_W-1:0] chk_csr_write;
+  logic [      AXI_W-1:0] pri_axi;
+  logic [      AXI_W-1:0] chk_axi;
+  logic [TCM_GROUP_W-1:0] pri_tcm;
+  logic [TCM_GROUP_W-1:0] chk_tcm;
+  logic [IRQ_GROUP_W-1:0] pri_irq;
+  logic [IRQ_GROUP_W-1:0] chk_irq;
+  logic [      COP_W-1:0] pri_cop;
+  logic [      COP_W-1:0] chk_cop;
+  logic [       RA_W-1:0] pri_read_addr;
+  logic [       RA_W-1:0] chk_read_addr;
+
+  // Gate the primary's presentations in reset and in the safe state
+  assign pri_present = ~pri_stall;
+
+  assign o_pri_csr_wr_ready = pri_csr_wr_ready & pri_present;
+  assign o_pri_axi_awready = commit_awready & pri_present;
+  assign o_pri_axi_wready = commit_wready & pri_present;
+  assign o_pri_axi_arready = commit_arready & pri_present;
+  assign o_pri_axi_bvalid = replay_bvalid & pri_present;
+  assign o_pri_axi_bid = replay_bid;
+  assign o_pri_axi_bresp = replay_bresp;
+  assign o_pri_axi_rvalid = replay_rvalid & pri_present;
+  assign o_pri_axi_rid = replay_rid;
+  assign o_pri_axi_rdata = replay_rdata;
+  assign o_pri_axi_rresp = replay_rresp;
+  assign o_pri_axi_rlast = replay_rlast;
+  assign o_pri_tcm_data = tcm_pri_data;
+  assign o_pri_tcm_poison = tcm_pri_poison;
+  assign o_pri_irq_valid = replay_irq_valid & pri_present;
+  assign o_pri_irq_id = replay_irq_id;
+
+  // Coprocessor links are not built: never accept, never present
+  assign o_pri_cop_req_ready = '0;
+  assign o_pri_cop_rsp_valid = '0;
+  assign o_pri_cop_rsp_data = '0;
+  assign o_cop_req_valid = '0;
+  assign o_cop_req_data = '0;
+  assign o_cop_rsp_ready = '0;
+  assign o_cop_rollback_valid = '0;
+  assign o_cop_rollback_distance = '0;
+
+  // Pack the primary's inputs for the checker
+  assign pri_inputs = {
+    o_pri_csr_wr_ready,
+    o_pri_axi_awready,
+    o_pri_axi_wready,
+    o_pri_axi_arready,
+    o_pri_axi_bvalid,
+    o_pri_axi_bid,
+    o_pri_axi_bresp,
+    o_pri_axi_rvalid,
+    o_pri_axi_rid,
+    o_pri_axi_rdata,
+    o_pri_axi_rresp,
+    o_pri_axi_rlast,
+    o_pri_tcm_data,
+    o_pri_tcm_poison,
+    o_pri_irq_valid,
+    o_pri_irq_id,
+    o_pri_cop_req_ready,
+    o_pri_cop_rsp_valid,
+    o_pri_cop_rsp_data
+  };
+
+  assign {
+    o_chk_csr_wr_ready,
+    o_chk_axi_awready,
+    o_chk_axi_wready,
+    o_chk_axi_arready,
+    o_chk_axi_bvalid,
+    o_chk_axi_bid,
+    o_chk_axi_bresp,
+    o_chk_axi_rvalid,
+    o_chk_axi_rid,
+    o_chk_axi_rdata,
+    o_chk_axi_rresp,
+    o_chk_axi_rlast,
+    o_chk_tcm_data,
+    o_chk_tcm_poison,
+    o_chk_irq_valid,
+    o_chk_irq_id,
+    o_chk_cop_req_ready,
+    o_chk_cop_rsp_valid,
+    o_chk_cop_rsp_data
+  } = chk_inputs;
+
+  // Rollback commands and stalls
+  assign o_pri_rollback_valid = rollback_valid;
+  assign o_pri_rollback_distance = rollback_distance;
+  assign o_pri_stall = pri_stall;
+  assign o_chk_rollback_valid = chk_rollback_valid;
+  assign o_chk_rollback_distance = chk_rollback_distance;
+  assign o_chk_stall = chk_stall;
+
+  // Primary covered state
+  pml_chan #(
+      .XLEN      (XLEN),
+      .ISSUE     (ISSUE),
+      .READ_PORTS(READ_PORTS),
+      .WINDOW    (WINDOW),
+      .CSR_SLOTS (CSR_SLOTS),
+      .STATE_W   (STATE_W)
+  ) u_pri_chan (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_rollback_valid   (rollback_valid),
+      .i_rollback_distance(rollback_distance),
+      .i_hold             (pri_stall),
+      .i_rf_wr_valid      (i_pri_rf_wr_valid),
+      .i_rf_wr_addr       (i_pri_rf_wr_addr),
+      .i_rf_wr_data       (i_pri_rf_wr_data),
+      .i_rf_rd_addr       (i_pri_rf_rd_addr),
+      .o_rf_rd_data       (o_pri_rf_rd_data),
+      .i_csr_wr_valid     (i_pri_csr_wr_valid),
+      .i_csr_wr_grant     (o_pri_csr_wr_ready),
+      .o_csr_wr_ready     (pri_csr_wr_ready),
+      .i_csr_wr_addr      (i_pri_csr_wr_addr),
+      .i_csr_wr_data      (i_pri_csr_wr_data),
+      .i_csr_rd_addr      (i_pri_csr_rd_addr),
+      .o_csr_rd_data      (o_pri_csr_rd_data),
+      .i_state            (i_pri_state),
+      .o_restore_valid    (o_pri_restore_valid),
+      .o_restore_state    (o_pri_restore_state),
+      .o_csr_overflow     (pri_overflow)
+  );
+
+  // Checker covered state
+  // The checker's own control-write ready is unused: it is granted the
+  // primary's ready of two cycles earlier, and a disagreement shows up as an
+  // overflow.
+  logic chk_csr_wr_ready_unused;
+
+  pml_chan #(
+      .XLEN      (XLEN),
+      .ISSUE     (ISSUE),
+      .READ_PORTS(READ_PORTS),
+      .WINDOW    (WINDOW),
+      .CSR_SLOTS (CSR_SLOTS),
+      .STATE_W   (STATE_W)
+  ) u_chk_chan (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_rollback_valid   (chk_rollback_valid),
+      .i_rollback_distance(chk_rollback_distance),
+      .i_hold             (chk_stall),
+      .i_rf_wr_valid      (i_chk_rf_wr_valid),
+      .i_rf_wr_addr       (i_chk_rf_wr_addr),
+      .i_rf_wr_data       (i_chk_rf_wr_data),
+      .i_rf_rd_addr       (i_chk_rf_rd_addr),
+      .o_rf_rd_data       (o_chk_rf_rd_data),
+      .i_csr_wr_valid     (i_chk_csr_wr_valid),
+      .i_csr_wr_grant     (o_chk_csr_wr_ready),
+      .o_csr_wr_ready     (chk_csr_wr_ready_unused),
+      .i_csr_wr_addr      (i_chk_csr_wr_addr),
+      .i_csr_wr_data      (i_chk_csr_wr_data),
+      .i_csr_rd_addr      (i_chk_csr_rd_addr),
+      .o_csr_rd_data      (o_chk_csr_rd_data),
+      .i_state            (i_chk_state),
+      .o_restore_valid    (o_chk_restore_valid),
+      .o_restore_state    (o_chk_restore_state),
+      .o_csr_overflow     (chk_overflow)
+  );
+
+  // Output bundles
+  pml_bundle #(
+      .XLEN      (XLEN),
+      .ISSUE     (ISSUE),
+      .READ_PORTS(READ_PORTS),
+      .AXI_DATA_W(AXI_DATA_W),
+      .COP_PORTS (COP_PORTS)
+  ) u_pri_bundle (
+      .i_rf_wr_valid  (i_pri_rf_wr_valid),
+      .i_rf_wr_addr   (i_pri_rf_wr_addr),
+      .i_rf_wr_data   (i_pri_rf_wr_data),
+      .i_rf_rd_addr   (i_pri_rf_rd_addr),
+      .i_csr_wr_valid (i_pri_csr_wr_valid),
+      .i_csr_wr_addr  (i_pri_csr_wr_addr),
+      .i_csr_wr_data  (i_pri_csr_wr_data),
+      .i_csr_rd_addr  (i_pri_csr_rd_addr),
+      .i_axi_awvalid  (i_pri_axi_awvalid),
+      .i_axi_awid     (i_pri_axi_awid),
+      .i_axi_awaddr   (i_pri_axi_awaddr),
+      .i_axi_awlen    (i_pri_axi_awlen),
+      .i_axi_awsize   (i_pri_axi_awsize),
+      .i_axi_awburst  (i_pri_axi_awburst),
+      .i_axi_awlock   (i_pri_axi_awlock),
+      .i_axi_awcache  (i_pri_axi_awcache),
+      .i_axi_awprot   (i_pri_axi_awprot),
+      .i_axi_awqos    (i_pri_axi_awqos),
+      .i_axi_wvalid   (i_pri_axi_wvalid),
+      .i_axi_wdata    (i_pri_axi_wdata),
+      .i_axi_wstrb    (i_pri_axi_wstrb),
+      .i_axi_wlast    (i_pri_axi_wlast),
+      .i_axi_bready   (i_pri_axi_bready),
+      .i_axi_arvalid  (i_pri_axi_arvalid),
+      .i_axi_arid     (i_pri_axi_arid),
+      .i_axi_araddr   (i_pri_axi_araddr),
+      .i_axi_arlen    (i_pri_axi_arlen),
+      .i_axi_arsize   (i_pri_axi_arsize),
+      .i_axi_arburst  (i_pri_axi_arburst),
+      .i_axi_arlock   (i_pri_axi_arlock),
+      .i_axi_arcache  (i_pri_axi_arcache),
+      .i_axi_arprot   (i_pri_axi_arprot),
+      .i_axi_arqos    (i_pri_axi_arqos),
+      .i_axi_rready   (i_pri_axi_rready),
+      .i_tcm_req      (i_pri_tcm_req),
+      .i_tcm_addr     (i_pri_tcm_addr),
+      .i_irq_ack      (i_pri_irq_ack),
+      .i_cop_req_valid(i_pri_cop_req_valid),
+      .i_cop_req_data (i_pri_cop_req_data),
+      .i_cop_rsp_ready(i_pri_cop_rsp_ready),
+      .o_rf_write     (pri_rf_write),
+      .o_csr_write    (pri_csr_write),
+      .o_axi          (pri_axi),
+      .o_tcm          (pri_tcm),
+      .o_irq          (pri_irq),
+      .o_cop          (pri_cop),
+      .o_read_addr    (pri_read_addr)
+  );
+
+  pml_bundle #(
+      .XLEN      (XLEN),
+      .ISSUE     (ISSUE),
+      .READ_PORTS(READ_PORTS),
+      .AXI_DATA_W(AXI_DATA_W),
+      .COP_PORTS (COP_PORTS)
+  ) u_chk_bundle (
+      .i_rf_wr_valid  (i_chk_rf_wr_valid),
+      .i_rf_wr_addr   (i_chk_rf_wr_addr),
+      .i_rf_wr_data   (i_chk_rf_wr_data),
+      .i_rf_rd_addr   (i_chk_rf_rd_addr),
+      .i_csr_wr_valid (i_chk_csr_wr_valid),
+      .i_csr_wr_addr  (i_chk_csr_wr_addr),
+      .i_csr_wr_data  (i_chk_csr_wr_data),
+      .i_csr_rd_addr  (i_chk_csr_rd_addr),
+      .i_axi_awvalid  (i_chk_axi_awvalid),
+      .i_axi_awid     (i_chk_axi_awid),
+      .i_axi_awaddr   (i_chk_axi_awaddr),
+      .i_axi_awlen    (i_chk_axi_awlen),
+      .i_axi_awsize   (i_chk_axi_awsize),
+      .i_axi_awburst  (i_chk_axi_awburst),
+      .i_axi_awlock   (i_chk_axi_awlock),
+      .i_axi_awcache  (i_chk_axi_awcache),
+      .i_axi_awprot   (i_chk_axi_awprot),
+      .i_axi_awqos    (i_chk_axi_awqos),
+      .i_axi_wvalid   (i_chk_axi_wvalid),
+      .i_axi_wdata    (i_chk_axi_wdata),
+      .i_axi_wstrb    (i_chk_axi_wstrb),
+      .i_axi_wlast    (i_chk_axi_wlast),
+      .i_axi_bready   (i_chk_axi_bready),
+      .i_axi_arvalid  (i_chk_axi_arvalid),
+      .i_axi_arid     (i_chk_axi_arid),
+      .i_axi_araddr   (i_chk_axi_araddr),
+      .i_axi_arlen    (i_chk_axi_arlen),
+      .i_axi_arsize   (i_chk_axi_arsize),
+      .i_axi_arburst  (i_chk_axi_arburst),
+      .i_axi_arlock   (i_chk_axi_arlock),
+      .i_axi_arcache  (i_chk_axi_arcache),
+      .i_axi_arprot   (i_chk_axi_arprot),
+      .i_axi_arqos    (i_chk_axi_arqos),
+      .i_axi_rready   (i_chk_axi_rready),
+      .i_tcm_req      (i_chk_tcm_req),
+      .i_tcm_addr     (i_chk_tcm_addr),
+      .i_irq_ack      (i_chk_irq_ack),
+      .i_cop_req_valid(i_chk_cop_req_valid),
+      .i_cop_req_data (i_chk_cop_req_data),
+      .i_cop_rsp_ready(i_chk_cop_rsp_ready),
+      .o_rf_write     (chk_rf_write),
+      .o_csr_write    (chk_csr_write),
+      .o_axi          (chk_axi),
+      .o_tcm          (chk_tcm),
+      .o_irq          (chk_irq),
+      .o_cop          (chk_cop),
+      .o_read_addr    (chk_read_addr)
+  );
+
+  // Skew line and duplex comparator
+
+  pml_lockstep #(
+      .STATE_W(STATE_W),
+      .SKEW_W (SKEW_W),
+      .RFW_W  (RFW_W),
+      .CSRW_W (CSRW_W),
+      .AXI_W  (AXI_W),
+      .TCM_W  (TCM_GROUP_W),
+      .IRQ_W  (IRQ_GROUP_W),
+      .COP_W  (COP_W),
+      .RA_W   (RA_W),
+      .WINDOW (WINDOW)
+  ) u_lockstep (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_rollback_valid   (rollback_valid),
+      .i_rollback_distance(rollback_distance),
+      .i_pri_valid        (~pri_stall),
+      .i_chk_valid        (~chk_stall),
+      .i_pri_inputs       (pri_inputs),
+      .o_chk_inputs       (chk_inputs),
+      .i_pri_state        (i_pri_state),
+      .i_chk_state        (i_chk_state),
+      .i_pri_rf_write     (pri_rf_write),
+      .i_chk_rf_write     (chk_rf_write),
+      .i_pri_csr_write    (pri_csr_write),
+      .i_chk_csr_write    (chk_csr_write),
+      .i_pri_axi          (pri_axi),
+      .i_chk_axi          (chk_axi),
+      .i_pri_tcm          (pri_tcm),
+      .i_chk_tcm          (chk_tcm),
+      .i_pri_irq          (pri_irq),
+      .i_chk_irq          (chk_irq),
+      .i_pri_cop          (pri_cop),
+      .i_chk_cop          (chk_cop),
+      .i_pri_read_addr    (pri_read_addr),
+      .i_chk_read_addr    (chk_read_addr),
+      .i_selftest_valid   (cmp_selftest_valid),
+      .i_selftest_tree    (cmp_selftest_tree),
+      .i_selftest_group   (cmp_selftest_group),
+      .o_report_state     (cmp_state_valid),
+      .o_report_output    (cmp_output_valid),
+      .o_report_groups    (cmp_groups),
+      .o_tree_fault       (tree_fault),
+      .o_selftest_done    (cmp_selftest_done),
+      .o_selftest_pass    (cmp_selftest_pass)
+  );
+
+  // TCM checker
+
+  pml_tcm #(
+      .WINDOW(WINDOW)
+  ) u_tcm (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_rollback_valid   (rollback_valid),
+      .i_rollback_distance(rollback_distance),
+      .i_pri_req          (i_pri_tcm_req & pri_present),
+      .i_pri_addr         (i_pri_tcm_addr),
+      .o_tcm_req          (o_tcm_req),
+      .o_tcm_addr         (o_tcm_addr),
+      .i_tcm_rdata        (i_tcm_rdata),
+      .o_pri_data         (tcm_pri_data),
+      .o_pri_poison       (tcm_pri_poison),
+      .o_report_valid     (tcm_report_valid),
+      .o_report_age       (tcm_report_age),
+      .o_report_double    (tcm_report_double),
+      .o_report_addr      (tcm_report_addr),
+      .o_report_syndrome  (tcm_report_syndrome),
+      .i_selftest_valid   (tcm_selftest_valid),
+      .i_selftest_flip    (tcm_selftest_flip),
+      .o_selftest_done    (tcm_selftest_done),
+      .o_selftest_pass    (tcm_selftest_pass)
+  );
+
+  // Rollback coordinator
+  pml_coord #(
+      .WINDOW      (WINDOW),
+      .LINK_PORTS  (COP_PORTS),
+      .RETRY_LIMIT (RETRY_LIMIT),
+      .SAFE_TIMEOUT(SAFE_TIMEOUT)
+  ) u_coord (
+      .i_clk                  (i_clk),
+      .i_rst_n                (rst_n),
+      .i_cmp_state_valid      (cmp_state_valid),
+      .i_cmp_output_valid     (cmp_output_valid),
+      .i_tcm_valid            (tcm_report_valid),
+      .i_tcm_age              (tcm_report_age),
+      .i_link_valid           ('0),
+      .i_link_age             ('0),
+      .i_overflow             (pri_overflow | chk_overflow),
+      .i_retry_limit          (retry_limit),
+      .i_safe_timeout         (safe_timeout),
+      .i_egress_idle          (egress_idle),
+      .o_rollback_valid       (rollback_valid),
+      .o_rollback_distance    (rollback_distance),
+      .o_chk_rollback_valid   (chk_rollback_valid),
+      .o_chk_rollback_distance(chk_rollback_distance),
+      .o_pri_stall            (pri_stall),
+      .o_chk_stall            (chk_stall),
+      .o_safe_state           (safe_state),
+      .o_safe_request         (safe_request),
+      .o_decision_valid       (decision_valid_unused),
+      .o_decision_distance    (decision_distance_unused),
+      .o_decision_sources     (decision_sources_unused),
+      .o_escalate_valid       (escalate_valid),
+      .o_escalate_cause       (escalate_cause),
+      .o_retry_count          (retry_count)
+  );
+
+  assign o_safe_state_req = safe_request;
+
+  // Commit buffer and egress
+  pml_commit #(
+      .WINDOW    (WINDOW),
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_commit (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_rollback_valid   (rollback_valid),
+      .i_rollback_distance(rollback_distance),
+      .i_safe_state       (safe_state),
+      .i_axi_awvalid      (i_pri_axi_awvalid & pri_present),
+      .o_axi_awready      (commit_awready),
+      .i_axi_awid         (i_pri_axi_awid),
+      .i_axi_awaddr       (i_pri_axi_awaddr),
+      .i_axi_awlen        (i_pri_axi_awlen),
+      .i_axi_awsize       (i_pri_axi_awsize),
+      .i_axi_awburst      (i_pri_axi_awburst),
+      .i_axi_awlock       (i_pri_axi_awlock),
+      .i_axi_awcache      (i_pri_axi_awcache),
+      .i_axi_awprot       (i_pri_axi_awprot),
+      .i_axi_awqos        (i_pri_axi_awqos),
+      .i_axi_wvalid       (i_pri_axi_wvalid & pri_present),
+      .o_axi_wready       (commit_wready),
+      .i_axi_wdata        (i_pri_axi_wdata),
+      .i_axi_wstrb        (i_pri_axi_wstrb),
+      .i_axi_wlast        (i_pri_axi_wlast),
+      .i_axi_arvalid      (i_pri_axi_arvalid & pri_present),
+      .o_axi_arready      (commit_arready),
+      .i_axi_arid         (i_pri_axi_arid),
+      .i_axi_araddr       (i_pri_axi_araddr),
+      .i_axi_arlen        (i_pri_axi_arlen),
+      .i_axi_arsize       (i_pri_axi_arsize),
+      .i_axi_arburst      (i_pri_axi_arburst),
+      .i_axi_arlock       (i_pri_axi_arlock),
+      .i_axi_arcache      (i_pri_axi_arcache),
+      .i_axi_arprot       (i_pri_axi_arprot),
+      .i_axi_arqos        (i_pri_axi_arqos),
+      .o_m_axi_awvalid    (o_m_axi_awvalid),
+      .i_m_axi_awready    (i_m_axi_awready),
+      .o_m_axi_awid       (o_m_axi_awid),
+      .o_m_axi_awaddr     (o_m_axi_awaddr),
+      .o_m_axi_awlen      (o_m_axi_awlen),
+      .o_m_axi_awsize     (o_m_axi_awsize),
+      .o_m_axi_awburst    (o_m_axi_awburst),
+      .o_m_axi_awlock     (o_m_axi_awlock),
+      .o_m_axi_awcache    (o_m_axi_awcache),
+      .o_m_axi_awprot     (o_m_axi_awprot),
+      .o_m_axi_awqos      (o_m_axi_awqos),
+      .o_m_axi_wvalid     (o_m_axi_wvalid),
+      .i_m_axi_wready     (i_m_axi_wready),
+      .o_m_axi_wdata      (o_m_axi_wdata),
+      .o_m_axi_wstrb      (o_m_axi_wstrb),
+      .o_m_axi_wlast      (o_m_axi_wlast),
+      .o_m_axi_arvalid    (o_m_axi_arvalid),
+      .i_m_axi_arready    (i_m_axi_arready),
+      .o_m_axi_arid       (o_m_axi_arid),
+      .o_m_axi_araddr     (o_m_axi_araddr),
+      .o_m_axi_arlen      (o_m_axi_arlen),
+      .o_m_axi_arsize     (o_m_axi_arsize),
+      .o_m_axi_arburst    (o_m_axi_arburst),
+      .o_m_axi_arlock     (o_m_axi_arlock),
+      .o_m_axi_arcache    (o_m_axi_arcache),
+      .o_m_axi_arprot     (o_m_axi_arprot),
+      .o_m_axi_arqos      (o_m_axi_arqos),
+      .i_m_axi_bvalid     (i_m_axi_bvalid),
+      .i_m_axi_bready     (o_m_axi_bready),
+      .i_m_axi_rvalid     (i_m_axi_rvalid),
+      .i_m_axi_rready     (o_m_axi_rready),
+      .i_m_axi_rlast      (i_m_axi_rlast),
+      .o_idle             (egress_idle)
+  );
+
+  // Replay buffer
+  pml_replay #(
+      .WINDOW    (WINDOW),
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_replay (
+      .i_clk              (i_clk),
+      .i_rst_n            (rst_n),
+      .i_rollback_valid   (rollback_valid),
+      .i_rollback_distance(rollback_distance),
+      .i_hold             (pri_stall),
+      .i_safe_state       (safe_state),
+      .i_m_axi_rvalid     (i_m_axi_rvalid),
+      .o_m_axi_rready     (o_m_axi_rready),
+      .i_m_axi_rid        (i_m_axi_rid),
+      .i_m_axi_rdata      (i_m_axi_rdata),
+      .i_m_axi_rresp      (i_m_axi_rresp),
+      .i_m_axi_rlast      (i_m_axi_rlast),
+      .i_m_axi_bvalid     (i_m_axi_bvalid),
+      .o_m_axi_bready     (o_m_axi_bready),
+      .i_m_axi_bid        (i_m_axi_bid),
+      .i_m_axi_bresp      (i_m_axi_bresp),
+      .i_irq_valid        (i_irq_valid),
+      .o_irq_ready        (o_irq_ready),
+      .i_irq_id           (i_irq_id),
+      .o_axi_rvalid       (replay_rvalid),
+      .i_axi_rready       (i_pri_axi_rready),
+      .o_axi_rid          (replay_rid),
+      .o_axi_rdata        (replay_rdata),
+      .o_axi_rresp        (replay_rresp),
+      .o_axi_rlast        (replay_rlast),
+      .o_axi_bvalid       (replay_bvalid),
+      .i_axi_bready       (i_pri_axi_bready),
+      .o_axi_bid          (replay_bid),
+      .o_axi_bresp        (replay_bresp),
+      .o_irq_valid        (replay_irq_valid),
+      .o_irq_id           (replay_irq_id),
+      .i_irq_ack          (i_pri_irq_ack)
+  );
+
+  // Error management unit
+  pml_emu #(
+      .LOG_DEPTH(LOG_DEPTH)
+  ) u_emu (
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_rollback_valid    (rollback_valid),
+      .i_rollback_distance (rollback_distance),
+      .i_escalate_valid    (escalate_valid),
+      .i_escalate_cause    (escalate_cause),
+      .i_cmp_state_valid   (cmp_state_valid),
+      .i_cmp_output_valid  (cmp_output_valid),
+      .i_cmp_groups        (cmp_groups),
+      .i_tcm_valid         (tcm_report_valid),
+      .i_tcm_double        (tcm_report_double),
+      .i_tcm_addr          (tcm_report_addr),
+      .i_tcm_syndrome      (tcm_report_syndrome),
+      .i_link_valid        (1'b0),
+      .i_tree_fault        (tree_fault),
+      .i_selftest_period   (selftest_period),
+      .o_cmp_selftest_valid(cmp_selftest_valid),
+      .o_cmp_selftest_tree (cmp_selftest_tree),
+      .o_cmp_selftest_group(cmp_selftest_group),
+      .i_cmp_selftest_done (cmp_selftest_done),
+      .i_cmp_selftest_pass (cmp_selftest_pass),
+      .o_tcm_selftest_valid(tcm_selftest_valid),
+      .o_tcm_selftest_flip (tcm_selftest_flip),
+      .i_tcm_selftest_done (tcm_selftest_done),
+      .i_tcm_selftest_pass (tcm_selftest_pass),
+      .o_count             (error_count),
+      .i_log_index         (log_index),
+      .o_log_entry         (log_entry),
+      .o_log_fill          (log_fill),
+      .o_log_head          (log_head),
+      .o_event_rollback    (event_rollback),
+      .o_event_escalate    (event_escalate),
+      .o_event_latent      (event_latent)
+  );
+
+  // APB4 register block
+  pml_regs #(
+      .XLEN        (XLEN),
+      .ISSUE       (ISSUE),
+      .READ_PORTS  (READ_PORTS),
+      .WINDOW      (WINDOW),
+      .CSR_SLOTS   (CSR_SLOTS),
+      .COP_PORTS   (COP_PORTS),
+      .RETRY_LIMIT (RETRY_LIMIT),
+      .SAFE_TIMEOUT(SAFE_TIMEOUT),
+      .LOG_DEPTH   (LOG_DEPTH)
+  ) u_regs (
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_psel           (i_apb_psel),
+      .i_penable        (i_apb_penable),
+      .i_pwrite         (i_apb_pwrite),
+      .i_paddr          (i_apb_paddr),
+      .i_pwdata         (i_apb_pwdata),
+      .i_pstrb          (i_apb_pstrb),
+      .o_pready         (o_apb_pready),
+      .o_prdata         (o_apb_prdata),
+      .o_pslverr        (o_apb_pslverr),
+      .o_retry_limit    (retry_limit),
+      .o_safe_timeout   (safe_timeout),
+      .o_selftest_period(selftest_period),
+      .i_safe_state     (safe_state),
+      .i_safe_request   (safe_request),
+      .i_retry_count    (retry_count),
+      .i_escalate_valid (escalate_valid),
+      .i_escalate_cause (escalate_cause),
+      .i_count          (error_count),
+      .o_log_index      (log_index),
+      .i_log_entry      (log_entry),
+      .i_log_fill       (log_fill),
+      .i_log_head       (log_head),
+      .i_event_rollback (event_rollback),
+      .i_event_escalate (event_escalate),
+      .i_event_latent   (event_latent),
+      .o_irq            (o_irq)
+  );
+
+  // Inputs without a consumer yet
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    i_cop_clk,
+    i_cop_rst_n,
+    i_cop_req_ready,
+    i_cop_rsp_valid,
+    i_cop_rsp_data,
+    i_cop_rollback_valid,
+    i_cop_rollback_distance,
+    i_apb_pprot,
+    chk_csr_wr_ready_unused,
+    decision_valid_unused,
+    decision_distance_unused,
+    decision_sources_unused
+  };
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !rst_n |-> pri_stall && chk_stall && !o_m_axi_awvalid
+      && !o_m_axi_wvalid && !o_m_axi_arvalid && !o_pri_axi_awready && !o_pri_axi_wready
+      && !o_pri_axi_arready && !o_pri_csr_wr_ready);
+  a_no_broadcast_in_safe_state :
+  assert property (@(posedge i_clk) disable iff (!rst_n) safe_state |-> !rollback_valid);
+`endif
 
 endmodule
