@@ -1,0 +1,6 @@
+../../../rtl/pkg/pml_pkg.sv
+../../../rtl/common/pml_ram_ar.sv
+../../../rtl/tcm/pml_secded_dec.sv
+../../../rtl/commit/pml_secded_correct.sv
+../../../rtl/replay/pml_replay_log.sv
+../../../rtl/replay/pml_replay.sv

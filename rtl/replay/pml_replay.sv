@@ -1,0 +1,198 @@
+// Replay buffer for responses and interrupts
+
+module pml_replay
+  import pml_pkg::*;
+#(
+    parameter int WINDOW     = 8,
+    parameter int AXI_DATA_W = 128,
+    parameter int R_DEPTH    = 16,
+    parameter int B_DEPTH    = 8,
+    parameter int IRQ_DEPTH  = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic              i_rollback_valid,
+    input logic [DIST_W-1:0] i_rollback_distance,
+    input logic              i_hold,
+    input logic              i_safe_state,
+
+    // SoC side
+    input  logic                  i_m_axi_rvalid,
+    output logic                  o_m_axi_rready,
+    input  logic [  AXI_ID_W-1:0] i_m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] i_m_axi_rdata,
+    input  logic [AXI_RESP_W-1:0] i_m_axi_rresp,
+    input  logic                  i_m_axi_rlast,
+    input  logic                  i_m_axi_bvalid,
+    output logic                  o_m_axi_bready,
+    input  logic [  AXI_ID_W-1:0] i_m_axi_bid,
+    input  logic [AXI_RESP_W-1:0] i_m_axi_bresp,
+    input  logic                  i_irq_valid,
+    output logic                  o_irq_ready,
+    input  logic [  IRQ_ID_W-1:0] i_irq_id,
+
+    // Primary side
+    output logic                  o_axi_rvalid,
+    input  logic                  i_axi_rready,
+    output logic [  AXI_ID_W-1:0] o_axi_rid,
+    output logic [AXI_DATA_W-1:0] o_axi_rdata,
+    output logic [AXI_RESP_W-1:0] o_axi_rresp,
+    output logic                  o_axi_rlast,
+    output logic                  o_axi_bvalid,
+    input  logic                  i_axi_bready,
+    output logic [  AXI_ID_W-1:0] o_axi_bid,
+    output logic [AXI_RESP_W-1:0] o_axi_bresp,
+    output logic                  o_irq_valid,
+    output logic [  IRQ_ID_W-1:0] o_irq_id,
+    input  logic                  i_irq_ack,
+    output logic                  o_uncorrectable
+);
+
+  localparam int LANES = AXI_DATA_W / TCM_DATA_W;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]               id;
+    logic [AXI_DATA_W-1:0]             data;
+    logic [LANES-1:0][TCM_CHECK_W-1:0] check;
+    logic [AXI_RESP_W-1:0]             resp;
+    logic                              last;
+  } r_entry_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_RESP_W-1:0] resp;
+  } b_entry_t;
+
+  localparam int R_W = $bits(r_entry_t);
+  localparam int B_W = $bits(b_entry_t);
+
+  r_entry_t r_in;
+  r_entry_t r_out;
+  b_entry_t b_in;
+  b_entry_t b_out;
+  logic     r_uncorrectable;
+  logic     uncorrectable_r;
+
+  // R log, with check bits on each 64-bit lane of read data
+  always_comb begin
+    r_in = '{
+        id: i_m_axi_rid,
+        data: i_m_axi_rdata,
+        check: '0,
+        resp: i_m_axi_rresp,
+        last: i_m_axi_rlast
+    };
+    for (int lane = 0; lane < LANES; lane++) begin
+      r_in.check[lane] = secded_check(i_m_axi_rdata[lane*TCM_DATA_W+:TCM_DATA_W]);
+    end
+  end
+
+  pml_replay_log #(
+      .WINDOW(WINDOW),
+      .WIDTH (R_W),
+      .DEPTH (R_DEPTH)
+  ) u_r (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rollback_valid   (i_rollback_valid),
+      .i_rollback_distance(i_rollback_distance),
+      .i_hold             (i_hold),
+      .i_safe_state       (i_safe_state),
+      .i_in_valid         (i_m_axi_rvalid),
+      .o_in_ready         (o_m_axi_rready),
+      .i_in_data          (r_in),
+      .o_out_valid        (o_axi_rvalid),
+      .i_out_ready        (i_axi_rready),
+      .o_out_data         (r_out)
+  );
+
+  assign o_axi_rid = r_out.id;
+  // Correct the held read data on its way out
+  pml_secded_correct #(
+      .LANES(LANES)
+  ) u_r_correct (
+      .i_data         (r_out.data),
+      .i_check        (r_out.check),
+      .o_data         (o_axi_rdata),
+      .o_uncorrectable(r_uncorrectable)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uncorrectable_r <= 1'b0;
+    end else begin
+      uncorrectable_r <= o_axi_rvalid & i_axi_rready & ~i_rollback_valid & ~i_hold &
+          r_uncorrectable;
+    end
+  end
+
+  assign o_uncorrectable = uncorrectable_r;
+  assign o_axi_rresp = r_out.resp;
+  assign o_axi_rlast = r_out.last;
+
+  // B log
+  assign b_in = '{id: i_m_axi_bid, resp: i_m_axi_bresp};
+
+  pml_replay_log #(
+      .WINDOW(WINDOW),
+      .WIDTH (B_W),
+      .DEPTH (B_DEPTH)
+  ) u_b (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rollback_valid   (i_rollback_valid),
+      .i_rollback_distance(i_rollback_distance),
+      .i_hold             (i_hold),
+      .i_safe_state       (i_safe_state),
+      .i_in_valid         (i_m_axi_bvalid),
+      .o_in_ready         (o_m_axi_bready),
+      .i_in_data          (b_in),
+      .o_out_valid        (o_axi_bvalid),
+      .i_out_ready        (i_axi_bready),
+      .o_out_data         (b_out)
+  );
+
+  assign o_axi_bid   = b_out.id;
+  assign o_axi_bresp = b_out.resp;
+
+  // Interrupt log
+  pml_replay_log #(
+      .WINDOW(WINDOW),
+      .WIDTH (IRQ_ID_W),
+      .DEPTH (IRQ_DEPTH)
+  ) u_irq (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rollback_valid   (i_rollback_valid),
+      .i_rollback_distance(i_rollback_distance),
+      .i_hold             (i_hold),
+      .i_safe_state       (i_safe_state),
+      .i_in_valid         (i_irq_valid),
+      .o_in_ready         (o_irq_ready),
+      .i_in_data          (i_irq_id),
+      .o_out_valid        (o_irq_valid),
+      .i_out_ready        (i_irq_ack),
+      .o_out_data         (o_irq_id)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_distance_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rollback_valid |-> i_rollback_distance != '0 && 32'(i_rollback_distance) <= WINDOW)
+  else $error("rollback distance %0d outside 1 to %0d", i_rollback_distance, WINDOW);
+
+  a_nothing_in_safe_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_safe_state |-> !o_axi_rvalid && !o_axi_bvalid && !o_irq_valid)
+  else $error("presentation to the core in the safe state");
+
+  a_drain_in_safe_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_safe_state
+  ) && i_safe_state |-> o_m_axi_rready && o_m_axi_bready && o_irq_ready)
+  else $error("SoC-side ready low in the safe state");
+`endif
+
+endmodule
