@@ -1,0 +1,210 @@
+Boundary tests
+--------------
+
+The boundary tests check the block where it meets modules that cannot roll
+back: the commit buffer on the AXI4 egress, the replay buffer for R beats, B
+responses and SoC interrupts, and the TCM checker. They run at the top level of
+both builds, each on a fixed seed, and every check is made at the ports against
+the rules of the interface specification.
+
+Testbench
+~~~~~~~~~
+
+The primary channel is driven by a scripted core. It works through lists of
+AW, W and AR requests and TCM reads, each released at a program step, and it
+takes responses and interrupts with a seeded readiness per step. Its state is
+the program step and its position in each list. It saves that state every cycle
+and goes back to the state of cycle k - C on a broadcast, so the replay repeats
+the first pass. The checker is given exactly what the primary presented two
+cycles earlier. A fault is injected by changing that copy in one cycle, which
+the comparator reports like a real mismatch.
+
+The SoC side is a cocotbext-axi subordinate on the egress with a memory behind
+it, an interrupt source and a TCM model. The subordinate gets a seeded random
+pause on every ready and on the B and R valids, which also gives a random
+response latency. The TCM holds 64-bit words with their check bits, computed by
+the testbench's own (72,64) encoder, and answers each request in the next
+cycle. Writes to the TCM window of the egress (0x4000_0000, eight bytes a word)
+change the TCM words. The coprocessor ports are held idle with their clocks
+running at 250 MHz and their resets released, and APB is idle apart from
+diagnostic reads.
+
+The boundary model is the reference for everything the tests check. It reads
+the ports every cycle and predicts each egress transfer from the primary's
+handshakes and the broadcasts, each delivery to the primary from the SoC-side
+arrivals, and each TCM word from the codeword and the correction entries.
+
+.. list-table:: Rules checked by the boundary model
+   :header-rows: 1
+
+   * - Area
+     - Rule
+   * - Egress
+     - Each AW, W and AR leaves in handshake order with its payload, never
+       before h + N, and exactly in h + N when it is at the head of its queue
+       (a broadcast in h + N may withhold it). A valid stays high with a
+       stable payload until accepted. A rolled-back entry never leaves. The
+       first beat of a burst follows its AW.
+   * - Core-side readies
+     - A core-side ready is low only when its queue holds N + 1 entries or
+       more.
+   * - Replay
+     - Each presentation is the oldest undelivered log entry and arrived at
+       least a cycle earlier. A rollback presents the deliveries of
+       k - C to k - 1 again, in order. A SoC-side ready is low only with the
+       log at the highest occupancy seen in the test.
+   * - Checker inputs
+     - Every AXI, TCM and interrupt presentation to the checker equals the
+       primary's of two cycles earlier.
+   * - TCM
+     - The request passes straight through. The data is the raw word, the
+       corrected word on a hit of a correction entry, or a poisoned word on a
+       hit of a poison entry. In k + 1 the primary gets the word of k - C. An
+       error in a read that is not discarded is followed by a broadcast with
+       C of at least 3. An entry is hit by requests up to cycle b + N - 1,
+       where b is the broadcast that followed its report, and never from
+       b + N + 1 on.
+   * - Safe state
+     - No new AW or AR is presented. A burst whose AW was presented ends with
+       all-zero beats through WLAST. Nothing is presented to either channel.
+       ``o_safe_state_req`` rises within two cycles of the egress going idle,
+       or of the timeout, never earlier, and stays high.
+   * - Reset
+     - Readies and valids are low from the third edge of a reset, and nothing
+       from before the reset appears on the egress or at the core.
+
+Causing rollbacks
+~~~~~~~~~~~~~~~~~
+
+You cause every rollback from stimulus, so the test knows the broadcast cycle
+and the distance in advance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Broadcast
+   * - Checker state changed in its copy of primary cycle t
+     - t + 3, C = 4
+   * - Checker read address changed in its copy of primary cycle t
+     - t + 4, C = 4
+   * - One or two codeword bits flipped on a TCM read requested in cycle q
+     - q + 3, C = 3
+   * - Checker state changed in its copy of cycle k + 1 after a TCM rollback
+     - k + 4, C = 8 (exactly N in Large)
+   * - Read address changed in every cycle
+     - Retries, then escalation
+
+The random tests place faults at least 2N + 8 cycles apart and wait for each
+rollback before the next fault, so that no random fault makes a retry or lands
+on a restored state.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it does
+   * - ``egress_sustained``
+     - Sends 48 four-beat bursts with the egress always ready. Measures one
+       beat per cycle at the core and on the egress and an added latency of
+       exactly N for every beat, and checks that no core-side ready falls.
+   * - ``egress_address_ahead``
+     - Sends 24 AWs back to back ahead of their data and checks each AW at
+       exactly h + N.
+   * - ``egress_backpressure_rollbacks``
+     - Random writes, reads and TCM reads under 30 % backpressure on every
+       egress channel, with random rollbacks of 3 and 4.
+   * - ``egress_stalled``
+     - Holds the egress AW and W channels while the core sends a beat per
+       cycle, reports the occupancy at which the ready falls, then releases
+       the egress and checks that every beat leaves.
+   * - ``replay_full_log_rollback_n``
+     - Fills the R log until the SoC-side ready falls, takes one beat in cycle
+       d, rolls back exactly N in cycle d + N and again during the replay,
+       with a write beat per cycle across both rollbacks.
+   * - ``replay_exactly_once``
+     - Random R, B and interrupt traffic with seeded core readiness and random
+       rollbacks. The responses and interrupts consumed in the committed
+       execution must equal the SoC's, in order.
+   * - ``tcm_single_flip``, ``tcm_double_flip``, ``tcm_check_bit_flip``
+     - Flip a data bit, two bits or a check bit on one read, with another
+       address requested in the broadcast cycle. The replayed read gets the
+       corrected or poisoned word in both channels, and a read after the word
+       is rewritten through the egress gets the new word.
+   * - ``tcm_rollback_between_request_and_data``
+     - Rolls back to the data cycle of a read after the word has changed in
+       the TCM, and checks that the replayed cycle gets the original word.
+   * - ``tcm_entry_expiry``
+     - Steers the replay away from the flipped address, then reads it in
+       k + N + 1 after a change behind the block and again after a write
+       through the egress. Both reads get the new word.
+   * - ``safe_state_write_burst``
+     - Holds the egress W channel three beats into a 16-beat burst and
+       escalates. The burst and the next one whose AW left end with zero
+       beats through WLAST, and the write responses are taken.
+   * - ``safe_state_read_burst``
+     - Escalates during a 16-beat read burst on a slow R channel. The
+       remaining beats are taken and dropped before the safe-state request.
+   * - ``safe_state_timeout``
+     - Withholds the write response after escalation, so the safe-state
+       request comes from the timeout of 1024 cycles.
+   * - ``reset_with_uncommitted_writes``
+     - Resets the core domain under a beat per cycle of writes, then presents
+       an AW, a W, an AR and a TCM read in cycle 0. The AW must leave in
+       cycle N.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is printed by the test named beside it, which fails if the
+point is not reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - One write beat per cycle for 192 cycles with latency N
+     - ``egress_sustained``
+   * - Core-side ready falls with the egress stalled
+     - ``egress_stalled``
+   * - AW, W and AR entries squashed by a rollback
+     - ``egress_backpressure_rollbacks``
+   * - Write beat squashed in its cycle h + N by a rollback of N
+     - ``replay_full_log_rollback_n``
+   * - SoC-side R ready low with the log full
+     - ``replay_full_log_rollback_n``
+   * - Delivery rewound in the cycle it would have been freed
+     - ``replay_full_log_rollback_n``
+   * - R, B and interrupt deliveries presented again after a rollback
+     - ``replay_exactly_once``
+   * - Single, double and check-bit TCM errors, each with C = 3
+     - ``tcm_single_flip``, ``tcm_double_flip``, ``tcm_check_bit_flip``
+   * - Word of cycle k - C presented in k + 1
+     - ``tcm_rollback_between_request_and_data``
+   * - Correction entry expired without a replayed read
+     - ``tcm_entry_expiry``
+   * - Zero-strobe completion of a begun burst in the safe state
+     - ``safe_state_write_burst``
+   * - Safe-state request after the egress goes idle, and after the timeout
+     - ``safe_state_read_burst``, ``safe_state_timeout``
+   * - Uncommitted writes dropped by a core reset
+     - ``reset_with_uncommitted_writes``
+
+Running and debugging
+~~~~~~~~~~~~~~~~~~~~~
+
+``make test`` runs each test module in both builds. Each test prints its
+progress and stops with a watchdog error if it runs past its cycle limit. A
+model mismatch is reported as the cycle, the rule, the expected value and the
+value seen. If you set ``PML_TRACE=1`` in the environment, the testbench also
+prints one line per cycle with the broadcasts, stalls, handshakes on both
+sides and the TCM traffic.
+
+The seeds are fixed at the top of each test module. To try another seed,
+change it there. The tests whose failures are open are in the known-issues
+list with their reasons.
