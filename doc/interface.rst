@@ -413,7 +413,8 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   The retry count clears when N + 1 cycles pass without a broadcast. A rollback
   that would take the count above ``RETRY_LIMIT`` escalates instead, so with
   the default limit of 2 the fourth rollback in a row escalates.
-- A sparse-buffer overflow escalates.
+- A sparse-buffer overflow escalates, and so does a double upset in the W or
+  R data held at the boundary.
 
 Retries are counted across N + 1 cycles, not N, because a fault that repeats on
 every replay is reported five cycles after each broadcast. In the Small build a
@@ -501,8 +502,11 @@ requests go only to the comparator.
 - The first W beat of a burst is not presented before the AW of that burst has
   been presented. W beats may still be handshaked on the core side before their
   AW.
+- At most Q presented AWs may still owe W beats on the egress, where Q is the
+  queue depth (16 in Large, 8 in Small), and at most 255 writes and 255 reads
+  may be outstanding. A further AW or AR waits, so its latency then exceeds N.
 - Each queue's core-side ready comes from its registered occupancy. Each queue
-  holds at least N + 1 entries plus the egress slack, so the ready never falls
+  holds Q entries, at least N + 1 plus the egress slack, so the ready never falls
   while the egress accepts a beat every cycle. With the egress stalled, the
   ready falls when the queue is full, and nothing is lost.
 
@@ -606,7 +610,7 @@ are also in the C header ``sw/pml_regs.h``.
      - RO
      - [0] safe state, [1] safe-state request, [7:4] retry count,
        [10:8] cause of the escalation (0 none, 1 distance, 2 retry limit,
-       3 overflow, 4 target before reset, 5 link)
+       3 overflow, 4 target before reset, 5 link, 6 held data)
    * - 0x018
      - ``IRQ_STATUS``
      - W1C
@@ -682,5 +686,9 @@ Limitations
   file is seen by the comparator when the word is read, but the rollback
   restores the same word. The error repeats on every replay until the retry
   limit escalates it. This release does not correct stored state.
-- The commit buffer, the replay logs and the shadow ring hold their data
-  without check bits. An upset in a held entry is not detected.
+- The W data held in the commit buffer and the R data held in the replay log
+  carry SECDED check bits on every 64-bit lane. A single upset is corrected as
+  the beat leaves. A double upset escalates, and the W beat that carries it
+  leaves with all strobes low. The other held fields (AW and AR requests,
+  strobes, WLAST, R and B identifiers and responses, interrupt identifiers)
+  and the shadow ring hold no check bits, so an upset there is not detected.

@@ -47,6 +47,7 @@
 #define PML_CAUSE_OVERFLOW 3u
 #define PML_CAUSE_RESET    4u
 #define PML_CAUSE_LINK     5u
+#define PML_CAUSE_DATA     6u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define PML_IRQ_ROLLBACK (1u << 0)

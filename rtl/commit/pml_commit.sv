@@ -290,6 +290,8 @@ module pml_commit
   );
 
   // Correct the held write data on its way out
+  // A beat with an uncorrectable lane leaves with no strobes, so the bad data
+  // writes nothing while the coordinator escalates.
   pml_secded_correct #(
       .LANES(LANES)
   ) u_w_correct (
@@ -324,7 +326,7 @@ module pml_commit
       o_m_axi_wlast = (beat_r == burst_len);
     end else begin
       o_m_axi_wdata = w_data;
-      o_m_axi_wstrb = w_out.strb;
+      o_m_axi_wstrb = w_uncorrectable ? '0 : w_out.strb;
       o_m_axi_wlast = w_out.last;
     end
   end

@@ -146,7 +146,8 @@ package pml_pkg;
     ESC_RETRY    = 3'd2,
     ESC_OVERFLOW = 3'd3,
     ESC_RESET    = 3'd4,
-    ESC_LINK     = 3'd5
+    ESC_LINK     = 3'd5,
+    ESC_DATA     = 3'd6
   } escalate_e;
 
   // Single-error-correcting, double-error-detecting (72,64) code
