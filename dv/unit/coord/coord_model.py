@@ -1,0 +1,179 @@
+"""Cycle model of the rollback coordinator, kept in absolute cycle numbers."""
+
+from dataclasses import dataclass, field
+
+CMP_AGE = 3
+DIST_MAX = 15
+
+# Escalation causes
+ESC_NONE = 0
+ESC_DISTANCE = 1
+ESC_RETRY = 2
+ESC_OVERFLOW = 3
+ESC_RESET = 4
+ESC_LINK = 5
+
+# Decision source bits
+SRC_CMP_STATE = 0
+SRC_CMP_OUTPUT = 1
+SRC_TCM = 2
+SRC_LINK = 4
+SRC_OVERFLOW = 5
+
+
+@dataclass
+class Reports:
+    state: bool = False
+    output: bool = False
+    tcm: bool = False
+    tcm_age: int = 0
+    links: list = field(default_factory=list)  # (valid, age) a port
+    overflow: bool = False
+
+
+class CoordModel:
+    def __init__(self, window, link_ports):
+        self.window = window
+        self.link_ports = link_ports
+        self.map_depth = window + 4
+        self.reset()
+
+    def reset(self):
+        self.cycle = 0
+        self.broadcasts = {}  # cycle -> C
+        self.discarded = set()
+        self.retry_count = 0
+        self.safe = False
+        self.escalated_at = None
+        self.safe_request = False
+        self.escalate_pulse = False
+        self.escalate_cause = ESC_NONE
+        self.decision_valid = False
+        self.decision_distance = 0
+        self.decision_sources = 0
+        self.log = []
+
+    # Outputs presented in the current cycle
+    def outputs(self):
+        r = self.cycle
+        c = self.broadcasts.get(r)
+        chk = c is not None and c >= 2
+        held = r < 2 or (r - 1) in self.broadcasts or (r - 2) in self.broadcasts
+        return {
+            "o_rollback_valid": int(c is not None),
+            "o_rollback_distance": c or 0,
+            "o_chk_rollback_valid": int(chk),
+            "o_chk_rollback_distance": c - 2 if chk else 0,
+            "o_pri_stall": int(self.safe),
+            "o_chk_stall": int(self.safe or held),
+            "o_safe_state": int(self.safe),
+            "o_safe_request": int(self.safe_request),
+            "o_decision_valid": int(self.decision_valid),
+            "o_decision_distance": self.decision_distance,
+            "o_decision_sources": self.decision_sources,
+            "o_escalate_valid": int(self.escalate_pulse),
+            "o_escalate_cause": self.escalate_cause,
+            "o_retry_count": self.retry_count,
+        }
+
+    def _discarded_now(self, x):
+        """Discarded as far as the map reaches, current broadcast included."""
+        r = self.cycle
+        if r - x > self.map_depth:
+            return False
+        if x in self.discarded:
+            return True
+        c = self.broadcasts.get(r)
+        return c is not None and r - c <= x <= r
+
+    def _target_of_state_report(self):
+        """Return (target, orphan) or None when the report is dropped."""
+        r = self.cycle
+        x = r - CMP_AGE
+        if x in self.broadcasts:
+            target = x - self.broadcasts[x] - 1
+            for k, c in self.broadcasts.items():
+                if x < k <= r and k - c <= target:
+                    return None
+            return target, target in self.broadcasts
+        if self._discarded_now(x):
+            return None
+        return x, False
+
+    def step(self, rep, retry_limit, safe_timeout, egress_idle):
+        """Advance one cycle with the reports of this cycle."""
+        r = self.cycle
+        window = self.window
+        active = not self.safe
+
+        # Keep the reports about live work
+        kept = []  # (source bit, target, is_link)
+        orphan = False
+        if active:
+            if rep.state:
+                res = self._target_of_state_report()
+                if res is not None:
+                    kept.append((SRC_CMP_STATE, res[0], False))
+                    orphan = orphan or res[1]
+            if rep.output and not self._discarded_now(r - CMP_AGE):
+                kept.append((SRC_CMP_OUTPUT, r - CMP_AGE, False))
+            if rep.tcm and not self._discarded_now(r - rep.tcm_age):
+                kept.append((SRC_TCM, r - rep.tcm_age, False))
+            for valid, age in rep.links:
+                if valid and not self._discarded_now(r - age):
+                    kept.append((SRC_LINK, r - age, True))
+
+        sources = 0
+        for src, _, _ in kept:
+            sources |= 1 << src
+        if active and rep.overflow:
+            sources |= 1 << SRC_OVERFLOW
+
+        distance = 0
+        cause = ESC_NONE
+        if kept:
+            oldest = min(t for _, t, _ in kept)
+            distance = min(r + 1 - oldest, DIST_MAX)
+            if any(t < 0 for _, t, _ in kept):
+                cause = ESC_RESET
+            elif orphan or any(r + 1 - t > window for _, t, link in kept if not link):
+                cause = ESC_DISTANCE
+            elif any(r + 1 - t > window for _, t, link in kept if link):
+                cause = ESC_LINK
+        if active and rep.overflow:
+            cause = ESC_OVERFLOW
+
+        last = max(self.broadcasts) if self.broadcasts else None
+        retry = last is not None and (r + 1) - last <= window + 1
+        if kept and cause == ESC_NONE and retry and self.retry_count + 1 > retry_limit:
+            cause = ESC_RETRY
+
+        rollback = bool(kept) and cause == ESC_NONE
+        escalate = active and cause != ESC_NONE
+
+        # Safe-state request, from the state of this cycle
+        if self.safe and (egress_idle or r - self.escalated_at >= safe_timeout):
+            self.safe_request = True
+
+        # Register the decision
+        if self.broadcasts.get(r) is not None:
+            c = self.broadcasts[r]
+            self.discarded.update(range(r - c, r + 1))
+        if rollback:
+            self.broadcasts[r + 1] = r + 1 - oldest
+            self.retry_count = self.retry_count + 1 if retry else 0
+            self.log.append(("rollback", r + 1, r + 1 - oldest))
+        elif last is None or r - last >= window + 1:
+            self.retry_count = 0
+
+        self.escalate_pulse = escalate
+        if escalate:
+            self.safe = True
+            self.escalated_at = r
+            self.escalate_cause = cause
+            self.log.append(("escalate", r + 1, cause))
+
+        self.decision_valid = rollback or escalate
+        self.decision_distance = distance
+        self.decision_sources = sources
+        self.cycle = r + 1

@@ -1,0 +1,4 @@
+../../../rtl/pkg/pml_pkg.sv
+../../../rtl/coord/pml_coord.sv
+-GWINDOW=4
+-GLINK_PORTS=1

@@ -1,0 +1,508 @@
+"""Unit tests of the rollback coordinator against its cycle model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from coord_model import (
+    CMP_AGE,
+    ESC_DISTANCE,
+    ESC_LINK,
+    ESC_OVERFLOW,
+    ESC_RESET,
+    ESC_RETRY,
+    CoordModel,
+    Reports,
+)
+
+SEED = 20260
+AGE_W = 5
+DEFAULT_LIMIT = 2
+DEFAULT_TIMEOUT = 1024
+
+
+class Harness:
+    """Drives one cycle at a time and checks every output against the model."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.window = int(dut.WINDOW.value)
+        self.link_ports = int(dut.LINK_PORTS.value)
+        self.model = CoordModel(self.window, self.link_ports)
+        self.limit = DEFAULT_LIMIT
+        self.timeout = DEFAULT_TIMEOUT
+        self.idle = False
+        self.in_reset = False
+
+    async def start(self):
+        self.dut.i_rst_n.value = 0
+        cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        await self.reset()
+
+    def _drive(self, rep, rst_n):
+        dut = self.dut
+        dut.i_rst_n.value = rst_n
+        dut.i_cmp_state_valid.value = int(rep.state)
+        dut.i_cmp_output_valid.value = int(rep.output)
+        dut.i_tcm_valid.value = int(rep.tcm)
+        dut.i_tcm_age.value = rep.tcm_age
+        links = rep.links + [(False, 0)] * (self.link_ports - len(rep.links))
+        valid = 0
+        ages = 0
+        for p, (v, a) in enumerate(links):
+            valid |= int(v) << p
+            ages |= a << (p * AGE_W)
+        dut.i_link_valid.value = valid
+        dut.i_link_age.value = ages
+        dut.i_overflow.value = int(rep.overflow)
+        dut.i_retry_limit.value = self.limit
+        dut.i_safe_timeout.value = self.timeout
+        dut.i_egress_idle.value = int(self.idle)
+
+    def _read(self, names=None):
+        names = names or self.model.outputs()
+        return {name: int(getattr(self.dut, name).value) for name in names}
+
+    async def cycle(self, rep=None, rst_n=1):
+        """Present one cycle of inputs, check the outputs, advance the model."""
+        rep = rep or Reports()
+        await FallingEdge(self.dut.i_clk)
+        self._drive(rep, rst_n)
+        await Timer(1, unit="ns")
+        if not rst_n:
+            # Registers are unknown until the first reset edge
+            seen = self._read(None if self.in_reset else ["o_pri_stall", "o_chk_stall"])
+            assert seen["o_pri_stall"] == 1 and seen["o_chk_stall"] == 1, "stalls low in reset"
+            if self.in_reset:
+                self._check(seen, only_reset=True)
+            self.model.reset()
+            self.in_reset = True
+            return seen
+        self.in_reset = False
+        seen = self._read()
+        self._check(seen)
+        self.model.step(rep, self.limit, self.timeout, self.idle)
+        return seen
+
+    def _check(self, seen, only_reset=False):
+        want = self.model.outputs()
+        if only_reset:
+            want = dict(want, o_pri_stall=1, o_chk_stall=1)
+        bad = {k: (seen[k], want[k]) for k in want if seen[k] != want[k]}
+        assert not bad, f"cycle {self.model.cycle}: (seen, expected) {bad}"
+
+    async def reset(self, cycles=3):
+        for _ in range(cycles):
+            await self.cycle(rst_n=0)
+
+    async def run_to(self, cycle):
+        while self.model.cycle < cycle:
+            await self.cycle()
+
+    async def idle_cycles(self, count):
+        for _ in range(count):
+            await self.cycle()
+
+    @property
+    def now(self):
+        return self.model.cycle
+
+
+async def setup(dut):
+    h = Harness(dut)
+    await h.start()
+    dut._log.info("window %d, link ports %d", h.window, h.link_ports)
+    return h
+
+
+def link_report(h, port, age):
+    links = [(False, 0)] * h.link_ports
+    links[port] = (True, age)
+    return links
+
+
+@cocotb.test()
+async def single_reports(dut):
+    """One report of every source and age gives C = age + 1 or escalates."""
+    h = await setup(dut)
+    sources = ["state", "output", "tcm"] + [f"link{p}" for p in range(h.link_ports)]
+    for source in sources:
+        ages = [CMP_AGE] if source in ("state", "output") else range(0, h.window + 3)
+        for age in ages:
+            await h.reset()
+            await h.run_to(40)
+            if source == "state":
+                rep = Reports(state=True)
+            elif source == "output":
+                rep = Reports(output=True)
+            elif source == "tcm":
+                rep = Reports(tcm=True, tcm_age=age)
+            else:
+                rep = Reports(links=link_report(h, int(source[4:]), age))
+            await h.cycle(rep)
+            seen = await h.cycle()
+            if age + 1 <= h.window:
+                assert seen["o_rollback_valid"] == 1, f"{source} age {age}: no broadcast"
+                assert seen["o_rollback_distance"] == age + 1
+            else:
+                assert seen["o_rollback_valid"] == 0
+                assert seen["o_escalate_valid"] == 1
+                want = ESC_LINK if source.startswith("link") else ESC_DISTANCE
+                assert seen["o_escalate_cause"] == want
+            await h.idle_cycles(h.window + 4)
+        dut._log.info("source %s checked", source)
+
+
+@cocotb.test()
+async def same_cycle_reports(dut):
+    """Two reports in one cycle: the older suspect cycle wins."""
+    h = await setup(dut)
+    pairs = [
+        (Reports(tcm=True, tcm_age=2, output=True), 4),
+        (Reports(tcm=True, tcm_age=0, state=True), 4),
+        (Reports(output=True, links=link_report(h, 0, h.window - 1)), h.window),
+        (Reports(tcm=True, tcm_age=1, links=link_report(h, h.link_ports - 1, 0)), 2),
+        (Reports(state=True, output=True), 4),
+    ]
+    for rep, want in pairs:
+        await h.reset()
+        await h.run_to(50)
+        await h.cycle(rep)
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want
+        assert seen["o_decision_valid"] == 1 and seen["o_decision_distance"] == want
+        await h.idle_cycles(h.window + 4)
+    dut._log.info("larger distance wins in %d pairs", len(pairs))
+
+
+@cocotb.test()
+async def discarded_work_dropped(dut):
+    """Reports that name a discarded cycle are dropped, the rest are kept."""
+    h = await setup(dut)
+    for c in (1, 3, h.window):
+        for offset in range(0, 3):
+            for x_back in range(0, c + 1):
+                # Broadcast in k with distance c, report in k + offset on k - x_back
+                await h.reset(1)
+                await h.run_to(40)
+                await h.cycle(Reports(tcm=True, tcm_age=c - 1))
+                k = h.now
+                await h.run_to(k + offset)
+                age = h.now - (k - x_back)
+                await h.cycle(Reports(tcm=True, tcm_age=age))
+                seen = await h.cycle()
+                assert seen["o_rollback_valid"] == 0, (c, offset, x_back)
+                assert seen["o_decision_valid"] == 0
+        dut._log.info("distance %d: reports on cycles k - %d .. k dropped", c, c)
+
+    # The cycle just before the restore target is live
+    await h.reset()
+    await h.run_to(40)
+    await h.cycle(Reports(tcm=True, tcm_age=1))
+    k = h.now
+    await h.cycle(Reports(tcm=True, tcm_age=3))
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == 4
+    assert h.model.broadcasts == {k: 2, k + 1: 4}
+
+
+@cocotb.test()
+async def discarded_sweep(dut):
+    """Every age against every recent broadcast, drop or keep as the model says."""
+    h = await setup(dut)
+    checked = 0
+    for c in range(1, h.window + 1):
+        for delay in range(0, 4):
+            for age in range(0, h.window + 5):
+                for kind in ("tcm", "output", "link"):
+                    if kind == "output" and age != CMP_AGE:
+                        continue
+                    await h.reset(1)
+                    await h.run_to(40)
+                    await h.cycle(Reports(tcm=True, tcm_age=c - 1))
+                    await h.idle_cycles(delay)
+                    if kind == "tcm":
+                        rep = Reports(tcm=True, tcm_age=age)
+                    elif kind == "output":
+                        rep = Reports(output=True)
+                    else:
+                        rep = Reports(links=link_report(h, 0, age))
+                    await h.cycle(rep)
+                    await h.idle_cycles(2)
+                    checked += 1
+    dut._log.info("%d report placements checked", checked)
+
+
+@cocotb.test()
+async def restored_state_report(dut):
+    """A state mismatch in the first cycle after a restore names the cycle before the snapshot."""
+    h = await setup(dut)
+    n = h.window
+    for c_first in (1, 2, 3, 4):
+        await h.reset()
+        await h.run_to(40)
+        if c_first == 4:
+            await h.cycle(Reports(output=True))
+        else:
+            await h.cycle(Reports(tcm=True, tcm_age=c_first - 1))
+        k = h.now
+        await h.idle_cycles(3)  # broadcast k, checker held in k + 1 and k + 2
+        assert h.now == k + 3
+        await h.cycle(Reports(state=True))
+        seen = await h.cycle()
+        want = c_first + 5
+        if want <= n:
+            assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want
+        else:
+            assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == ESC_DISTANCE
+        dut._log.info("restore distance %d: state report gives %d", c_first, want)
+        await h.idle_cycles(n + 4)
+
+    # Snapshot produced by an earlier broadcast cycle: escalate
+    await h.reset()
+    await h.run_to(40)
+    await h.cycle(Reports(tcm=True, tcm_age=2))  # broadcast k1, C = 3
+    k1 = h.now
+    await h.run_to(k1 + 3)
+    await h.cycle(Reports(tcm=True, tcm_age=2))  # broadcast k2 = k1 + 4, C = 3
+    k2 = h.now
+    assert k2 == k1 + 4 and h.model.broadcasts.get(k2) == 3
+    await h.run_to(k2 + 3)
+    await h.cycle(Reports(state=True))
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 0 and seen["o_escalate_valid"] == 1
+    assert seen["o_escalate_cause"] == ESC_DISTANCE
+    dut._log.info("state report on a snapshot from a broadcast cycle escalates")
+
+    # Restore undone by a later broadcast: drop
+    if n >= 8:
+        await h.reset()
+        await h.run_to(40)
+        await h.cycle(Reports(tcm=True, tcm_age=0))  # broadcast k1, C = 1
+        k1 = h.now
+        await h.run_to(k1 + 2)
+        await h.cycle(Reports(links=link_report(h, 0, 6)))  # broadcast k1 + 3, C = 7
+        await h.cycle(Reports(state=True))
+        seen = await h.cycle()
+        assert seen["o_escalate_valid"] == 0
+        assert seen["o_rollback_valid"] == 0, "state report about undone restore kept"
+        dut._log.info("state report about an undone restore is dropped")
+
+
+@cocotb.test()
+async def reports_after_reset(dut):
+    """Reports in the first cycles after reset: a target before cycle 0 escalates."""
+    h = await setup(dut)
+    cases = [
+        (0, Reports(tcm=True, tcm_age=0), None),
+        (0, Reports(tcm=True, tcm_age=1), ESC_RESET),
+        (1, Reports(tcm=True, tcm_age=2), ESC_RESET),
+        (2, Reports(tcm=True, tcm_age=2), None),
+        (2, Reports(state=True), ESC_RESET),
+        (3, Reports(state=True), None),
+        (3, Reports(output=True), None),
+        (2, Reports(output=True), ESC_RESET),
+        (0, Reports(links=link_report(h, 0, 1)), ESC_RESET),
+    ]
+    for at, rep, cause in cases:
+        await h.reset()
+        await h.run_to(at)
+        seen = await h.cycle(rep)
+        assert seen["o_chk_stall"] == (1 if at < 2 else 0)
+        seen = await h.cycle()
+        if cause is None:
+            assert seen["o_rollback_valid"] == 1
+        else:
+            assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == cause
+        await h.idle_cycles(4)
+    dut._log.info("%d reset cases checked", len(cases))
+
+
+async def periodic_reports(h, period, count, rep_fn):
+    """Give a report every period cycles and collect broadcasts and escalations."""
+    events = []
+    for i in range(count):
+        seen = await h.cycle(rep_fn())
+        for _ in range(period - 1):
+            seen = await h.cycle()
+            if seen["o_rollback_valid"]:
+                events.append(("rollback", seen["o_retry_count"]))
+            if seen["o_escalate_valid"]:
+                events.append(("escalate", seen["o_escalate_cause"]))
+    return events
+
+
+@cocotb.test()
+async def retry_limit(dut):
+    """Re-reports within N + 1 cycles count as retries and escalate past the limit."""
+    h = await setup(dut)
+    n = h.window
+    for limit in (0, 1, 2, 3):
+        h.limit = limit
+        # Persistent upset: the output group re-reports every N + 1 cycles
+        await h.reset()
+        await h.run_to(40)
+        events = await periodic_reports(h, n + 1, limit + 3, lambda: Reports(output=True))
+        rollbacks = [e for e in events if e[0] == "rollback"]
+        assert [e[1] for e in rollbacks] == list(range(limit + 1)), events
+        assert events[limit + 1] == ("escalate", ESC_RETRY), events
+        dut._log.info("limit %d: %d rollbacks then escalation", limit, len(rollbacks))
+
+        # One cycle more between reports clears the count
+        await h.reset()
+        await h.run_to(40)
+        events = await periodic_reports(h, n + 2, limit + 4, lambda: Reports(output=True))
+        assert all(e == ("rollback", 0) for e in events), events
+
+    # The five-cycle re-report pattern of a state upset
+    h.limit = DEFAULT_LIMIT
+    await h.reset()
+    await h.run_to(40)
+    events = await periodic_reports(h, 5, 6, lambda: Reports(state=True))
+    if n + 1 >= 5:
+        assert events[:3] == [("rollback", 0), ("rollback", 1), ("rollback", 2)], events
+        assert events[3] == ("escalate", ESC_RETRY), events
+    dut._log.info("five-cycle pattern: %s", events)
+
+
+@cocotb.test()
+async def distance_and_overflow(dut):
+    """A distance above N, a link past the window and an overflow escalate."""
+    h = await setup(dut)
+    n = h.window
+    cases = [
+        (Reports(tcm=True, tcm_age=n), ESC_DISTANCE),
+        (Reports(tcm=True, tcm_age=31), ESC_DISTANCE),
+        (Reports(links=link_report(h, h.link_ports - 1, n)), ESC_LINK),
+        (Reports(overflow=True), ESC_OVERFLOW),
+        (Reports(overflow=True, output=True), ESC_OVERFLOW),
+        (Reports(output=True, links=link_report(h, 0, n + 1), tcm=True, tcm_age=n), ESC_DISTANCE),
+    ]
+    for rep, cause in cases:
+        await h.reset()
+        await h.run_to(40)
+        await h.cycle(rep)
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == 0
+        assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == cause
+        assert seen["o_safe_state"] == 1 and seen["o_pri_stall"] == 1 and seen["o_chk_stall"] == 1
+        # No broadcast once safe
+        for _ in range(10):
+            seen = await h.cycle(Reports(output=True, tcm=True, tcm_age=1))
+            assert seen["o_rollback_valid"] == 0 and seen["o_safe_state"] == 1
+    dut._log.info("%d escalation cases checked", len(cases))
+
+
+@cocotb.test()
+async def safe_request(dut):
+    """The safe-state request follows egress idle or the timeout and holds until reset."""
+    h = await setup(dut)
+    # Egress idle after a few cycles
+    h.timeout = 100
+    await h.run_to(40)
+    await h.cycle(Reports(overflow=True))
+    start = h.now
+    for i in range(8):
+        h.idle = i >= 5
+        seen = await h.cycle()
+        assert seen["o_safe_request"] == (1 if i >= 6 else 0), (i, seen)
+    h.idle = False
+    await h.idle_cycles(20)
+    assert int(dut.o_safe_request.value) == 1
+    dut._log.info("request on egress idle, escalation at %d", start)
+
+    # Timeout
+    for timeout in (0, 1, 7, 30):
+        h.timeout = timeout
+        await h.reset()
+        await h.run_to(40)
+        await h.cycle(Reports(overflow=True))
+        s = h.now  # first cycle of the safe state
+        rise = None
+        for _ in range(timeout + 5):
+            seen = await h.cycle()
+            if seen["o_safe_request"] and rise is None:
+                rise = h.now - 1
+        assert rise == s + max(timeout, 1), (timeout, s, rise)
+        dut._log.info("timeout %d: request %d cycles after escalation", timeout, rise - s)
+
+    # Reset clears it, with an access in the first cycle after reset
+    await h.reset()
+    seen = await h.cycle(Reports(tcm=True, tcm_age=0))
+    assert seen["o_safe_request"] == 0 and seen["o_safe_state"] == 0
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == 1
+
+
+@cocotb.test()
+async def checker_command(dut):
+    """The checker gets C - 2 for C >= 2 and is held for two cycles after each broadcast."""
+    h = await setup(dut)
+    await h.reset()
+    seen = await h.cycle()
+    assert seen["o_chk_stall"] == 1 and seen["o_pri_stall"] == 0
+    seen = await h.cycle()
+    assert seen["o_chk_stall"] == 1
+    seen = await h.cycle()
+    assert seen["o_chk_stall"] == 0
+    for c in range(1, h.window + 1):
+        await h.run_to(h.now + h.window + 3)
+        await h.cycle(Reports(tcm=True, tcm_age=c - 1))
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] and seen["o_rollback_distance"] == c
+        assert seen["o_chk_rollback_valid"] == (1 if c >= 2 else 0)
+        assert seen["o_chk_rollback_distance"] == (c - 2 if c >= 2 else 0)
+        assert seen["o_chk_stall"] == 0
+        for _ in range(2):
+            seen = await h.cycle()
+            assert seen["o_chk_stall"] == 1 and seen["o_pri_stall"] == 0
+        seen = await h.cycle()
+        assert seen["o_chk_stall"] == 0
+        h.limit = 15
+    dut._log.info("checker command for C = 1..%d", h.window)
+
+    # Back-to-back broadcasts hold the checker for three cycles
+    await h.reset()
+    await h.run_to(40)
+    await h.cycle(Reports(tcm=True, tcm_age=0))
+    seen = await h.cycle(Reports(tcm=True, tcm_age=2))
+    assert seen["o_rollback_valid"] == 1 and seen["o_chk_stall"] == 0
+    stalls = []
+    for _ in range(5):
+        seen = await h.cycle()
+        stalls.append(seen["o_chk_stall"])
+    assert stalls == [1, 1, 1, 0, 0], stalls
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Seeded random reports, policies and resets against the model."""
+    h = await setup(dut)
+    rng = random.Random(SEED + h.window)
+    rollbacks = escalations = resets = 0
+    for _ in range(6000):
+        if rng.random() < 0.004 or (h.model.safe and rng.random() < 0.05):
+            await h.reset(rng.randint(1, 3))
+            resets += 1
+            h.limit = rng.choice([0, 1, 2, 2, 2, 3, 15])
+            h.timeout = rng.choice([0, 3, 10, 1024])
+            continue
+        busy = rng.random() < 0.5
+        p = 0.08 if busy else 0.01
+        links = [(rng.random() < p / 2, rng.choice(range(0, h.window + 2))) for _ in range(h.link_ports)]
+        rep = Reports(
+            state=rng.random() < p,
+            output=rng.random() < p,
+            tcm=rng.random() < p,
+            tcm_age=rng.choice([2, 2, 2, rng.randrange(0, 32)]),
+            links=links,
+            overflow=rng.random() < 0.0005,
+        )
+        h.idle = rng.random() < 0.1
+        seen = await h.cycle(rep)
+        rollbacks += seen["o_rollback_valid"]
+        escalations += seen["o_escalate_valid"]
+    dut._log.info("%d rollbacks, %d escalations, %d resets", rollbacks, escalations, resets)
+    assert rollbacks > 50 and escalations > 5

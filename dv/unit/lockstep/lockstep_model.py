@@ -1,0 +1,118 @@
+"""Cycle model of the lockstep skew line and duplex comparator."""
+
+from dataclasses import dataclass, field
+
+GROUPS = ["state", "rf_write", "csr_write", "axi", "tcm", "irq", "cop", "read_addr"]
+OUTPUT_GROUPS = GROUPS[1:]
+
+# Field widths of one channel bundle
+REG_ADDR_W = 5
+CSR_ADDR_W = 6
+AXI_ADDR_CH_W = 4 + 32 + 8 + 3 + 2 + 1 + 4 + 3 + 4
+TCM_ADDR_W = 16
+TCM_DATA_W = 64
+IRQ_ID_W = 8
+COP_REQ_W = 64
+COP_RSP_W = 64
+
+BUILDS = {
+    "large": dict(XLEN=64, ISSUE=2, READ_PORTS=4, WINDOW=8, STATE_W=1024, AXI_DATA_W=128, COP_PORTS=2),
+    "small": dict(XLEN=32, ISSUE=1, READ_PORTS=2, WINDOW=4, STATE_W=512, AXI_DATA_W=64, COP_PORTS=1),
+}
+
+
+def group_widths(b):
+    d = b["AXI_DATA_W"]
+    return {
+        "state": b["STATE_W"],
+        "rf_write": b["ISSUE"] * (1 + REG_ADDR_W + b["XLEN"]),
+        "csr_write": 1 + CSR_ADDR_W + b["XLEN"],
+        "axi": 2 * (1 + AXI_ADDR_CH_W) + (1 + d + d // 8 + 1) + 2,
+        "tcm": 1 + TCM_ADDR_W,
+        "irq": 1,
+        "cop": b["COP_PORTS"] * (1 + COP_REQ_W + 1),
+        "read_addr": b["READ_PORTS"] * REG_ADDR_W + CSR_ADDR_W,
+    }
+
+
+def skew_width(b):
+    d = b["AXI_DATA_W"]
+    return (1 + 3 + (1 + 4 + 2) + (1 + 4 + d + 2 + 1) + (TCM_DATA_W + 1) + (1 + IRQ_ID_W)
+            + b["COP_PORTS"] * (2 + COP_RSP_W))
+
+
+@dataclass
+class Cycle:
+    """Inputs presented in one cycle."""
+
+    rst_n: int = 1
+    rb_valid: int = 0
+    rb_dist: int = 0
+    pri_valid: int = 1
+    chk_valid: int = 1
+    pri_inputs: int = 0
+    pri: dict = field(default_factory=dict)  # group -> value
+    chk: dict = field(default_factory=dict)
+    st_valid: int = 0
+    st_tree: int = 0
+    st_group: int = 0
+
+
+class LockstepModel:
+    def __init__(self):
+        self.hist = []
+
+    def push(self, cyc):
+        self.hist.append(cyc)
+
+    def _at(self, c):
+        return self.hist[c] if c >= 0 else Cycle(rst_n=0)
+
+    def _discarded(self, t, now):
+        """Work of cycle t discarded by a broadcast in t .. now."""
+        for k in range(t, now + 1):
+            h = self._at(k)
+            if h.rb_valid and k - h.rb_dist <= t:
+                return True
+        return False
+
+    def expected(self):
+        """Outputs in the newest cycle, or None while reset decides them."""
+        c = len(self.hist) - 1
+        now = self._at(c)
+        if not now.rst_n:
+            return None
+        out = {}
+        in_reset = [not self._at(c - j).rst_n for j in range(4)]
+
+        # Skew line
+        out["o_chk_inputs"] = 0 if in_reset[1] or in_reset[2] else self._at(c - 2).pri_inputs
+
+        # State group, compared this cycle
+        t = c - 2
+        pri_t = self._at(t)
+        state = (not in_reset[1] and not in_reset[2] and pri_t.pri_valid and now.chk_valid
+                 and pri_t.pri["state"] != now.chk["state"])
+        groups = [int(bool(state))]
+
+        # Output groups, compared last cycle
+        prev = self._at(c - 1)
+        pri_p = self._at(c - 3)
+        ok = (not any(in_reset[1:]) and pri_p.pri_valid and prev.chk_valid
+              and not self._discarded(c - 3, c - 1))
+        for g in OUTPUT_GROUPS:
+            groups.append(int(bool(ok and pri_p.pri[g] != prev.chk[g])))
+        out["o_report_state"] = groups[0]
+        out["o_report_groups"] = sum(v << i for i, v in enumerate(groups))
+        out["o_report_output"] = int(any(groups[1:]))
+
+        # Self-test of last cycle, from the flipped tree
+        tested = prev.st_valid and not in_reset[1]
+        out["o_selftest_done"] = int(tested)
+        passed = 0
+        if tested:
+            g = GROUPS[prev.st_group]
+            passed = int(pri_p.pri[g] != prev.chk[g] ^ 1)
+        out["o_selftest_pass"] = passed
+        out["o_tree_fault"] = 0
+        return out

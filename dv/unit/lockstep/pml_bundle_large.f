@@ -1,0 +1,7 @@
+../../../rtl/pkg/pml_pkg.sv
+../../../rtl/lockstep/pml_bundle.sv
+-GXLEN=64
+-GISSUE=2
+-GREAD_PORTS=4
+-GAXI_DATA_W=128
+-GCOP_PORTS=2

@@ -1,0 +1,7 @@
+../../../rtl/pkg/pml_pkg.sv
+../../../rtl/lockstep/pml_bundle.sv
+-GXLEN=32
+-GISSUE=1
+-GREAD_PORTS=2
+-GAXI_DATA_W=64
+-GCOP_PORTS=1

@@ -1,0 +1,13 @@
+../../../rtl/pkg/pml_pkg.sv
+../../../rtl/lockstep/pml_cmp_tree.sv
+../../../rtl/lockstep/pml_lockstep.sv
+-GSTATE_W=1024
+-GSKEW_W=353
+-GRFW_W=140
+-GCSRW_W=71
+-GAXI_W=272
+-GTCM_W=17
+-GIRQ_W=1
+-GCOP_W=132
+-GRA_W=26
+-GWINDOW=8

@@ -1,0 +1,13 @@
+../../../rtl/pkg/pml_pkg.sv
+../../../rtl/lockstep/pml_cmp_tree.sv
+../../../rtl/lockstep/pml_lockstep.sv
+-GSTATE_W=512
+-GSKEW_W=223
+-GRFW_W=38
+-GCSRW_W=39
+-GAXI_W=200
+-GTCM_W=17
+-GIRQ_W=1
+-GCOP_W=66
+-GRA_W=16
+-GWINDOW=4

@@ -1,0 +1,317 @@
+"""Unit tests of the lockstep skew line and duplex comparator against its cycle model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Force, Release
+from cocotb.triggers import FallingEdge, Timer
+
+from lockstep_model import (
+    BUILDS,
+    GROUPS,
+    Cycle,
+    LockstepModel,
+    group_widths,
+    skew_width,
+)
+
+SEED = 7321
+
+class Harness:
+    """Drives one cycle at a time, keeps the checker two cycles behind by default."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        state_w = int(dut.STATE_W.value)
+        self.build = BUILDS["large" if state_w == 1024 else "small"]
+        self.widths = group_widths(self.build)
+        self.skew_w = skew_width(self.build)
+        self.window = self.build["WINDOW"]
+        self.model = LockstepModel()
+        self.checked = 0
+
+    def check_parameters(self):
+        dut = self.dut
+        names = {
+            "state": "STATE_W", "rf_write": "RFW_W", "csr_write": "CSRW_W", "axi": "AXI_W",
+            "tcm": "TCM_W", "irq": "IRQ_W", "cop": "COP_W", "read_addr": "RA_W",
+        }
+        for g, p in names.items():
+            assert int(getattr(dut, p).value) == self.widths[g], f"{p} differs from the layout"
+        assert int(dut.SKEW_W.value) == self.skew_w, "SKEW_W differs from the layout"
+        assert int(dut.WINDOW.value) == self.window
+
+    async def start(self):
+        self.dut.i_rst_n.value = 0
+        cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        await self.reset()
+
+    def random_values(self):
+        return {g: self.rng.getrandbits(w) for g, w in self.widths.items()}
+
+    def next_cycle(self, **kw):
+        """A cycle whose checker operands repeat the primary's of two cycles ago."""
+        c = Cycle(**kw)
+        if not c.pri:
+            c.pri = self.random_values()
+        if not c.chk:
+            back = self.model.hist[-2] if len(self.model.hist) >= 2 else None
+            c.chk = dict(back.pri) if back else self.random_values()
+        if "pri_inputs" not in kw:
+            c.pri_inputs = self.rng.getrandbits(self.skew_w)
+        return c
+
+    def _drive(self, c):
+        dut = self.dut
+        dut.i_rst_n.value = c.rst_n
+        dut.i_rollback_valid.value = c.rb_valid
+        dut.i_rollback_distance.value = c.rb_dist
+        dut.i_pri_valid.value = c.pri_valid
+        dut.i_chk_valid.value = c.chk_valid
+        dut.i_pri_inputs.value = c.pri_inputs
+        for g in GROUPS:
+            getattr(dut, f"i_pri_{g}").value = c.pri[g]
+            getattr(dut, f"i_chk_{g}").value = c.chk[g]
+        dut.i_selftest_valid.value = c.st_valid
+        dut.i_selftest_tree.value = c.st_tree
+        dut.i_selftest_group.value = c.st_group
+
+    async def cycle(self, c=None, **kw):
+        c = c or self.next_cycle(**kw)
+        await FallingEdge(self.dut.i_clk)
+        self._drive(c)
+        self.model.push(c)
+        await Timer(1, unit="ns")
+        want = self.model.expected()
+        if want is None:
+            return None
+        seen = {k: int(getattr(self.dut, k).value) for k in want}
+        bad = {k: (hex(seen[k]), hex(want[k])) for k in want if seen[k] != want[k]}
+        assert not bad, f"cycle {len(self.model.hist) - 1}: (seen, expected) {bad}"
+        self.checked += 1
+        return seen
+
+    async def reset(self, cycles=4):
+        for _ in range(cycles):
+            await self.cycle(rst_n=0, pri_valid=0, chk_valid=0)
+
+    def mismatch(self, c, group, bit=None):
+        """Flip one bit of the checker operand of a group."""
+        w = self.widths[group]
+        bit = self.rng.randrange(w) if bit is None else bit
+        c.chk[group] ^= 1 << bit
+        return c
+
+
+async def setup(dut, seed=SEED):
+    h = Harness(dut, seed)
+    h.check_parameters()
+    await h.start()
+    dut._log.info("state %d bits, skew %d bits, window %d", h.widths["state"], h.skew_w, h.window)
+    return h
+
+
+@cocotb.test()
+async def skew_line(dut):
+    """The checker sees the primary inputs exactly two cycles later, zero after reset."""
+    h = await setup(dut)
+    seen = await h.cycle()
+    assert seen["o_chk_inputs"] == 0
+    values = []
+    for i in range(40):
+        c = h.next_cycle()
+        values.append(c.pri_inputs)
+        seen = await h.cycle(c)
+        if i >= 2:
+            assert seen["o_chk_inputs"] == values[i - 2]
+    dut._log.info("skew line checked over %d cycles", len(values))
+
+
+@cocotb.test()
+async def group_report_timing(dut):
+    """A state mismatch reports in t + 2, an output-group mismatch in t + 3."""
+    h = await setup(dut)
+    await h.reset()
+    for _ in range(6):
+        await h.cycle()
+    for index, group in enumerate(GROUPS):
+        for bit in (0, h.widths[group] - 1, None):
+            # Primary cycle t, checker copy in t + 2
+            t_cycle = h.next_cycle()
+            await h.cycle(t_cycle)
+            await h.cycle()
+            c = h.mismatch(h.next_cycle(), group, bit)
+            seen_t2 = await h.cycle(c)
+            seen_t3 = await h.cycle()
+            if group == "state":
+                assert seen_t2["o_report_state"] == 1 and seen_t2["o_report_groups"] == 1
+                assert seen_t3["o_report_output"] == 0
+            else:
+                assert seen_t2["o_report_state"] == 0
+                assert seen_t3["o_report_output"] == 1
+                assert seen_t3["o_report_groups"] == 1 << index
+            for _ in range(3):
+                seen = await h.cycle()
+                assert seen["o_report_groups"] == 0
+        dut._log.info("group %s reports in the right cycle", group)
+
+
+@cocotb.test()
+async def stalled_and_discarded(dut):
+    """No compare on stalled or discarded cycles; the state group ignores discards."""
+    h = await setup(dut)
+    await h.reset()
+    for _ in range(6):
+        await h.cycle()
+
+    # Primary stalled in t
+    await h.cycle(pri_valid=0)
+    await h.cycle()
+    c = h.mismatch(h.mismatch(h.next_cycle(), "axi"), "state")
+    seen = await h.cycle(c)
+    assert seen["o_report_state"] == 0
+    seen = await h.cycle()
+    assert seen["o_report_output"] == 0
+
+    # Checker stalled in t + 2
+    await h.cycle()
+    await h.cycle()
+    c = h.mismatch(h.mismatch(h.next_cycle(chk_valid=0), "rf_write"), "state")
+    seen = await h.cycle(c)
+    assert seen["o_report_state"] == 0
+    seen = await h.cycle()
+    assert seen["o_report_output"] == 0
+    dut._log.info("stalled cycles are not compared")
+
+    # Broadcast in k = t + back: output groups of t are dropped when t >= k - C,
+    # the state group of t is still compared
+    for dist in range(1, h.window + 1):
+        for back in range(0, 3):
+            for _ in range(4):
+                await h.cycle()
+            for j in range(3):
+                c = h.next_cycle(rb_valid=int(j == back), rb_dist=dist if j == back else 0)
+                if j == 2:
+                    h.mismatch(h.mismatch(c, "cop"), "state")
+                seen = await h.cycle(c)
+            assert seen["o_report_state"] == 1, (dist, back)
+            seen = await h.cycle()
+            assert seen["o_report_output"] == int(back == 2 and dist < 2), (dist, back)
+    dut._log.info("discarded cycles are not compared")
+
+    # State group compared in the first cycle after a restore
+    await h.cycle(rb_valid=1, rb_dist=2)
+    await h.cycle(chk_valid=0)
+    await h.cycle(chk_valid=0)
+    c = h.mismatch(h.next_cycle(), "state")
+    seen = await h.cycle(c)
+    assert seen["o_report_state"] == 1
+    # and on a discarded cycle when the checker runs
+    await h.cycle()
+    await h.cycle()
+    c = h.mismatch(h.next_cycle(rb_valid=1, rb_dist=3), "state")
+    seen = await h.cycle(c)
+    assert seen["o_report_state"] == 1
+    dut._log.info("state group kept for restored and discarded cycles")
+
+
+@cocotb.test()
+async def selftest_one_tree(dut):
+    """The self-test flips one tree only, and the other still reports traffic."""
+    h = await setup(dut)
+    await h.reset()
+    for _ in range(6):
+        await h.cycle()
+    for tree in (0, 1):
+        for index, group in enumerate(GROUPS):
+            other = GROUPS[(index + 3) % len(GROUPS)]
+            # Clean traffic: the flip is seen by the flipped tree and not reported
+            c = h.next_cycle(st_valid=1, st_tree=tree, st_group=index)
+            seen = await h.cycle(c)
+            assert seen["o_report_state"] == 0
+            seen = await h.cycle()
+            assert seen["o_selftest_done"] == 1 and seen["o_selftest_pass"] == 1
+            assert seen["o_report_groups"] == 0 and seen["o_tree_fault"] == 0
+
+            # Real mismatch in another group during the self-test is still reported
+            c = h.mismatch(h.next_cycle(st_valid=1, st_tree=tree, st_group=index), other)
+            seen_now = await h.cycle(c)
+            seen = await h.cycle()
+            assert seen["o_selftest_pass"] == 1 and seen["o_tree_fault"] == 0
+            other_index = GROUPS.index(other)
+            if other == "state":
+                assert seen_now["o_report_state"] == 1
+            else:
+                assert seen["o_report_groups"] == 1 << other_index
+        dut._log.info("self-test on tree %d passes and leaves traffic reported", tree)
+
+
+# Verilator cannot force a port of an inlined submodule through VPI, so this
+# test runs on the event-driven simulator only.
+@cocotb.test(skip=cocotb.SIM_NAME.lower().startswith("verilator"))
+async def tree_fault(dut):
+    """A forced operand fault in one tree raises the tree fault."""
+    h = await setup(dut)
+    await h.reset()
+    for _ in range(4):
+        await h.cycle()
+    tree = dut.g_tree[1].u_cmp_tree
+    for group in GROUPS:
+        # Force the operand of one tree for a cycle
+        operand = getattr(tree, f"i_chk_{group}")
+        c = h.next_cycle()
+        await FallingEdge(dut.i_clk)
+        h._drive(c)
+        h.model.push(c)
+        operand.value = Force(c.chk[group] ^ 1)
+        c = h.next_cycle()
+        await FallingEdge(dut.i_clk)
+        operand.value = Release()
+        h._drive(c)
+        h.model.push(c)
+        await Timer(1, unit="ns")
+        assert int(dut.o_tree_fault.value) == 1, group
+        seen = await h.cycle()
+        assert seen["o_tree_fault"] == 0
+    dut._log.info("tree fault raised for every group")
+    for _ in range(4):
+        await h.cycle()
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Seeded random traffic, mismatches, stalls, broadcasts, self-tests and resets."""
+    h = await setup(dut, SEED + 1)
+    rng = h.rng
+    hold = 0
+    reports = 0
+    for _ in range(3000):
+        if rng.random() < 0.005:
+            await h.reset(rng.randint(1, 3))
+            hold = 2
+            continue
+        kw = {}
+        if hold:
+            kw["chk_valid"] = 0
+            hold -= 1
+        elif rng.random() < 0.03:
+            kw["chk_valid"] = 0
+        if rng.random() < 0.03:
+            kw["pri_valid"] = 0
+        if rng.random() < 0.04:
+            kw["rb_valid"] = 1
+            kw["rb_dist"] = rng.randint(1, h.window)
+        if rng.random() < 0.05:
+            kw.update(st_valid=1, st_tree=rng.randint(0, 1), st_group=rng.randrange(len(GROUPS)))
+        c = h.next_cycle(**kw)
+        if rng.random() < 0.1:
+            h.mismatch(c, rng.choice(GROUPS))
+        seen = await h.cycle(c)
+        if kw.get("rb_valid"):
+            hold = 2
+        if seen:
+            reports += int(seen["o_report_state"] or seen["o_report_output"])
+    dut._log.info("%d cycles checked, %d reporting", h.checked, reports)
+    assert reports > 100

@@ -1,0 +1,412 @@
+// Rollback coordinator
+
+module pml_coord
+  import pml_pkg::*;
+#(
+    parameter int WINDOW = 8,
+    parameter int LINK_PORTS = 2,
+    parameter int RETRY_LIMIT = 2,
+    parameter int SAFE_TIMEOUT = 1024,
+    localparam int RETRY_W = 4,
+    localparam int TIMEOUT_W = 16,
+    localparam int SOURCE_W = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Error reports
+    input logic                             i_cmp_state_valid,
+    input logic                             i_cmp_output_valid,
+    input logic                             i_tcm_valid,
+    input logic [     AGE_W-1:0]            i_tcm_age,
+    input logic [LINK_PORTS-1:0]            i_link_valid,
+    input logic [LINK_PORTS-1:0][AGE_W-1:0] i_link_age,
+    input logic                             i_overflow,
+    input logic                             i_data_fault,
+
+    // Policy and egress status
+    input logic [  RETRY_W-1:0] i_retry_limit,
+    input logic [TIMEOUT_W-1:0] i_safe_timeout,
+    input logic                 i_egress_idle,
+
+    // Rollback commands and stalls
+    output logic              o_rollback_valid,
+    output logic [DIST_W-1:0] o_rollback_distance,
+    output logic              o_chk_rollback_valid,
+    output logic [DIST_W-1:0] o_chk_rollback_distance,
+    output logic              o_pri_stall,
+    output logic              o_chk_stall,
+
+    // Safe state
+    output logic o_safe_state,
+    output logic o_safe_request,
+
+    // Decision record
+    output logic                     o_decision_valid,
+    output logic      [  DIST_W-1:0] o_decision_distance,
+    output logic      [SOURCE_W-1:0] o_decision_sources,
+    output logic                     o_escalate_valid,
+    output escalate_e                o_escalate_cause,
+    output logic      [ RETRY_W-1:0] o_retry_count
+);
+
+  // Report slots: the two comparator reports, TCM, then one a link
+  localparam int SLOT_STATE = 0;
+  localparam int SLOT_OUTPUT = 1;
+  localparam int SLOT_TCM = 2;
+  localparam int SLOT_LINK = 3;
+  localparam int SLOTS = SLOT_LINK + LINK_PORTS;
+
+  localparam int MAP_DEPTH = WINDOW + 4;
+  localparam int AGE_MAX = 2 ** AGE_W - 1;
+  localparam int REACH_W = 2 ** DIST_W - 1;
+  localparam int GAP_MAX = WINDOW + 1;
+  localparam int GAP_W = $clog2(GAP_MAX + 1);
+
+  // Parameter checks
+  if (MAP_DEPTH > MAP_MAX) begin : g_map_check
+    $error("WINDOW + 4 exceeds MAP_MAX");
+  end
+  if (WINDOW < CMP_AGE + 1 || WINDOW + 1 > REACH_W) begin : g_window_check
+    $error("WINDOW must hold a comparator rollback and fit DIST_W");
+  end
+  if (RETRY_LIMIT >= 2 ** RETRY_W || SAFE_TIMEOUT >= 2 ** TIMEOUT_W) begin : g_policy_check
+    $error("RETRY_LIMIT or SAFE_TIMEOUT does not fit its policy input");
+  end
+
+  // Broadcast and history registers
+  logic                                  rollback_r;
+  logic      [   DIST_W-1:0]             distance_r;
+  logic      [     WINDOW:1]             reach_r;
+  logic                                  chk_rollback_r;
+  logic      [   DIST_W-1:0]             chk_distance_r;
+  logic      [  MAP_DEPTH:1]             discarded_r;
+  logic      [  MAP_DEPTH:1]             broadcast_r;
+  logic      [    CMP_AGE:1][DIST_W-1:0] past_distance_r;
+  logic      [    AGE_W-1:0]             cycle_r;
+  logic      [    GAP_W-1:0]             gap_r;
+  logic      [  RETRY_W-1:0]             retry_count_r;
+  logic      [          1:0]             hold_r;
+
+  // Safe state and decision record registers
+  logic                                  safe_r;
+  logic                                  safe_request_r;
+  logic      [TIMEOUT_W-1:0]             safe_elapsed_r;
+  logic                                  decision_valid_r;
+  logic      [   DIST_W-1:0]             decision_distance_r;
+  logic      [ SOURCE_W-1:0]             decision_sources_r;
+  logic                                  escalate_r;
+  escalate_e                             escalate_cause_r;
+
+  // History seen from the report cycle
+  logic      [    AGE_MAX:0]             discarded_now;
+  logic      [    AGE_MAX:0]             broadcast_now;
+  logic      [    CMP_AGE:0][DIST_W-1:0] distance_now;
+
+  // Restored-state report
+  logic                                  restore_seen;
+  logic      [    AGE_W-1:0]             remap_age;
+  logic                                  remap_undone;
+  logic                                  state_keep;
+  logic      [    AGE_W-1:0]             state_age;
+  logic                                  state_orphan;
+
+  // Report slots
+  logic      [    SLOTS-1:0]             slot_valid;
+  logic      [    SLOTS-1:0]             slot_keep;
+  logic      [    SLOTS-1:0][ AGE_W-1:0] slot_age;
+  logic      [    SLOTS-1:0]             kept;
+
+  // Decision terms
+  logic                                  active;
+  logic      [  REACH_W-1:0]             reach;
+  logic      [  REACH_W-1:0]             oldest;
+  logic                                  any_kept;
+  logic                                  before_reset;
+  logic                                  local_too_far;
+  logic                                  link_too_far;
+  logic                                  retry;
+  logic                                  retry_exhausted;
+  logic                                  escalate;
+  escalate_e                             escalate_cause;
+  logic                                  rollback_nxt;
+  logic      [   DIST_W-1:0]             distance_nxt;
+  logic      [   DIST_W-1:0]             chk_distance_nxt;
+  logic      [ SOURCE_W-1:0]             sources;
+
+  // Present the maps with the current broadcast included
+  always_comb begin
+    discarded_now = '0;
+    broadcast_now = '0;
+    discarded_now[0] = rollback_r;
+    broadcast_now[0] = rollback_r;
+    for (int j = 1; j <= MAP_DEPTH; j++) begin
+      discarded_now[j] = discarded_r[j] || (j <= WINDOW && rollback_r && reach_r[j]);
+      broadcast_now[j] = broadcast_r[j];
+    end
+  end
+
+  // Line up the recent distances
+  always_comb begin
+    distance_now[0] = distance_r;
+    for (int j = 1; j <= CMP_AGE; j++) distance_now[j] = past_distance_r[j];
+  end
+
+  // Retarget a state report on the first cycle after a restore
+  // The state seen then was loaded from the snapshot of cycle k' - C', so the
+  // suspect work is the cycle before the snapshot and the age grows by C' + 1.
+  assign restore_seen = broadcast_now[CMP_AGE];
+  assign remap_age = AGE_W'(distance_now[CMP_AGE]) + AGE_W'(CMP_AGE + 1);
+
+  always_comb begin
+    remap_undone = 1'b0;
+    for (int j = 0; j < CMP_AGE; j++) begin
+      if (broadcast_now[j] && AGE_W'(distance_now[j]) + AGE_W'(j) >= remap_age) begin
+        remap_undone = 1'b1;
+      end
+    end
+  end
+
+  assign state_keep = restore_seen ? !remap_undone : !discarded_now[CMP_AGE];
+  assign state_age = restore_seen ? remap_age : AGE_W'(CMP_AGE);
+  assign state_orphan = restore_seen && broadcast_now[remap_age];
+
+  // Collect the report slots
+  always_comb begin
+    slot_valid = '0;
+    slot_keep = '0;
+    slot_age = '0;
+
+    slot_valid[SLOT_STATE] = i_cmp_state_valid;
+    slot_keep[SLOT_STATE] = state_keep;
+    slot_age[SLOT_STATE] = state_age;
+
+    slot_valid[SLOT_OUTPUT] = i_cmp_output_valid;
+    slot_keep[SLOT_OUTPUT] = !discarded_now[CMP_AGE];
+    slot_age[SLOT_OUTPUT] = AGE_W'(CMP_AGE);
+
+    slot_valid[SLOT_TCM] = i_tcm_valid;
+    slot_keep[SLOT_TCM] = !discarded_now[i_tcm_age];
+    slot_age[SLOT_TCM] = i_tcm_age;
+
+    for (int p = 0; p < LINK_PORTS; p++) begin
+      slot_valid[SLOT_LINK+p] = i_link_valid[p];
+      slot_keep[SLOT_LINK+p]  = !discarded_now[i_link_age[p]];
+      slot_age[SLOT_LINK+p]   = i_link_age[p];
+    end
+  end
+
+  assign active = !safe_r;
+  assign kept   = active ? slot_valid & slot_keep : '0;
+
+  // Merge the kept ages into one reach vector
+  // Bit j of the reach is set when some kept report names cycle r - j or
+  // earlier, so the vector is a thermometer and its top bit gives C.
+  always_comb begin
+    reach = '0;
+    before_reset = 1'b0;
+    local_too_far = 1'b0;
+    link_too_far = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int j = 0; j < REACH_W; j++) begin
+        if (kept[s] && slot_age[s] >= AGE_W'(j)) reach[j] = 1'b1;
+      end
+      if (kept[s] && slot_age[s] > cycle_r) before_reset = 1'b1;
+      if (kept[s] && slot_age[s] >= AGE_W'(WINDOW)) begin
+        if (s >= SLOT_LINK) link_too_far = 1'b1;
+        else local_too_far = 1'b1;
+      end
+    end
+  end
+
+  assign any_kept = reach[0];
+  assign oldest   = reach & ~(reach >> 1);
+
+  // Encode the distance for both channels
+  always_comb begin
+    distance_nxt = '0;
+    chk_distance_nxt = '0;
+    for (int j = 0; j < REACH_W; j++) begin
+      distance_nxt |= oldest[j] ? DIST_W'(j + 1) : '0;
+      if (j >= 1) chk_distance_nxt |= oldest[j] ? DIST_W'(j - 1) : '0;
+    end
+  end
+
+  // Check the retry budget
+  assign retry = gap_r < GAP_W'(GAP_MAX);
+  assign retry_exhausted = retry && retry_count_r >= i_retry_limit;
+
+  // Decide between rollback and escalation
+  assign escalate = active && (i_overflow || i_data_fault || (any_kept && (before_reset || local_too_far
+      || link_too_far || (kept[SLOT_STATE] && state_orphan) || retry_exhausted)));
+  assign rollback_nxt = any_kept && !escalate;
+
+  // Rank the escalation causes
+  always_comb begin
+    if (i_overflow) escalate_cause = ESC_OVERFLOW;
+    else if (i_data_fault) escalate_cause = ESC_DATA;
+    else if (before_reset) escalate_cause = ESC_RESET;
+    else if (local_too_far || (kept[SLOT_STATE] && state_orphan)) escalate_cause = ESC_DISTANCE;
+    else if (link_too_far) escalate_cause = ESC_LINK;
+    else if (retry_exhausted) escalate_cause = ESC_RETRY;
+    else escalate_cause = ESC_NONE;
+  end
+
+  // Name the sources of the decision
+  // A TCM report does not carry its kind, so it is recorded as a single error
+  // and the error log takes the kind from the TCM checker.
+  always_comb begin
+    sources = '0;
+    sources[SRC_CMP_STATE] = kept[SLOT_STATE];
+    sources[SRC_CMP_OUTPUT] = kept[SLOT_OUTPUT];
+    sources[SRC_TCM_SINGLE] = kept[SLOT_TCM];
+    sources[SRC_LINK] = |kept[SLOTS-1:SLOT_LINK];
+    sources[SRC_OVERFLOW] = active && i_overflow;
+  end
+
+  // Register the broadcast
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rollback_r <= 1'b0;
+      distance_r <= '0;
+      reach_r <= '0;
+      chk_rollback_r <= 1'b0;
+      chk_distance_r <= '0;
+    end else begin
+      rollback_r <= rollback_nxt;
+      distance_r <= rollback_nxt ? distance_nxt : '0;
+      reach_r <= rollback_nxt ? reach[WINDOW-1:0] : '0;
+      chk_rollback_r <= rollback_nxt && reach[1];
+      chk_distance_r <= rollback_nxt && reach[1] ? chk_distance_nxt : '0;
+    end
+  end
+
+  // Age the discarded-cycle and broadcast maps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discarded_r <= '0;
+      broadcast_r <= '0;
+      past_distance_r <= '0;
+    end else begin
+      discarded_r <= discarded_now[MAP_DEPTH-1:0];
+      broadcast_r <= broadcast_now[MAP_DEPTH-1:0];
+      past_distance_r <= distance_now[CMP_AGE-1:0];
+    end
+  end
+
+  // Count cycles since reset and since the last broadcast
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= '0;
+      gap_r   <= GAP_W'(GAP_MAX);
+    end else begin
+      if (cycle_r != AGE_W'(AGE_MAX)) cycle_r <= cycle_r + AGE_W'(1);
+      if (rollback_nxt) gap_r <= '0;
+      else if (gap_r != GAP_W'(GAP_MAX)) gap_r <= gap_r + GAP_W'(1);
+    end
+  end
+
+  // Count retries
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_count_r <= '0;
+    end else if (rollback_nxt) begin
+      retry_count_r <= retry ? retry_count_r + RETRY_W'(1) : '0;
+    end else if (!retry) begin
+      retry_count_r <= '0;
+    end
+  end
+
+  // Hold the checker for two cycles after reset and after each broadcast
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hold_r <= 2'b11;
+    else hold_r <= {hold_r[0], rollback_r};
+  end
+
+  // Enter and hold the safe state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      safe_r <= 1'b0;
+      safe_request_r <= 1'b0;
+      safe_elapsed_r <= TIMEOUT_W'(1);
+      escalate_r <= 1'b0;
+      escalate_cause_r <= ESC_NONE;
+    end else begin
+      safe_r <= safe_r || escalate;
+      escalate_r <= escalate;
+      if (escalate) escalate_cause_r <= escalate_cause;
+      // Start the timer at 1 so that the request rises i_safe_timeout cycles
+      // after the escalation pulse without waiting on the decision logic.
+      if (!safe_r) safe_elapsed_r <= TIMEOUT_W'(1);
+      else if (safe_elapsed_r != '1) safe_elapsed_r <= safe_elapsed_r + TIMEOUT_W'(1);
+      if (safe_r && (i_egress_idle || safe_elapsed_r >= i_safe_timeout)) begin
+        safe_request_r <= 1'b1;
+      end
+    end
+  end
+
+  // Record the decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decision_valid_r <= 1'b0;
+      decision_distance_r <= '0;
+      decision_sources_r <= '0;
+    end else begin
+      decision_valid_r <= rollback_nxt || escalate;
+      decision_distance_r <= distance_nxt;
+      decision_sources_r <= sources;
+    end
+  end
+
+  // Drive the outputs
+  assign o_rollback_valid = rollback_r;
+  assign o_rollback_distance = distance_r;
+  assign o_chk_rollback_valid = chk_rollback_r;
+  assign o_chk_rollback_distance = chk_distance_r;
+  assign o_pri_stall = !i_rst_n || safe_r;
+  assign o_chk_stall = !i_rst_n || safe_r || |hold_r;
+  assign o_safe_state = safe_r;
+  assign o_safe_request = safe_request_r;
+  assign o_decision_valid = decision_valid_r;
+  assign o_decision_distance = decision_distance_r;
+  assign o_decision_sources = decision_sources_r;
+  assign o_escalate_valid = escalate_r;
+  assign o_escalate_cause = escalate_cause_r;
+  assign o_retry_count = retry_count_r;
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rollback_valid |-> o_rollback_distance >= DIST_W'(1)
+          && o_rollback_distance <= DIST_W'(WINDOW))
+  else $error("broadcast distance outside 1..WINDOW");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chk_rollback_valid == (o_rollback_valid && o_rollback_distance >= DIST_W'(2)))
+  else $error("checker command does not follow the primary broadcast");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chk_rollback_valid |-> o_chk_rollback_distance == o_rollback_distance - DIST_W'(2))
+  else $error("checker distance is not C - 2");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rollback_valid |=> o_chk_stall ##1 o_chk_stall)
+  else $error("checker not stalled after a broadcast");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_safe_state |=> o_safe_state)
+  else $error("safe state left without reset");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_safe_state |-> !o_rollback_valid && o_pri_stall && o_chk_stall)
+  else $error("broadcast or running channel in the safe state");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_safe_request |-> o_safe_state ##1 o_safe_request)
+  else $error("safe-state request without the safe state or not held");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_escalate_valid |-> o_safe_state ##1 !o_escalate_valid)
+  else $error("escalation is not a single pulse into the safe state");
+`endif
+
+endmodule

@@ -1,0 +1,76 @@
+// Duplex compare tree
+
+module pml_cmp_tree
+  import pml_pkg::*;
+#(
+    parameter int STATE_W = 1024,
+    parameter int RFW_W = rf_write_group_w(2, 64),
+    parameter int CSRW_W = csr_write_group_w(64),
+    parameter int AXI_W = axi_group_w(128),
+    parameter int TCM_W = TCM_GROUP_W,
+    parameter int IRQ_W = IRQ_GROUP_W,
+    parameter int COP_W = cop_group_w(2),
+    parameter int RA_W = read_addr_group_w(4)
+) (
+    input logic [STATE_W-1:0] i_pri_state,
+    input logic [STATE_W-1:0] i_chk_state,
+    input logic [  RFW_W-1:0] i_pri_rf_write,
+    input logic [  RFW_W-1:0] i_chk_rf_write,
+    input logic [ CSRW_W-1:0] i_pri_csr_write,
+    input logic [ CSRW_W-1:0] i_chk_csr_write,
+    input logic [  AXI_W-1:0] i_pri_axi,
+    input logic [  AXI_W-1:0] i_chk_axi,
+    input logic [  TCM_W-1:0] i_pri_tcm,
+    input logic [  TCM_W-1:0] i_chk_tcm,
+    input logic [  IRQ_W-1:0] i_pri_irq,
+    input logic [  IRQ_W-1:0] i_chk_irq,
+    input logic [  COP_W-1:0] i_pri_cop,
+    input logic [  COP_W-1:0] i_chk_cop,
+    input logic [   RA_W-1:0] i_pri_read_addr,
+    input logic [   RA_W-1:0] i_chk_read_addr,
+
+    output logic [GROUP_COUNT-1:0] o_mismatch
+);
+
+  // Build the state reduction as an explicit heap of two-input ORs, because
+  // its result feeds the coordinator register in the same cycle and every leaf
+  // must see the same depth.
+  localparam int STATE_LEVELS = $clog2(STATE_W);
+  localparam int STATE_LEAVES = 1 << STATE_LEVELS;
+
+  for (genvar l = 0; l <= STATE_LEVELS; l++) begin : g_state_level
+    logic [(STATE_LEAVES>>l)-1:0] node;
+
+    if (l == 0) begin : g_leaves
+      // Flag differing state bits
+      assign node = STATE_LEAVES'(i_pri_state ^ i_chk_state);
+    end else begin : g_pairs
+      // Merge pairs from the level below
+      for (genvar n = 0; n < (STATE_LEAVES >> l); n++) begin : g_node
+        assign node[n] = g_state_level[l-1].node[2*n] | g_state_level[l-1].node[2*n+1];
+      end
+    end
+  end
+
+  assign o_mismatch[GRP_STATE] = g_state_level[STATE_LEVELS].node[0];
+
+  // Reduce the output groups
+  assign o_mismatch[GRP_RF_WRITE] = |(i_pri_rf_write ^ i_chk_rf_write);
+  assign o_mismatch[GRP_CSR_WRITE] = |(i_pri_csr_write ^ i_chk_csr_write);
+  assign o_mismatch[GRP_AXI] = |(i_pri_axi ^ i_chk_axi);
+  assign o_mismatch[GRP_TCM] = |(i_pri_tcm ^ i_chk_tcm);
+  assign o_mismatch[GRP_IRQ] = |(i_pri_irq ^ i_chk_irq);
+  assign o_mismatch[GRP_COP] = |(i_pri_cop ^ i_chk_cop);
+  assign o_mismatch[GRP_READ_ADDR] = |(i_pri_read_addr ^ i_chk_read_addr);
+
+`ifndef SYNTHESIS
+  // Assertions
+  always_comb begin
+    if (!$isunknown({i_pri_state, i_chk_state})) begin
+      assert final (o_mismatch[GRP_STATE] == (i_pri_state != i_chk_state))
+      else $error("state tree disagrees with a plain compare");
+    end
+  end
+`endif
+
+endmodule
