@@ -271,68 +271,111 @@ module pml_top
       .o_rst_n(rst_n)
   );
 
+  // Release the coordinator one cycle after the other units
+  // Every registered ready has then settled before cycle 0, so an access in
+  // the first unstalled cycle is accepted.
+  logic coord_rst_n;
+
+  pml_reset_sync #(
+      .STAGES(3)
+  ) u_coord_reset_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(coord_rst_n)
+  );
+
   // Coordinator command
-  logic                   rollback_valid;
-  logic [     DIST_W-1:0] rollback_distance;
-  logic                   chk_rollback_valid;
-  logic [     DIST_W-1:0] chk_rollback_distance;
-  logic                   pri_stall;
-  logic                   chk_stall;
-  logic                   safe_state;
-  logic                   safe_request;
-  logic                   pri_present;
+  logic                                    rollback_valid;
+  logic      [           DIST_W-1:0]       rollback_distance;
+  logic                                    chk_rollback_valid;
+  logic      [           DIST_W-1:0]       chk_rollback_distance;
+  logic                                    pri_stall;
+  logic                                    chk_stall;
+  logic                                    safe_state;
+  logic                                    safe_request;
+  logic                                    pri_present;
 
   // Reports
-  logic                   cmp_state_valid;
-  logic                   cmp_output_valid;
-  logic [GROUP_COUNT-1:0] cmp_groups;
-  logic                   tree_fault;
-  logic                   tcm_report_valid;
-  logic [      AGE_W-1:0] tcm_report_age;
-  logic                   tcm_report_double;
-  logic [ TCM_ADDR_W-1:0] tcm_report_addr;
-  logic [TCM_CHECK_W-1:0] tcm_report_syndrome;
-  logic                   pri_overflow;
-  logic                   chk_overflow;
-  logic                   egress_idle;
+  logic                                    cmp_state_valid;
+  logic                                    cmp_output_valid;
+  logic      [      GROUP_COUNT-1:0]       cmp_groups;
+  logic                                    tree_fault;
+  logic                                    tcm_report_valid;
+  logic      [            AGE_W-1:0]       tcm_report_age;
+  logic                                    tcm_report_double;
+  logic      [       TCM_ADDR_W-1:0]       tcm_report_addr;
+  logic      [      TCM_CHECK_W-1:0]       tcm_report_syndrome;
+  logic                                    pri_overflow;
+  logic                                    chk_overflow;
+  logic                                    egress_idle;
+  logic                                    commit_uncorrectable;
+  logic                                    replay_uncorrectable;
+
+  // Error management and registers
+  logic                                    escalate_valid;
+  escalate_e                               escalate_cause;
+  logic      [                  3:0]       retry_count;
+  logic      [                  3:0]       retry_limit;
+  logic      [                 15:0]       safe_timeout;
+  logic      [                 15:0]       selftest_period;
+  logic                                    cmp_selftest_valid;
+  logic                                    cmp_selftest_tree;
+  group_e                                  cmp_selftest_group;
+  logic                                    cmp_selftest_done;
+  logic                                    cmp_selftest_pass;
+  logic                                    tcm_selftest_valid;
+  logic      [       TCM_CODE_W-1:0]       tcm_selftest_flip;
+  logic                                    tcm_selftest_done;
+  logic                                    tcm_selftest_pass;
+  logic      [COUNT_INDEX_COUNT-1:0][15:0] error_count;
+  logic      [      LOG_INDEX_W-1:0]       log_index;
+  logic      [            LOG_W-1:0]       log_entry;
+  logic      [        LOG_INDEX_W:0]       log_fill;
+  logic      [      LOG_INDEX_W-1:0]       log_head;
+  logic                                    event_rollback;
+  logic                                    event_escalate;
+  logic                                    event_latent;
+  logic                                    decision_valid_unused;
+  logic      [           DIST_W-1:0]       decision_distance_unused;
+  logic      [                  7:0]       decision_sources_unused;
 
   // Primary presentations before the stall gate
-  logic                   pri_csr_wr_ready;
-  logic                   commit_awready;
-  logic                   commit_wready;
-  logic                   commit_arready;
-  logic                   replay_bvalid;
-  logic                   replay_rvalid;
-  logic                   replay_irq_valid;
-  logic [   AXI_ID_W-1:0] replay_bid;
-  logic [ AXI_RESP_W-1:0] replay_bresp;
-  logic [   AXI_ID_W-1:0] replay_rid;
-  logic [ AXI_DATA_W-1:0] replay_rdata;
-  logic [ AXI_RESP_W-1:0] replay_rresp;
-  logic                   replay_rlast;
-  logic [   IRQ_ID_W-1:0] replay_irq_id;
-  logic [ TCM_DATA_W-1:0] tcm_pri_data;
-  logic                   tcm_pri_poison;
+  logic                                    pri_csr_wr_ready;
+  logic                                    commit_awready;
+  logic                                    commit_wready;
+  logic                                    commit_arready;
+  logic                                    replay_bvalid;
+  logic                                    replay_rvalid;
+  logic                                    replay_irq_valid;
+  logic      [         AXI_ID_W-1:0]       replay_bid;
+  logic      [       AXI_RESP_W-1:0]       replay_bresp;
+  logic      [         AXI_ID_W-1:0]       replay_rid;
+  logic      [       AXI_DATA_W-1:0]       replay_rdata;
+  logic      [       AXI_RESP_W-1:0]       replay_rresp;
+  logic                                    replay_rlast;
+  logic      [         IRQ_ID_W-1:0]       replay_irq_id;
+  logic      [       TCM_DATA_W-1:0]       tcm_pri_data;
+  logic                                    tcm_pri_poison;
 
   // Skew line
-  logic [     SKEW_W-1:0] pri_inputs;
-  logic [     SKEW_W-1:0] chk_inputs;
+  logic      [           SKEW_W-1:0]       pri_inputs;
+  logic      [           SKEW_W-1:0]       chk_inputs;
 
   // Comparator groups
-  logic [      RFW_W-1:0] pri_rf_write;
-  logic [      RFW_W-1:0] chk_rf_write;
-  logic [     CSRW_W-1:0] pri_csr_write;
-  logic [     CSRW_W-1:0] chk_csr_write;
-  logic [      AXI_W-1:0] pri_axi;
-  logic [      AXI_W-1:0] chk_axi;
-  logic [TCM_GROUP_W-1:0] pri_tcm;
-  logic [TCM_GROUP_W-1:0] chk_tcm;
-  logic [IRQ_GROUP_W-1:0] pri_irq;
-  logic [IRQ_GROUP_W-1:0] chk_irq;
-  logic [      COP_W-1:0] pri_cop;
-  logic [      COP_W-1:0] chk_cop;
-  logic [       RA_W-1:0] pri_read_addr;
-  logic [       RA_W-1:0] chk_read_addr;
+  logic      [            RFW_W-1:0]       pri_rf_write;
+  logic      [            RFW_W-1:0]       chk_rf_write;
+  logic      [           CSRW_W-1:0]       pri_csr_write;
+  logic      [           CSRW_W-1:0]       chk_csr_write;
+  logic      [            AXI_W-1:0]       pri_axi;
+  logic      [            AXI_W-1:0]       chk_axi;
+  logic      [      TCM_GROUP_W-1:0]       pri_tcm;
+  logic      [      TCM_GROUP_W-1:0]       chk_tcm;
+  logic      [      IRQ_GROUP_W-1:0]       pri_irq;
+  logic      [      IRQ_GROUP_W-1:0]       chk_irq;
+  logic      [            COP_W-1:0]       pri_cop;
+  logic      [            COP_W-1:0]       chk_cop;
+  logic      [             RA_W-1:0]       pri_read_addr;
+  logic      [             RA_W-1:0]       chk_read_addr;
 
   // Gate the primary's presentations in reset and in the safe state
   assign pri_present = ~pri_stall;
@@ -682,32 +725,33 @@ module pml_top
       .RETRY_LIMIT (RETRY_LIMIT),
       .SAFE_TIMEOUT(SAFE_TIMEOUT)
   ) u_coord (
-      .i_clk                  (i_clk),
-      .i_rst_n                (rst_n),
-      .i_cmp_state_valid      (cmp_state_valid),
-      .i_cmp_output_valid     (cmp_output_valid),
-      .i_tcm_valid            (tcm_report_valid),
-      .i_tcm_age              (tcm_report_age),
-      .i_link_valid           ('0),
-      .i_link_age             ('0),
-      .i_overflow             (pri_overflow | chk_overflow),
-      .i_retry_limit          (retry_limit),
-      .i_safe_timeout         (safe_timeout),
-      .i_egress_idle          (egress_idle),
-      .o_rollback_valid       (rollback_valid),
-      .o_rollback_distance    (rollback_distance),
-      .o_chk_rollback_valid   (chk_rollback_valid),
+      .i_clk(i_clk),
+      .i_rst_n(coord_rst_n),
+      .i_cmp_state_valid(cmp_state_valid),
+      .i_cmp_output_valid(cmp_output_valid),
+      .i_tcm_valid(tcm_report_valid),
+      .i_tcm_age(tcm_report_age),
+      .i_link_valid('0),
+      .i_link_age('0),
+      .i_overflow(pri_overflow | chk_overflow),
+      .i_data_fault(commit_uncorrectable | replay_uncorrectable),
+      .i_retry_limit(retry_limit),
+      .i_safe_timeout(safe_timeout),
+      .i_egress_idle(egress_idle),
+      .o_rollback_valid(rollback_valid),
+      .o_rollback_distance(rollback_distance),
+      .o_chk_rollback_valid(chk_rollback_valid),
       .o_chk_rollback_distance(chk_rollback_distance),
-      .o_pri_stall            (pri_stall),
-      .o_chk_stall            (chk_stall),
-      .o_safe_state           (safe_state),
-      .o_safe_request         (safe_request),
-      .o_decision_valid       (decision_valid_unused),
-      .o_decision_distance    (decision_distance_unused),
-      .o_decision_sources     (decision_sources_unused),
-      .o_escalate_valid       (escalate_valid),
-      .o_escalate_cause       (escalate_cause),
-      .o_retry_count          (retry_count)
+      .o_pri_stall(pri_stall),
+      .o_chk_stall(chk_stall),
+      .o_safe_state(safe_state),
+      .o_safe_request(safe_request),
+      .o_decision_valid(decision_valid_unused),
+      .o_decision_distance(decision_distance_unused),
+      .o_decision_sources(decision_sources_unused),
+      .o_escalate_valid(escalate_valid),
+      .o_escalate_cause(escalate_cause),
+      .o_retry_count(retry_count)
   );
 
   assign o_safe_state_req = safe_request;
@@ -781,7 +825,8 @@ module pml_top
       .i_m_axi_rvalid     (i_m_axi_rvalid),
       .i_m_axi_rready     (o_m_axi_rready),
       .i_m_axi_rlast      (i_m_axi_rlast),
-      .o_idle             (egress_idle)
+      .o_idle             (egress_idle),
+      .o_uncorrectable    (commit_uncorrectable)
   );
 
   // Replay buffer
@@ -820,7 +865,8 @@ module pml_top
       .o_axi_bresp        (replay_bresp),
       .o_irq_valid        (replay_irq_valid),
       .o_irq_id           (replay_irq_id),
-      .i_irq_ack          (i_pri_irq_ack)
+      .i_irq_ack          (i_pri_irq_ack),
+      .o_uncorrectable    (replay_uncorrectable)
   );
 
   // Error management unit
