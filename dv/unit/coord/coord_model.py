@@ -12,6 +12,7 @@ ESC_RETRY = 2
 ESC_OVERFLOW = 3
 ESC_RESET = 4
 ESC_LINK = 5
+ESC_DATA = 6
 
 # Decision source bits
 SRC_CMP_STATE = 0
@@ -29,6 +30,7 @@ class Reports:
     tcm_age: int = 0
     links: list = field(default_factory=list)  # (valid, age) a port
     overflow: bool = False
+    data_fault: bool = False
 
 
 class CoordModel:
@@ -140,6 +142,8 @@ class CoordModel:
                 cause = ESC_DISTANCE
             elif any(r + 1 - t > window for _, t, link in kept if link):
                 cause = ESC_LINK
+        if active and rep.data_fault:
+            cause = ESC_DATA
         if active and rep.overflow:
             cause = ESC_OVERFLOW
 

@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 from coord_model import (
     CMP_AGE,
+    ESC_DATA,
     ESC_DISTANCE,
     ESC_LINK,
     ESC_OVERFLOW,
@@ -57,6 +58,7 @@ class Harness:
         dut.i_link_valid.value = valid
         dut.i_link_age.value = ages
         dut.i_overflow.value = int(rep.overflow)
+        dut.i_data_fault.value = int(rep.data_fault)
         dut.i_retry_limit.value = self.limit
         dut.i_safe_timeout.value = self.timeout
         dut.i_egress_idle.value = int(self.idle)
@@ -369,7 +371,7 @@ async def retry_limit(dut):
 
 @cocotb.test()
 async def distance_and_overflow(dut):
-    """A distance above N, a link past the window and an overflow escalate."""
+    """A distance above N, a link past the window, an overflow and a held-data fault escalate."""
     h = await setup(dut)
     n = h.window
     cases = [
@@ -378,6 +380,9 @@ async def distance_and_overflow(dut):
         (Reports(links=link_report(h, h.link_ports - 1, n)), ESC_LINK),
         (Reports(overflow=True), ESC_OVERFLOW),
         (Reports(overflow=True, output=True), ESC_OVERFLOW),
+        (Reports(data_fault=True), ESC_DATA),
+        (Reports(data_fault=True, output=True), ESC_DATA),
+        (Reports(data_fault=True, overflow=True), ESC_OVERFLOW),
         (Reports(output=True, links=link_report(h, 0, n + 1), tcm=True, tcm_age=n), ESC_DISTANCE),
     ]
     for rep, cause in cases:
