@@ -29,16 +29,16 @@ module pml_emu
     input logic                   i_tree_fault,
 
     // Latent-fault self-tests
-    input  logic [          15:0] i_selftest_period,
-    output logic                  o_cmp_selftest_valid,
-    output logic                  o_cmp_selftest_tree,
-    output logic [           2:0] o_cmp_selftest_group,
-    input  logic                  i_cmp_selftest_done,
-    input  logic                  i_cmp_selftest_pass,
-    output logic                  o_tcm_selftest_valid,
-    output logic [TCM_CODE_W-1:0] o_tcm_selftest_flip,
-    input  logic                  i_tcm_selftest_done,
-    input  logic                  i_tcm_selftest_pass,
+    input  logic   [          15:0] i_selftest_period,
+    output logic                    o_cmp_selftest_valid,
+    output logic                    o_cmp_selftest_tree,
+    output group_e                  o_cmp_selftest_group,
+    input  logic                    i_cmp_selftest_done,
+    input  logic                    i_cmp_selftest_pass,
+    output logic                    o_tcm_selftest_valid,
+    output logic   [TCM_CODE_W-1:0] o_tcm_selftest_flip,
+    input  logic                    i_tcm_selftest_done,
+    input  logic                    i_tcm_selftest_pass,
 
     // Counters and log
     output logic [COUNT_INDEX_COUNT-1:0][COUNT_W-1:0] o_count,
@@ -130,7 +130,7 @@ module pml_emu
 
   assign o_cmp_selftest_valid = selftest_due & ~selftest_tcm_r;
   assign o_cmp_selftest_tree  = selftest_step_r[3];
-  assign o_cmp_selftest_group = selftest_step_r[2:0];
+  assign o_cmp_selftest_group = group_e'(selftest_step_r[2:0]);
   assign o_tcm_selftest_valid = selftest_due & selftest_tcm_r;
 
   always_comb begin
