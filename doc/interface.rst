@@ -408,6 +408,10 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   instead, and escalates if that cycle is itself a broadcast cycle. Otherwise,
   if x is discarded, the report is dropped.
 - The kept report that names the oldest cycle sets C = r + 1 - x.
+- A state report in the first cycle after a restore of C' therefore gives
+  C = C' + 5. That is within N only after a TCM rollback in the Large build, so
+  such a report almost always escalates. A retargeted report whose new target
+  a later broadcast has already discarded is dropped.
 - A C above N escalates. A named cycle before cycle 0 escalates.
 - A broadcast at most N + 1 cycles after the previous broadcast is a retry.
   The retry count clears when N + 1 cycles pass without a broadcast. A rollback
@@ -553,6 +557,16 @@ waiting for the write response.
   a new correction. With every entry live, a new error replaces the oldest.
 - A request in a discarded cycle still reaches the TCM, but its result makes no
   report and no entry.
+- A request that hits a live entry makes no report, because it gets a good
+  word. An entry allocated from a report whose broadcast is cycle k serves the
+  requests of cycles k to k + N - 1. A request in the cycle in which an entry is
+  replaced does not hit that entry. If two live entries ever hold one address,
+  the lower-numbered one answers. There are two entries.
+- The report fields (double, address, syndrome) mean something only with the
+  report's valid. ``o_pri_tcm_poison`` is low in a cycle that carries no data.
+- A decoder self-test takes a flip of one or two bits, checks the decoder that
+  is not serving, and gives its result three cycles later. The decoders swap
+  roles after every test.
 
 Coprocessor links
 -----------------

@@ -1,0 +1,4 @@
+../../../rtl/pkg/pml_pkg.sv
+../../../rtl/common/pml_ram_ar.sv
+../../../rtl/tcm/pml_secded_dec.sv
+../../../rtl/tcm/pml_tcm.sv
