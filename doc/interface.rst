@@ -107,9 +107,11 @@ block each one passes through a two-flop reset synchronizer and is then used
 synchronously, so the logic leaves reset on the second rising edge after the
 pin rises.
 
-Cycle 0 is the first core cycle in which ``o_pri_stall`` is low. While the core
-domain is in reset, both stalls are high and every valid and ready that the
-block drives is low, so no port accepts a transfer. The checker is stalled in
+Cycle 0 is the first core cycle in which ``o_pri_stall`` is low. From the first
+rising edge at which ``i_rst_n`` is sampled low until cycle 0, both stalls are
+high and every valid and ready that the block drives is low (``o_apb_pready``
+included), so no port accepts a transfer. An access presented in cycle 0 is
+accepted. The checker is stalled in
 cycles 0 and 1, because it executes the primary's cycle 0 in cycle 2.
 
 A core-domain reset drops every uncommitted egress entry and every replay-log

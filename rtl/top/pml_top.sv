@@ -271,17 +271,17 @@ module pml_top
       .o_rst_n(rst_n)
   );
 
-  // Release the coordinator one cycle after the other units
+  // Release the coordinator and the ports one cycle after the other units
   // Every registered ready has then settled before cycle 0, so an access in
   // the first unstalled cycle is accepted.
-  logic coord_rst_n;
+  logic late_rst_n;
 
   pml_reset_sync #(
       .STAGES(3)
   ) u_coord_reset_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .o_rst_n(coord_rst_n)
+      .o_rst_n(late_rst_n)
   );
 
   // Coordinator command
@@ -377,6 +377,37 @@ module pml_top
   logic      [             RA_W-1:0]       pri_read_addr;
   logic      [             RA_W-1:0]       chk_read_addr;
 
+  // Hold every SoC-side valid and ready low until cycle 0
+  // The units clear their registers one edge after the synchronized reset
+  // falls, so the reset itself gates the ports in that first cycle, and the
+  // late release covers the settling cycle before cycle 0.
+  logic                                    tcm_req;
+  logic                                    egress_awvalid;
+  logic                                    egress_wvalid;
+  logic                                    egress_arvalid;
+  logic                                    replay_m_rready;
+  logic                                    replay_m_bready;
+  logic                                    replay_irq_ready;
+  logic                                    regs_pready;
+  logic                                    regs_pslverr;
+
+  assign o_tcm_req = tcm_req & late_rst_n;
+  assign o_m_axi_awvalid = egress_awvalid & late_rst_n;
+  assign o_m_axi_wvalid = egress_wvalid & late_rst_n;
+  assign o_m_axi_arvalid = egress_arvalid & late_rst_n;
+  assign o_m_axi_rready = replay_m_rready & late_rst_n;
+  assign o_m_axi_bready = replay_m_bready & late_rst_n;
+  assign o_irq_ready = replay_irq_ready & late_rst_n;
+  assign o_apb_pready = regs_pready & late_rst_n;
+  assign o_apb_pslverr = regs_pslverr & late_rst_n;
+
+  // Stall both channels from the first edge of reset
+  logic coord_pri_stall;
+  logic coord_chk_stall;
+
+  assign pri_stall = coord_pri_stall | ~late_rst_n;
+  assign chk_stall = coord_chk_stall | ~late_rst_n;
+
   // Gate the primary's presentations in reset and in the safe state
   assign pri_present = ~pri_stall;
 
@@ -406,6 +437,11 @@ module pml_top
   assign o_cop_rsp_ready = '0;
   assign o_cop_rollback_valid = '0;
   assign o_cop_rollback_distance = '0;
+
+  // Clear the checker's presentations in reset
+  logic [SKEW_W-1:0] chk_inputs_live;
+
+  assign chk_inputs_live = chk_inputs & {SKEW_W{late_rst_n}};
 
   // Pack the primary's inputs for the checker
   assign pri_inputs = {
@@ -450,7 +486,7 @@ module pml_top
     o_chk_cop_req_ready,
     o_chk_cop_rsp_valid,
     o_chk_cop_rsp_data
-  } = chk_inputs;
+  } = chk_inputs_live;
 
   // Rollback commands and stalls
   assign o_pri_rollback_valid = rollback_valid;
@@ -702,7 +738,7 @@ module pml_top
       .i_rollback_distance(rollback_distance),
       .i_pri_req          (i_pri_tcm_req & pri_present),
       .i_pri_addr         (i_pri_tcm_addr),
-      .o_tcm_req          (o_tcm_req),
+      .o_tcm_req          (tcm_req),
       .o_tcm_addr         (o_tcm_addr),
       .i_tcm_rdata        (i_tcm_rdata),
       .o_pri_data         (tcm_pri_data),
@@ -726,7 +762,7 @@ module pml_top
       .SAFE_TIMEOUT(SAFE_TIMEOUT)
   ) u_coord (
       .i_clk(i_clk),
-      .i_rst_n(coord_rst_n),
+      .i_rst_n(late_rst_n),
       .i_cmp_state_valid(cmp_state_valid),
       .i_cmp_output_valid(cmp_output_valid),
       .i_tcm_valid(tcm_report_valid),
@@ -742,8 +778,8 @@ module pml_top
       .o_rollback_distance(rollback_distance),
       .o_chk_rollback_valid(chk_rollback_valid),
       .o_chk_rollback_distance(chk_rollback_distance),
-      .o_pri_stall(pri_stall),
-      .o_chk_stall(chk_stall),
+      .o_pri_stall(coord_pri_stall),
+      .o_chk_stall(coord_chk_stall),
       .o_safe_state(safe_state),
       .o_safe_request(safe_request),
       .o_decision_valid(decision_valid_unused),
@@ -793,7 +829,7 @@ module pml_top
       .i_axi_arcache      (i_pri_axi_arcache),
       .i_axi_arprot       (i_pri_axi_arprot),
       .i_axi_arqos        (i_pri_axi_arqos),
-      .o_m_axi_awvalid    (o_m_axi_awvalid),
+      .o_m_axi_awvalid    (egress_awvalid),
       .i_m_axi_awready    (i_m_axi_awready),
       .o_m_axi_awid       (o_m_axi_awid),
       .o_m_axi_awaddr     (o_m_axi_awaddr),
@@ -804,12 +840,12 @@ module pml_top
       .o_m_axi_awcache    (o_m_axi_awcache),
       .o_m_axi_awprot     (o_m_axi_awprot),
       .o_m_axi_awqos      (o_m_axi_awqos),
-      .o_m_axi_wvalid     (o_m_axi_wvalid),
+      .o_m_axi_wvalid     (egress_wvalid),
       .i_m_axi_wready     (i_m_axi_wready),
       .o_m_axi_wdata      (o_m_axi_wdata),
       .o_m_axi_wstrb      (o_m_axi_wstrb),
       .o_m_axi_wlast      (o_m_axi_wlast),
-      .o_m_axi_arvalid    (o_m_axi_arvalid),
+      .o_m_axi_arvalid    (egress_arvalid),
       .i_m_axi_arready    (i_m_axi_arready),
       .o_m_axi_arid       (o_m_axi_arid),
       .o_m_axi_araddr     (o_m_axi_araddr),
@@ -841,17 +877,17 @@ module pml_top
       .i_hold             (pri_stall),
       .i_safe_state       (safe_state),
       .i_m_axi_rvalid     (i_m_axi_rvalid),
-      .o_m_axi_rready     (o_m_axi_rready),
+      .o_m_axi_rready     (replay_m_rready),
       .i_m_axi_rid        (i_m_axi_rid),
       .i_m_axi_rdata      (i_m_axi_rdata),
       .i_m_axi_rresp      (i_m_axi_rresp),
       .i_m_axi_rlast      (i_m_axi_rlast),
       .i_m_axi_bvalid     (i_m_axi_bvalid),
-      .o_m_axi_bready     (o_m_axi_bready),
+      .o_m_axi_bready     (replay_m_bready),
       .i_m_axi_bid        (i_m_axi_bid),
       .i_m_axi_bresp      (i_m_axi_bresp),
       .i_irq_valid        (i_irq_valid),
-      .o_irq_ready        (o_irq_ready),
+      .o_irq_ready        (replay_irq_ready),
       .i_irq_id           (i_irq_id),
       .o_axi_rvalid       (replay_rvalid),
       .i_axi_rready       (i_pri_axi_rready),
@@ -928,9 +964,9 @@ module pml_top
       .i_paddr          (i_apb_paddr),
       .i_pwdata         (i_apb_pwdata),
       .i_pstrb          (i_apb_pstrb),
-      .o_pready         (o_apb_pready),
+      .o_pready         (regs_pready),
       .o_prdata         (o_apb_prdata),
-      .o_pslverr        (o_apb_pslverr),
+      .o_pslverr        (regs_pslverr),
       .o_retry_limit    (retry_limit),
       .o_safe_timeout   (safe_timeout),
       .o_selftest_period(selftest_period),
@@ -969,10 +1005,12 @@ module pml_top
 
   // Assertions
 `ifndef SYNTHESIS
+  // Skip the edge at time zero, where nets are sampled before they first settle
   a_reset_quiet :
-  assert property (@(posedge i_clk) !rst_n |-> pri_stall && chk_stall && !o_m_axi_awvalid
+  assert property (@(posedge i_clk) $time > 0 && late_rst_n === 1'b0 |-> pri_stall && chk_stall && !o_m_axi_awvalid
       && !o_m_axi_wvalid && !o_m_axi_arvalid && !o_pri_axi_awready && !o_pri_axi_wready
-      && !o_pri_axi_arready && !o_pri_csr_wr_ready);
+      && !o_pri_axi_arready && !o_pri_csr_wr_ready && !o_apb_pready && !o_m_axi_rready
+      && !o_m_axi_bready && !o_irq_ready);
   a_no_broadcast_in_safe_state :
   assert property (@(posedge i_clk) disable iff (!rst_n) safe_state |-> !rollback_valid);
 `endif
