@@ -78,9 +78,9 @@ module pml_emu
       cmp_output_r   <= i_cmp_output_valid;
       cmp_groups_r   <= i_cmp_groups;
       tcm_valid_r    <= i_tcm_valid;
-      tcm_double_r   <= i_tcm_double;
-      tcm_addr_r     <= i_tcm_addr;
-      tcm_syndrome_r <= i_tcm_syndrome;
+      tcm_double_r   <= i_tcm_valid & i_tcm_double;
+      tcm_addr_r     <= i_tcm_valid ? i_tcm_addr : '0;
+      tcm_syndrome_r <= i_tcm_valid ? i_tcm_syndrome : '0;
       link_valid_r   <= i_link_valid;
     end
   end
@@ -103,7 +103,8 @@ module pml_emu
   logic [ 6:0] flip_index_r;
   logic        flip_double_r;
 
-  assign selftest_due = (i_selftest_period != '0) && (period_count_r == i_selftest_period);
+  // A period lowered below the running count starts a test at once
+  assign selftest_due = (i_selftest_period != '0) && (period_count_r >= i_selftest_period - 16'd1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
