@@ -103,9 +103,10 @@ Clocks and resets
      - 250 MHz
 
 Every reset is active low and asynchronous to its clock at the pins. Inside the
-block each one passes through a two-flop reset synchronizer and is then used
-synchronously, so the logic leaves reset on the second rising edge after the
-pin rises.
+block each one passes through a reset synchronizer and is then used
+synchronously. In the core domain the units leave reset at the second rising
+edge at which ``i_rst_n`` is sampled high, and the coordinator and the port
+gates one edge later, so cycle 0 begins at the third such edge.
 
 Cycle 0 is the first core cycle in which ``o_pri_stall`` is low. From the first
 rising edge at which ``i_rst_n`` is sampled low until cycle 0, both stalls are
@@ -420,7 +421,8 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   that would take the count above ``RETRY_LIMIT`` escalates instead, so with
   the default limit of 2 the fourth rollback in a row escalates.
 - A sparse-buffer overflow escalates, and so does a double upset in the W or
-  R data held at the boundary.
+  R data held at the boundary. The overflow is registered, so the escalation is
+  decided in the cycle after the write that caused it.
 
 Retries are counted across N + 1 cycles, not N, because a fault that repeats on
 every replay is reported five cycles after each broadcast. In the Small build a
@@ -472,7 +474,7 @@ high in a cycle that is neither a broadcast nor stalled. The checker's ready is
 the primary's ready of two cycles earlier. The sparse buffer holds at most M
 accepted writes of the last N cycles. The ready depends on registered state
 only: it is low in cycle x exactly when M writes were accepted in cycles
-x - N + 1 to x - 1. A write refused by the ready waits in the core, which is the
+x - N + 1 to x - 1. Writes discarded by a rollback no longer count. A write refused by the ready waits in the core, which is the
 only stall the block imposes on error-free work. A write offered in a broadcast
 cycle is not accepted. An accepted write that the buffer cannot hold (only
 possible if the checker's state differs from the primary's) is an overflow and

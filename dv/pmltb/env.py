@@ -1,0 +1,387 @@
+# Top-level environment
+
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from pmltb.core import ChannelCore, read_int
+from pmltb.refmodel import SOC_PORTS, RefModel
+
+try:
+    from pmltb.soc import SocModel
+except ImportError:
+    SocModel = None
+
+BUILDS = {
+    "large": {"XLEN": 64, "ISSUE": 2, "READ_PORTS": 4, "WINDOW": 8, "CSR_SLOTS": 2, "STATE_W": 1024,
+              "AXI_DATA_W": 128, "COP_PORTS": 2},
+    "small": {"XLEN": 32, "ISSUE": 1, "READ_PORTS": 2, "WINDOW": 4, "CSR_SLOTS": 1, "STATE_W": 512,
+              "AXI_DATA_W": 64, "COP_PORTS": 1},
+}
+DEFAULTS = {"RETRY_LIMIT": 2, "SAFE_TIMEOUT": 1024}
+CORE_OPTIONS = ("program_ops", "profile", "script", "boot", "read_base", "write_base", "region", "tcm_words")
+CLOCK_PS = 2500
+
+
+class WatchdogError(AssertionError):
+    pass
+
+
+class Injection:
+    """One injected fault, the broadcast the specification expects and the broadcasts seen."""
+
+    def __init__(self, channel, kind, group, bit, cycle, broadcast, distance):
+        self.channel = channel
+        self.kind = kind
+        self.group = group
+        self.bit = bit
+        self.cycle = cycle
+        self.broadcast = broadcast
+        self.distance = distance
+        self.seen = None
+
+    @property
+    def ok(self):
+        return self.seen == [(self.broadcast, self.distance)]
+
+    def row(self):
+        seen = ", ".join(f"k={k} C={c}" for k, c in self.seen) if self.seen else "none"
+        return (f"{self.channel} {self.group:<9} cycle {self.cycle:5d}  expected k={self.broadcast} "
+                f"C={self.distance}  seen {seen}")
+
+
+class Env:
+    """Both channel models, the SoC agents and the reference model around one top."""
+
+    def __init__(self, dut, build, seed, **options):
+        self.dut = dut
+        self.build = build
+        self.seed = seed
+        self.options = options
+        self.params = dict(BUILDS[build])
+        self.params.update(DEFAULTS)
+        self._check_widths()
+        self.rng = random.Random(seed)
+        self.log = logging.getLogger("cocotb.tb")
+        self.log.setLevel(logging.INFO)
+        self.cycle = None
+        self.budget = options.get("budget", 20000)
+        self.core_options = {name: options[name] for name in CORE_OPTIONS if name in options}
+        if SocModel is None:
+            self.core_options.setdefault("profile", "quiet")
+        self.ref = RefModel(self.params, log=self.log, core_options=self.core_options, seed=seed)
+        self.pri = ChannelCore(dut, "pri", self.params, seed, **self.core_options)
+        self.chk = ChannelCore(dut, "chk", self.params, seed, **self.core_options)
+        self.soc = SocModel(dut, self) if SocModel is not None else None
+        self.broadcasts = []
+        self.resets = 0
+        self._callbacks = []
+        self._cycle_callbacks = []
+        self._started = False
+        self._entering_reset = None
+        self.cycle0_edge = None
+        self._error = None
+
+    def _check_widths(self):
+        p = self.params
+        dut = self.dut
+        widths = {"i_pri_rf_wr_data": p["ISSUE"] * p["XLEN"], "i_pri_rf_rd_addr": p["READ_PORTS"] * 5,
+                  "i_pri_state": p["STATE_W"], "i_pri_axi_wdata": p["AXI_DATA_W"],
+                  "i_cop_clk": p["COP_PORTS"]}
+        for name, width in widths.items():
+            if len(getattr(dut, name)) != width:
+                raise ValueError(f"{name} is {len(getattr(dut, name))} bits, the {self.build} build needs {width}")
+
+    # Start-up
+    async def start(self):
+        if self._started:
+            return
+        self._started = True
+        dut = self.dut
+        dut.i_clk.value = 0
+        dut.i_rst_n.value = 1
+        self.pri.drive_idle()
+        self.chk.drive_idle()
+        if self.soc is not None:
+            await self.soc.start()
+        else:
+            self._tie_soc()
+
+        # Assert reset with a real edge before the first clock edge, so that the
+        # asynchronous assertion and the SoC agents both see it.
+        await Timer(1, "ps")
+        dut.i_rst_n.value = 0
+        await Timer(CLOCK_PS // 2, "ps")
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, unit="ps").start())
+        cocotb.start_soon(self._cores())
+        cocotb.start_soon(self._monitor())
+        self.log.info("%s build, seed %d, %s", self.build, self.seed,
+                      "SoC agents attached" if self.soc is not None else "SoC ports tied off")
+
+    def _tie_soc(self):
+        dut = self.dut
+        for name in ("i_m_axi_awready", "i_m_axi_wready", "i_m_axi_arready"):
+            getattr(dut, name).value = 1
+        for name in ("i_m_axi_bvalid", "i_m_axi_bid", "i_m_axi_bresp", "i_m_axi_rvalid", "i_m_axi_rid",
+                     "i_m_axi_rdata", "i_m_axi_rresp", "i_m_axi_rlast", "i_tcm_rdata", "i_irq_valid",
+                     "i_irq_id", "i_cop_clk", "i_cop_rst_n", "i_cop_req_ready", "i_cop_rsp_valid",
+                     "i_cop_rsp_data", "i_cop_rollback_valid", "i_cop_rollback_distance", "i_apb_psel",
+                     "i_apb_penable", "i_apb_pwrite", "i_apb_paddr", "i_apb_pwdata", "i_apb_pstrb",
+                     "i_apb_pprot"):
+            getattr(dut, name).value = 0
+
+    async def reset(self, cycles=5, during=None):
+        """Hold i_rst_n low, release it and wait for cycle 0.
+
+        during(edge) runs at each rising edge before cycle 0, counting from 0 at the
+        first edge after the assertion. The channel models are reset by edge 3, so
+        stimulus for the first cycles is armed from there on.
+        """
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 0
+        self.cycle = None
+        self.resets += 1
+        self._entering_reset = 0
+        self.ref.reset()
+        self.broadcasts = []
+        if self.soc is not None:
+            self.soc.on_reset()
+        for edge in range(cycles):
+            await RisingEdge(dut.i_clk)
+            if during is not None:
+                during(edge)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        edge = cycles
+        while self.cycle is None:
+            await RisingEdge(dut.i_clk)
+            if self._error:
+                raise self._error
+            if self.cycle is None and during is not None:
+                during(edge)
+            edge += 1
+            if edge > cycles + 64:
+                raise WatchdogError("cycle 0 not reached within 64 cycles of reset release")
+
+        # The rising edge after release that began cycle 0, counting from 1
+        self.cycle0_edge = edge - cycles - 1
+        self.log.info("reset %d released, cycle 0 reached", self.resets)
+
+    # Drive state and read addresses early, and the rest once the reads settle
+    async def _cores(self):
+        dut = self.dut
+        clk = dut.i_clk
+        while True:
+            await FallingEdge(clk)
+            stall = dut.o_pri_stall.value
+            if self.cycle is None:
+                if dut.i_rst_n.value == 1 and stall.is_resolvable and int(stall) == 0:
+                    self.cycle = 0
+            else:
+                self.cycle += 1
+            if self._entering_reset is not None:
+                await self._enter_reset()
+                continue
+            if self.cycle is None:
+                self.pri.present(apply_flips=False)
+                self.chk.present(apply_flips=False)
+                continue
+            if self.cycle > self.budget:
+                self._error = WatchdogError(f"cycle budget of {self.budget} exceeded")
+                raise self._error
+
+            generation = self.resets
+            self.pri.present()
+            self.chk.present()
+            await Timer(1, "ps")
+
+            # A reset asserted at this same edge wins over the cycle's work
+            if self.resets != generation or self.cycle is None:
+                continue
+            cycle = self.cycle
+            pri = self.pri.respond(cycle)
+            chk = self.chk.respond(cycle)
+            self.ref.observe_core_cycle(cycle, "pri", pri)
+            self.ref.observe_core_cycle(cycle, "chk", chk)
+            if pri.rollback_valid:
+                self.broadcasts.append((cycle, pri.rollback_distance))
+                self.ref.observe_broadcast(cycle, pri.rollback_distance)
+                for callback in self._callbacks:
+                    callback(cycle, pri.rollback_distance)
+
+    async def _enter_reset(self):
+        """Keep both channels running until the block's reset takes hold, then reset them.
+
+        The channels share the core-domain reset, so they go into reset together with the
+        block (both stalls high), and at the latest three edges after the pin falls.
+        """
+        dut = self.dut
+        stalled = read_int(dut.o_pri_stall) == 1 and read_int(dut.o_chk_stall) == 1
+        if stalled or self._entering_reset >= 3:
+            self._entering_reset = None
+            for core in (self.pri, self.chk):
+                core.reset()
+                core.drive_idle()
+            return
+        self._entering_reset += 1
+        self.pri.present(apply_flips=False)
+        self.chk.present(apply_flips=False)
+        await Timer(1, "ps")
+        self.pri.respond(-1)
+        self.chk.respond(-1)
+
+    # End each cycle with the SoC agents, then the reference model
+    async def _monitor(self):
+        clk = self.dut.i_clk
+        while True:
+            await RisingEdge(clk)
+            cycle = self.cycle
+            if self.soc is not None:
+                self.soc.on_cycle(-1 if cycle is None else cycle)
+                sample = self.soc.sample
+            else:
+                sample = self._sample(SOC_PORTS)
+            if cycle is not None:
+                self.ref.end_cycle(cycle, sample)
+                for callback in list(self._cycle_callbacks):
+                    callback(cycle, sample)
+
+    def _sample(self, names):
+        out = {}
+        for name in names:
+            value = read_int(getattr(self.dut, name))
+            out[name] = -1 if value is None else value
+        return out
+
+    # Test helpers
+    def on_rollback(self, callback):
+        self._callbacks.append(callback)
+
+    def at_cycle_end(self, callback):
+        """Call callback(cycle, sample) at the rising edge that ends each cycle."""
+        self._cycle_callbacks.append(callback)
+
+    def set_core_option(self, name, value):
+        """Change a program option of both channels and the golden run, for the next reset."""
+        for model in (self.pri.model, self.chk.model):
+            setattr(model, name, dict(value) if isinstance(value, dict) else value)
+        self.ref.core_options[name] = value
+        self.core_options[name] = value
+
+    def set_script(self, script):
+        self.set_core_option("script", script)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+            if self._error:
+                raise self._error
+
+    async def run_until(self, predicate, limit, what="condition"):
+        for _ in range(limit):
+            if predicate():
+                return
+            await RisingEdge(self.dut.i_clk)
+            if self._error:
+                raise self._error
+        raise WatchdogError(f"{what} not reached within {limit} cycles (cycle {self.cycle})")
+
+    async def wait_cycle(self, cycle):
+        await self.run_until(lambda: self.cycle is not None and self.cycle >= cycle, self.budget + 16,
+                             f"cycle {cycle}")
+
+    async def wait_pc(self, core, pc, limit=None):
+        await self.run_until(lambda: core.pc >= pc, limit or self.budget, f"{core.prefix} pc {pc}")
+
+    # Inject faults and expect their broadcasts
+    def inject(self, channel, kind, group=None, bit=None):
+        """Inject a fault into the next cycle of one channel; return what the specification expects."""
+        core = self.pri if channel == "pri" else self.chk
+        cycle = self.cycle + 1
+        if bit is None:
+            bit = self.rng.randrange(self.params["STATE_W"] if kind == "state" else 1 << 12)
+        if kind == "state":
+            core.inject_state_flip(bit)
+            # The state group of primary cycle t is reported in t + 2, the checker's on arrival
+            broadcast = cycle + 3 if channel == "pri" else cycle + 1
+            group = "state"
+        else:
+            core.inject_output_flip(group, bit)
+            broadcast = cycle + 4 if channel == "pri" else cycle + 2
+        return Injection(channel, kind, group, bit, cycle, broadcast, 4)
+
+    async def expect(self, injection, slack=0):
+        """Run past the expected broadcast and record what the block did."""
+        await self.wait_cycle(injection.broadcast + slack + 1)
+        seen = [(k, c) for k, c in self.broadcasts if injection.cycle <= k <= injection.broadcast + slack]
+        injection.seen = seen
+        return injection
+
+    async def quiet(self, cycles=None):
+        """Wait until no broadcast has happened for the given number of cycles."""
+        cycles = cycles or 2 * self.params["WINDOW"] + 6
+        await self.run_until(lambda: not self.broadcasts or self.cycle - self.broadcasts[-1][0] >= cycles,
+                             self.budget, "a quiet period")
+
+    # APB4 read, set up in one cycle and completed in the next
+    async def apb_read(self, address):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_psel.value = 1
+        dut.i_apb_penable.value = 0
+        dut.i_apb_pwrite.value = 0
+        dut.i_apb_paddr.value = address
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_penable.value = 1
+        for _ in range(16):
+            await Timer(1, "ps")
+            if read_int(dut.o_apb_pready) == 1:
+                break
+            await FallingEdge(dut.i_clk)
+        data = read_int(dut.o_apb_prdata)
+        error = read_int(dut.o_apb_pslverr)
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_psel.value = 0
+        dut.i_apb_penable.value = 0
+        return data, error
+
+    async def finish(self, settle=None, check=True):
+        """Run both channels to the end of their program and compare with the golden run."""
+        await self.run_until(lambda: self.pri.done and self.chk.done, self.budget,
+                             "both channels at the end of the program")
+        await self.run(settle if settle is not None else 2 * self.params["WINDOW"] + 8)
+        golden = self.ref.check_final(self.pri, self.chk)
+        self.log.info("end of program at cycle %d, golden run %d cycles, %d rollbacks", self.cycle,
+                      golden.cycles, len(self.broadcasts))
+        if self.ref.boundary is not None:
+            self.ref.boundary.finish()
+        if check:
+            self.check()
+        return golden
+
+    def check(self):
+        self.ref.check_clean()
+
+    def summary(self):
+        ref = self.ref
+        return {"cycles": ref.cycles, "broadcasts": list(self.broadcasts),
+                "throttle": {name: ref.throttle[name] for name in ("pri", "chk")},
+                "csr_writes": dict(ref.csr_writes), "stall": dict(ref.stall_cycles)}
+
+
+
+def build_of(dut):
+    """Build name from the top level, pml_top_large or pml_top_small."""
+    return dut._name.rsplit("_", 1)[-1]
+
+
+async def make_env(dut, seed, **options):
+    env = Env(dut, build_of(dut), seed, **options)
+    await env.start()
+    await env.reset()
+    return env

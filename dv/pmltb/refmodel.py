@@ -1,0 +1,675 @@
+# Transaction-level reference model
+
+from collections import deque
+from dataclasses import dataclass
+
+from pmltb.core import CSR_COUNT, MODE_DONE, REG_COUNT, SKEWED_NAMES, CoreModel, Inputs
+
+try:
+    from pmltb.refmodel_boundary import BoundaryModel, secded_decode
+except ImportError:
+    BoundaryModel = None
+    secded_decode = None
+
+GROUP_ORDER = ("state", "rf_write", "csr_write", "axi", "tcm", "irq", "cop", "read_addr")
+
+# SoC-side ports that the golden run replays
+AW_NAMES = ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot", "awqos")
+AR_NAMES = ("arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache", "arprot", "arqos")
+SOC_PORTS = (
+    ["o_m_axi_awvalid", "i_m_axi_awready", "o_m_axi_wvalid", "i_m_axi_wready", "o_m_axi_arvalid",
+     "i_m_axi_arready", "i_m_axi_bvalid", "o_m_axi_bready", "i_m_axi_rvalid", "o_m_axi_rready",
+     "i_irq_valid", "o_irq_ready", "i_irq_id", "o_tcm_req", "o_tcm_addr", "i_tcm_rdata",
+     "o_m_axi_wdata", "o_m_axi_wstrb", "o_m_axi_wlast", "i_m_axi_bid", "i_m_axi_bresp",
+     "i_m_axi_rid", "i_m_axi_rdata", "i_m_axi_rresp", "i_m_axi_rlast", "o_safe_state_req"]
+    + ["o_m_axi_" + name for name in AW_NAMES + AR_NAMES]
+)
+
+
+@dataclass
+class Failure:
+    cycle: int
+    what: str
+    expected: object
+    seen: object
+
+    def __str__(self):
+        return f"cycle {self.cycle}: {self.what}: expected {self.expected}, seen {self.seen}"
+
+
+class Track:
+    """Covered state of one channel as the block must hold it."""
+
+    def __init__(self, name):
+        self.name = name
+        self.rf = [0] * REG_COUNT
+        self.csr = [0] * CSR_COUNT
+        self.start = {0: (tuple(self.rf), tuple(self.csr))}
+        self.states = {}
+        self.views = {}
+        self.accepted = []
+
+    def trim(self, cycle, keep):
+        for table in (self.start, self.states, self.views):
+            for old in [c for c in table if c < cycle - keep]:
+                del table[old]
+        self.accepted = [c for c in self.accepted if c >= cycle - keep]
+
+
+class Rollback:
+    """One broadcast as measured, with its invariant bookkeeping."""
+
+    def __init__(self, cycle, distance, reports):
+        self.cycle = cycle
+        self.distance = distance
+        self.reports = reports
+        self.verified = {"pri": set(), "chk": set()}
+        self.touched = {"pri": set(), "chk": set()}
+        self.state_ok = None
+
+    def __repr__(self):
+        return f"Rollback(k={self.cycle}, C={self.distance})"
+
+
+class RefModel:
+    """Covered state, lockstep skew and rollback decisions of the block."""
+
+    def __init__(self, params, log=None, core_options=None, seed=1, strict=False):
+        self.params = dict(params)
+        self.window = params["WINDOW"]
+        self.slots = params["CSR_SLOTS"]
+        self.retry_limit = params.get("RETRY_LIMIT", 2)
+        self.safe_timeout = params.get("SAFE_TIMEOUT", 1024)
+        self.log = log
+        self.strict = strict
+        self.seed = seed
+        self.core_options = dict(core_options or {})
+        self.boundary = BoundaryModel(self.params, log) if BoundaryModel is not None else None
+        self.failures = []
+        self.kinds = {}
+        self.epoch = 0
+        self.reset()
+
+    # Everything a core-domain reset clears
+    def reset(self):
+        self.tracks = {"pri": Track("pri"), "chk": Track("chk")}
+        self.pending = {}
+        self.broadcasts = {}
+        self.predicted = {}
+        self.rollbacks = []
+        self.output_reports = {}
+        self.retry_count = 0
+        self.last_broadcast = None
+        self.safe_from = None
+        self.safe_cause = None
+        self.safe_slack = 0
+        self.safe_request_cycle = None
+        self.escalations = []
+        self.reports = []
+        self.throttle = {"pri": 0, "chk": 0}
+        self.csr_writes = {"pri": 0, "chk": 0}
+        self.stall_cycles = {"pri": 0, "chk": 0}
+        self.cycles = 0
+        self.soc = {"aw": [], "w": [], "ar": [], "b": [], "r": [], "irq": []}
+        self.tcm_reads = {}
+        self.tcm_double = set()
+        self.last_tcm = None
+        self.open_rollbacks = []
+        self.reports_now = []
+        self.epoch += 1
+
+    def fail(self, cycle, what, expected, seen):
+        # Keep the first few of each kind so one divergence does not bury the rest
+        kind = what.split(" of cycle")[0].split(" for x")[0]
+        self.kinds[kind] = self.kinds.get(kind, 0) + 1
+        if self.kinds[kind] > 4:
+            return
+        failure = Failure(cycle, what, expected, seen)
+        self.failures.append(failure)
+        if self.log is not None and len(self.failures) <= 25:
+            self.log.error("reference model: %s", failure)
+        if self.strict:
+            raise AssertionError(str(failure))
+
+    def all_failures(self):
+        failures = list(self.failures)
+        if self.boundary is not None:
+            failures += list(self.boundary.failures)
+        return failures
+
+    def check_clean(self, limit=10):
+        failures = self.all_failures()
+        if failures:
+            lines = [str(f) for f in failures[:limit]]
+            if len(failures) > limit:
+                lines.append(f"... and {len(failures) - limit} more")
+            raise AssertionError("reference model mismatches:\n  " + "\n  ".join(lines))
+
+    # Hooks from the environment
+    def observe_core_cycle(self, cycle, channel, outputs):
+        self.pending.setdefault(cycle, {})[channel] = outputs
+
+    def observe_broadcast(self, cycle, distance):
+        self.broadcasts[cycle] = distance
+
+    def discarded(self, cycle, upto):
+        for k, distance in self.broadcasts.items():
+            if k <= upto and k - distance <= cycle <= k:
+                return True
+        return False
+
+    def in_safe_state(self, cycle):
+        return self.safe_from is not None and cycle >= self.safe_from
+
+    # Check one cycle once both channels and the SoC side of it are known
+    def end_cycle(self, t, sample=None):
+        views = self.pending.pop(t, {})
+        pri = views.get("pri")
+        chk = views.get("chk")
+        if pri is None or chk is None:
+            return
+        n = self.window
+        self.cycles += 1
+        tp = self.tracks["pri"]
+        tc = self.tracks["chk"]
+        tp.views[t] = pri
+        tc.views[t] = chk
+        tp.states[t] = pri.state
+        tc.states[t] = chk.state
+        self.reports_now = []
+        if pri.stall and chk.stall and self.safe_from is None and t >= 2:
+            self.fail(t, "o_pri_stall and o_chk_stall high with no escalation predicted", 0, 1)
+            self.safe_from = t
+            self.safe_cause = "unpredicted"
+        safe = self.in_safe_state(t)
+
+        for view in (pri, chk):
+            if view.unknown:
+                self.fail(t, f"unknown value on {view.channel} inputs", "0 or 1", ", ".join(view.unknown[:6]))
+
+        # Check the broadcast of this cycle
+        predicted = self.predicted.pop(t, None)
+        seen = pri.rollback_distance if pri.rollback_valid else None
+        if seen is not None:
+            self.broadcasts[t] = seen
+        if predicted is not None and seen is None:
+            self.fail(t, "o_pri_rollback_valid", f"broadcast with C = {predicted}", "no broadcast")
+        elif predicted is None and seen is not None:
+            self.fail(t, "o_pri_rollback_valid", "no broadcast", f"broadcast with C = {seen}")
+        elif predicted is not None and seen != predicted:
+            self.fail(t, "o_pri_rollback_distance", predicted, seen)
+        if seen is not None:
+            self._check_restore(t, seen, pri, chk)
+            retry = self.last_broadcast is not None and t - self.last_broadcast <= n + 1
+            self.retry_count = self.retry_count + 1 if retry else 0
+            self.last_broadcast = t
+        else:
+            for view in (pri, chk):
+                if view.restore_valid:
+                    self.fail(t, f"o_{view.channel}_restore_valid without a broadcast", 0, 1)
+            if chk.rollback_valid:
+                self.fail(t, "o_chk_rollback_valid without a broadcast", 0, 1)
+
+        # Check the stalls of the checker's skew and of the safe state
+        if safe and self.safe_slack and t == self.safe_from and not pri.stall:
+            self.safe_from += 1
+            self.safe_slack = 0
+            safe = False
+        chk_stall = safe or t < 2 or (t - 1) in self.broadcasts or (t - 2) in self.broadcasts
+        if bool(pri.stall) != safe:
+            self.fail(t, "o_pri_stall", int(safe), pri.stall)
+        if bool(chk.stall) != chk_stall:
+            self.fail(t, "o_chk_stall", int(chk_stall), chk.stall)
+        for name, view in (("pri", pri), ("chk", chk)):
+            if view.stall:
+                self.stall_cycles[name] += 1
+
+        # Check read data against the covered state at the start of the cycle
+        if not safe:
+            for name, view, track in (("pri", pri, tp), ("chk", chk, tc)):
+                self._check_reads(t, name, view, track)
+
+        # Check the control-register ready and the checker's delayed inputs
+        if not safe:
+            accepted = [c for c in tp.accepted if t - n + 1 <= c <= t - 1]
+            ready = 1 if len(accepted) < self.slots else 0
+            if pri.csr_wr_ready != ready:
+                self.fail(t, "o_pri_csr_wr_ready", ready, pri.csr_wr_ready)
+            earlier = tp.views.get(t - 2)
+            if earlier is not None and t >= 2:
+                first = 0 if self.boundary is None else SKEWED_NAMES.index("csr_wr_ready")
+                for index in range(first, len(SKEWED_NAMES)):
+                    if chk.skewed[index] != earlier.skewed[index]:
+                        self.fail(t, f"o_chk_{SKEWED_NAMES[index]} against o_pri of cycle {t - 2}",
+                                  hex(earlier.skewed[index]), hex(chk.skewed[index]))
+        for name, view in (("pri", pri), ("chk", chk)):
+            if view.csr_write[0] and not view.stall:
+                if view.csr_wr_ready:
+                    self.csr_writes[name] += 1
+                else:
+                    self.throttle[name] += 1
+
+        # Run the comparator and the coordinator
+        if not safe:
+            self._compare(t)
+            self._coordinate(t)
+        self._safe_request(t, sample)
+
+        # Apply the writes of this cycle, then the rollback at its end
+        self._apply(t, pri, chk)
+        if sample is not None:
+            self._record_soc(t, sample)
+        keep = 8 * n + 16
+        tp.trim(t, keep)
+        tc.trim(t, keep)
+
+    def _check_restore(self, t, distance, pri, chk):
+        n = self.window
+        tp = self.tracks["pri"]
+        tc = self.tracks["chk"]
+        if not 1 <= distance <= n:
+            self.fail(t, "o_pri_rollback_distance range", f"1..{n}", distance)
+        if not pri.restore_valid:
+            self.fail(t, "o_pri_restore_valid in the broadcast cycle", 1, 0)
+        elif (t - distance) in tp.states and pri.restore_state != tp.states[t - distance]:
+            self.fail(t, f"o_pri_restore_state against i_pri_state of cycle {t - distance}",
+                      hex(tp.states[t - distance])[:24] + "...", hex(pri.restore_state)[:24] + "...")
+        if distance >= 2:
+            own = distance - 2
+            if not chk.rollback_valid or chk.rollback_distance != own:
+                self.fail(t, "o_chk_rollback_valid/distance", f"1, {own}",
+                          f"{chk.rollback_valid}, {chk.rollback_distance}")
+            if not chk.restore_valid:
+                self.fail(t, "o_chk_restore_valid in the broadcast cycle", 1, 0)
+            elif (t - own) in tc.states and chk.restore_state != tc.states[t - own]:
+                self.fail(t, f"o_chk_restore_state against i_chk_state of cycle {t - own}",
+                          hex(tc.states[t - own])[:24] + "...", hex(chk.restore_state)[:24] + "...")
+        else:
+            if chk.rollback_valid or chk.restore_valid:
+                self.fail(t, "checker rollback for C = 1", "none", "rollback or restore")
+
+    def _check_reads(self, t, name, view, track):
+        for port, (addr, data) in enumerate(zip(view.rf_rd_addr, view.rf_rd_data)):
+            if data != track.rf[addr]:
+                self.fail(t, f"o_{name}_rf_rd_data[{port}] for x{addr}", hex(track.rf[addr]), hex(data))
+            else:
+                self._verified(name, ("rf", addr))
+        addr = view.csr_rd_addr
+        if view.csr_rd_data != track.csr[addr]:
+            self.fail(t, f"o_{name}_csr_rd_data for control register {addr}", hex(track.csr[addr]),
+                      hex(view.csr_rd_data))
+        else:
+            self._verified(name, ("csr", addr))
+
+    def _verified(self, name, key):
+        for rollback in self.open_rollbacks:
+            if key not in rollback.touched[name]:
+                rollback.verified[name].add(key)
+
+    # Pair the primary's cycle t - 2 with the checker's cycle t
+    def _compare(self, t):
+        if t < 2:
+            return
+        a = self.tracks["pri"].views.get(t - 2)
+        b = self.tracks["chk"].views.get(t)
+        if a is None or b is None or a.stall or b.stall:
+            return
+
+        # Report the state group in the cycle it is compared
+        if a.state != b.state:
+            self._report(t, "state", t - 3)
+
+        # Register the output groups once
+        if not self.discarded(t - 2, t):
+            groups = [g for g in GROUP_ORDER[1:] if a.groups[g] != b.groups[g]]
+            if groups:
+                self.output_reports.setdefault(t + 1, []).append((t - 2, groups))
+
+    def _report(self, r, source, named, groups=()):
+        self.reports.append((r, source, named, tuple(groups)))
+        self.reports_now.append((source, named, tuple(groups)))
+
+    def _coordinate(self, r):
+        n = self.window
+        for named, groups in self.output_reports.pop(r, []):
+            self._report(r, "output", named, groups)
+        if self.boundary is not None:
+            for report in self.boundary.tcm_reports:
+                if report[0] == r:
+                    self._report(r, "tcm_" + report[2], report[1])
+
+        kept = []
+        escalate = None
+        for source, named, groups in self.reports_now:
+            if source == "state" and named in self.broadcasts:
+                earlier = named - self.broadcasts[named] - 1
+                if earlier in self.broadcasts:
+                    escalate = escalate or "state after a restore names a broadcast cycle"
+                kept.append((source, earlier, groups))
+            elif self.discarded(named, r):
+                continue
+            else:
+                kept.append((source, named, groups))
+        if not kept and escalate is None:
+            return
+
+        oldest = min(named for _, named, _ in kept) if kept else r
+        distance = r + 1 - oldest
+        k = r + 1
+        retry = self.last_broadcast is not None and k - self.last_broadcast <= n + 1
+        count = self.retry_count + 1 if retry else 0
+        if escalate is None:
+            if distance > n:
+                escalate = f"distance {distance} above N"
+            elif oldest < 0:
+                escalate = f"target cycle {oldest} before cycle 0"
+            elif count > self.retry_limit:
+                escalate = f"retry {count} above the limit"
+        if escalate is not None:
+            self.safe_from = k
+            self.safe_cause = escalate
+            self.escalations.append((r, escalate, kept))
+            if self.log is not None:
+                self.log.info("reference model: escalation predicted in cycle %d (%s)", r, escalate)
+            return
+        self.predicted[k] = distance
+        self.rollbacks.append(Rollback(k, distance, kept))
+
+    def _safe_request(self, t, sample):
+        if sample is None or "o_safe_state_req" not in sample:
+            return
+        request = sample["o_safe_state_req"]
+        if self.safe_from is None or t < self.safe_from:
+            if request == 1:
+                self.fail(t, "o_safe_state_req without escalation", 0, 1)
+            return
+        if request == 1 and self.safe_request_cycle is None:
+            self.safe_request_cycle = t
+        elif request != 1 and self.safe_request_cycle is not None:
+            self.fail(t, "o_safe_state_req dropped before reset", 1, request)
+        elif request != 1 and t > self.safe_from + self.safe_timeout:
+            self.fail(t, "o_safe_state_req", f"high by cycle {self.safe_from - 1 + self.safe_timeout}", 0)
+
+    def _apply(self, t, pri, chk):
+        distance = self.broadcasts.get(t)
+        safe = self.in_safe_state(t)
+        n = self.window
+        for name, view in (("pri", pri), ("chk", chk)):
+            track = self.tracks[name]
+            ignored = view.stall or safe
+            if distance is not None and (name == "pri" or distance >= 2):
+                ignored = True
+            if not ignored:
+                for valid, addr, data in view.rf_writes:
+                    if valid:
+                        track.rf[addr] = data
+                        self._touched(name, ("rf", addr))
+                valid, addr, data = view.csr_write
+                if valid and view.csr_wr_ready:
+                    track.csr[addr] = data
+                    track.accepted.append(t)
+                    self._touched(name, ("csr", addr))
+                    held = [c for c in track.accepted if t - n + 1 <= c <= t]
+                    if len(held) > self.slots and self.safe_from is None:
+                        # The specification gives no cycle for an overflow escalation, so
+                        # either of the next two cycles is taken.
+                        self.safe_from = t + 1
+                        self.safe_slack = 1
+                        self.safe_cause = f"{name} sparse-buffer overflow"
+                        self.escalations.append((t, self.safe_cause, []))
+
+        # Restore every covered register to its value at the start of k - C
+        if distance is not None:
+            back = {"pri": distance, "chk": distance - 2}
+            for name in ("pri", "chk"):
+                if back[name] < 0:
+                    continue
+                track = self.tracks[name]
+                target = t - back[name]
+                if target in track.start:
+                    rf, csr = track.start[target]
+                    track.rf = list(rf)
+                    track.csr = list(csr)
+                track.accepted = [c for c in track.accepted if c < target]
+            for rollback in self.rollbacks:
+                if rollback.cycle == t:
+                    self.open_rollbacks = [rollback]
+                    break
+            else:
+                rollback = Rollback(t, distance, [])
+                self.rollbacks.append(rollback)
+                self.open_rollbacks = [rollback]
+
+        # Check that each core loaded its restore
+        for rollback in self.open_rollbacks:
+            if rollback.cycle == t - 1 and rollback.state_ok is None:
+                # A restore flip injected as stimulus is part of what the core loads
+                flips = {name: getattr(self.tracks[name].views.get(t - 1), "restore_flip", 0) or 0
+                         for name in ("pri", "chk")}
+                expected = self.tracks["pri"].states.get(t - 1 - rollback.distance)
+                if expected is not None:
+                    expected ^= flips["pri"]
+                rollback.state_ok = expected is not None and pri.state == expected
+                if expected is not None and pri.state != expected:
+                    self.fail(t, f"i_pri_state after the restore against cycle {t - 1 - rollback.distance}",
+                              "the snapshot", "a different state")
+                own = rollback.distance - 2
+                expected = self.tracks["chk"].states.get(t - 1 - own)
+                if expected is not None:
+                    expected ^= flips["chk"]
+                if own >= 0 and expected is not None and chk.state != expected:
+                    self.fail(t, f"i_chk_state after the restore against cycle {t - 1 - own}",
+                              "the snapshot", "a different state")
+
+        for name in ("pri", "chk"):
+            track = self.tracks[name]
+            track.start[t + 1] = (tuple(track.rf), tuple(track.csr))
+
+    def _touched(self, name, key):
+        for rollback in self.open_rollbacks:
+            rollback.touched[name].add(key)
+
+    # Record the SoC-side transfers for the golden run
+    def _record_soc(self, t, s):
+        soc = self.soc
+        if self.in_safe_state(t):
+            return
+        if s.get("o_m_axi_awvalid") == 1 and s.get("i_m_axi_awready") == 1:
+            soc["aw"].append(tuple(s["o_m_axi_" + name] for name in AW_NAMES))
+        if s.get("o_m_axi_wvalid") == 1 and s.get("i_m_axi_wready") == 1:
+            soc["w"].append((s["o_m_axi_wdata"], s["o_m_axi_wstrb"], s["o_m_axi_wlast"]))
+        if s.get("o_m_axi_arvalid") == 1 and s.get("i_m_axi_arready") == 1:
+            soc["ar"].append(tuple(s["o_m_axi_" + name] for name in AR_NAMES))
+        if s.get("i_m_axi_bvalid") == 1 and s.get("o_m_axi_bready") == 1:
+            soc["b"].append((s["i_m_axi_bid"], s["i_m_axi_bresp"]))
+        if s.get("i_m_axi_rvalid") == 1 and s.get("o_m_axi_rready") == 1:
+            soc["r"].append((s["i_m_axi_rid"], s["i_m_axi_rdata"], s["i_m_axi_rresp"], s["i_m_axi_rlast"]))
+        if s.get("i_irq_valid") == 1 and s.get("o_irq_ready") == 1:
+            soc["irq"].append(s["i_irq_id"])
+        if self.last_tcm is not None and secded_decode is not None:
+            status, data = secded_decode(s["i_tcm_rdata"])
+            if status == "double":
+                self.tcm_double.add(self.last_tcm)
+            else:
+                self.tcm_reads[self.last_tcm] = data
+        self.last_tcm = s["o_tcm_addr"] if s.get("o_tcm_req") == 1 else None
+
+    # Summaries for the tests
+    def invariant_summary(self):
+        lines = []
+        for rollback in self.rollbacks:
+            if rollback.cycle not in self.broadcasts:
+                continue
+            lines.append(f"k={rollback.cycle} C={rollback.distance} restored state "
+                         f"{'loaded' if rollback.state_ok else 'not checked' if rollback.state_ok is None else 'WRONG'}, "
+                         f"registers read back before rewrite: pri {len(rollback.verified['pri'])}, "
+                         f"chk {len(rollback.verified['chk'])}")
+        return lines
+
+    def throttle_figure(self, name="pri"):
+        return self.throttle[name] / max(self.cycles, 1)
+
+    # Run the same program fault-free, fed by the SoC side's transfers
+    def golden(self, limit=200000):
+        model = CoreModel(self.params, self.seed, **self.core_options)
+        return Golden(model, self.soc, self.tcm_reads, self.tcm_double).run(limit)
+
+    def check_final(self, pri, chk):
+        """Compare both channels at their quiet point with the golden run."""
+        golden = self.golden()
+        cycle = max(self.tracks["pri"].views, default=0)
+        for failure in golden.failures:
+            self.fail(cycle, "golden run: " + failure[0], failure[1], failure[2])
+        if not golden.finished:
+            self.fail(cycle, "golden run", "reaches the end of the program", "stopped early")
+            return golden
+        layout = pri.layout
+        for core in (pri, chk):
+            name = core.prefix
+            if core.state != golden.state:
+                diff = golden.state ^ core.state
+                fields = sorted({layout.field_of(b) for b in range(layout.state_w) if (diff >> b) & 1})
+                self.fail(cycle, f"{name} final state list against the golden run", "equal",
+                          "differs in " + ", ".join(fields))
+            for addr in range(REG_COUNT):
+                seen = core.dump_rf.get(addr)
+                if seen != golden.rf[addr]:
+                    self.fail(cycle, f"{name} final x{addr} against the golden run", hex(golden.rf[addr]),
+                              "not read" if seen is None else hex(seen))
+            for addr in range(CSR_COUNT):
+                seen = core.dump_csr.get(addr)
+                if seen != golden.csr[addr]:
+                    self.fail(cycle, f"{name} final control register {addr} against the golden run",
+                              hex(golden.csr[addr]), "not read" if seen is None else hex(seen))
+            track = self.tracks[name]
+            if track.rf != golden.rf or track.csr != golden.csr:
+                self.fail(cycle, f"{name} tracked covered state against the golden run", "equal", "differs")
+        return golden
+
+
+class Golden:
+    """The channel program run against an ideal block, with no faults and no waits."""
+
+    def __init__(self, model, soc, tcm_reads, tcm_double):
+        self.model = model
+        self.soc = soc
+        self.tcm_reads = tcm_reads
+        self.tcm_double = tcm_double
+        self.failures = []
+        self.finished = False
+        self.state = None
+        self.rf = [0] * REG_COUNT
+        self.csr = [0] * CSR_COUNT
+        self.cycles = 0
+
+    def _bind_responses(self, requests, responses, beats_of):
+        """Give each response to the oldest open request with its ID, as AXI4 orders them."""
+        bound = [[] for _ in requests]
+        open_by_id = {}
+        for index, request in enumerate(requests):
+            open_by_id.setdefault(request[0], deque()).append(index)
+        for response in responses:
+            queue = open_by_id.get(response[0])
+            if not queue:
+                self.failures.append(("response with no open request", "a request", response[:1]))
+                continue
+            index = queue[0]
+            bound[index].append(response)
+            if len(bound[index]) >= beats_of(requests[index]):
+                queue.popleft()
+        return bound
+
+    def run(self, limit):
+        m = self.model
+        lay = m.layout
+        soc = self.soc
+        r_beats = self._bind_responses(soc["ar"], soc["r"], lambda ar: ar[2] + 1)
+        b_resps = self._bind_responses(soc["aw"], soc["b"], lambda aw: 1)
+        issued_ar = issued_aw = issued_w = 0
+        deliver_r = deque()
+        deliver_b = deque()
+        irqs = deque(soc["irq"])
+        tcm_next = None
+        state = m.initial()
+        rf = self.rf
+        csr = self.csr
+        mismatch = set()
+
+        for cycle in range(limit):
+            s = lay.unpack(state)
+            addrs, csr_addr = m.read_addresses(s)
+            inp = Inputs(m.read_ports)
+            inp.awready = inp.wready = inp.arready = 1
+            inp.csr_wr_ready = 1
+            if deliver_r:
+                inp.rvalid = 1
+                inp.rid, inp.rdata, inp.rresp, inp.rlast = deliver_r[0]
+            if deliver_b:
+                inp.bvalid = 1
+                inp.bid, inp.bresp = deliver_b[0]
+            if irqs:
+                inp.irq_valid = 1
+                inp.irq_id = irqs[0]
+            if tcm_next is not None:
+                if tcm_next in self.tcm_double:
+                    inp.tcm_poison = 1
+                elif tcm_next in self.tcm_reads:
+                    inp.tcm_data = self.tcm_reads[tcm_next]
+                else:
+                    self.failures.append((f"TCM word {tcm_next} never read on the SoC side", "a read", "none"))
+            reads = [rf[a] for a in addrs]
+            out, nxt = m.step(state, inp, reads, csr[csr_addr])
+
+            # Compare the requests with the committed egress traffic in order
+            if out.awvalid:
+                if issued_aw >= len(soc["aw"]):
+                    self.failures.append((f"AW {issued_aw} on the egress", out.aw, "missing"))
+                    return self
+                if soc["aw"][issued_aw] != out.aw and "aw" not in mismatch:
+                    mismatch.add("aw")
+                    self.failures.append((f"egress AW {issued_aw}", out.aw, soc["aw"][issued_aw]))
+                deliver_b.extend(b_resps[issued_aw])
+                issued_aw += 1
+            if out.wvalid:
+                beat = (out.wdata, out.wstrb, out.wlast)
+                if issued_w >= len(soc["w"]):
+                    self.failures.append((f"W beat {issued_w} on the egress", "a beat", "missing"))
+                    return self
+                if soc["w"][issued_w] != beat and "w" not in mismatch:
+                    mismatch.add("w")
+                    self.failures.append((f"egress W beat {issued_w}", beat, soc["w"][issued_w]))
+                issued_w += 1
+            if out.arvalid:
+                if issued_ar >= len(soc["ar"]):
+                    self.failures.append((f"AR {issued_ar} on the egress", out.ar, "missing"))
+                    return self
+                if soc["ar"][issued_ar] != out.ar and "ar" not in mismatch:
+                    mismatch.add("ar")
+                    self.failures.append((f"egress AR {issued_ar}", out.ar, soc["ar"][issued_ar]))
+                deliver_r.extend(r_beats[issued_ar])
+                issued_ar += 1
+            if inp.rvalid and out.rready:
+                deliver_r.popleft()
+            if inp.bvalid and out.bready:
+                deliver_b.popleft()
+            if inp.irq_valid and out.irq_ack:
+                irqs.popleft()
+            tcm_next = out.tcm_addr if out.tcm_req else None
+
+            # Write the ideal register and control files
+            for valid, addr, data in out.rf_wr:
+                if valid:
+                    rf[addr] = data
+            if out.csr_wr_valid:
+                csr[out.csr_wr_addr] = out.csr_wr_data
+            state = nxt
+            self.cycles = cycle + 1
+            if lay.unpack(state)["mode"] == MODE_DONE and not irqs and not deliver_r and not deliver_b:
+                self.finished = True
+                break
+
+        for name, used in (("aw", issued_aw), ("w", issued_w), ("ar", issued_ar)):
+            if self.finished and used != len(soc[name]):
+                self.failures.append((f"egress {name.upper()} count", used, len(soc[name])))
+        self.state = state
+        return self

@@ -1,0 +1,170 @@
+# Core-domain reset
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from pmltb.env import make_env
+from pmltb.core import read_int
+
+ID = 0x000
+ID_VALUE = 0x504D4C01
+RESET_CYCLES = 5
+
+# Every valid and ready that the block drives, and the two stalls
+QUIET_LOW = (
+    [f"o_{c}_{name}" for c in ("pri", "chk") for name in (
+        "csr_wr_ready", "axi_awready", "axi_wready", "axi_arready", "axi_bvalid", "axi_rvalid",
+        "irq_valid", "restore_valid", "rollback_valid", "cop_req_ready", "cop_rsp_valid")]
+    + ["o_m_axi_awvalid", "o_m_axi_wvalid", "o_m_axi_arvalid", "o_m_axi_bready", "o_m_axi_rready",
+       "o_tcm_req", "o_irq_ready", "o_cop_req_valid", "o_cop_rsp_ready", "o_cop_rollback_valid", "o_apb_pready"]
+)
+QUIET_HIGH = ("o_pri_stall", "o_chk_stall")
+
+
+class ResetWatch:
+    """Samples the block's valids, readies and stalls at every edge of a reset."""
+
+    def __init__(self, env):
+        self.env = env
+        self.errors = []
+        self.edges = 0
+
+    def __call__(self, edge):
+        # The first edge after the assertion resets the logic; check the cycles after it
+        self.edges += 1
+        if edge < 1:
+            return
+        dut = self.env.dut
+        wrong = [name for name in QUIET_LOW if read_int(getattr(dut, name)) != 0]
+        wrong += [name for name in QUIET_HIGH if read_int(getattr(dut, name)) != 1]
+        if wrong:
+            self.errors.append(f"reset {self.env.resets}, cycle after edge {edge - 1} of the reset: "
+                               + ", ".join(wrong))
+
+
+def check_cycle0(env, watch):
+    env.log.info("reset %d: cycle 0 began on rising edge %d after release", env.resets, env.cycle0_edge)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Core-domain resets during a write burst, during a replay and with uncommitted writes."""
+    env = await make_env(dut, seed=31, program_ops=700, budget=4000)
+    env.soc.set_backpressure(0.2)
+    env.soc.irq_rate = 0.03
+    n = env.params["WINDOW"]
+    watch = ResetWatch(env)
+
+    def burst_open():
+        s = env.soc.sample or {}
+        return s.get("o_m_axi_wvalid") == 1 and s.get("o_m_axi_wlast") == 0
+
+    def uncommitted_write():
+        s = env.soc.sample or {}
+        return s.get("i_pri_axi_awvalid") == 1 and s.get("o_pri_axi_awready") == 1
+
+    # During an egress write burst
+    await env.run(60)
+    await env.run_until(burst_open, 2000, "an egress write burst in progress")
+    env.log.info("reset in cycle %d with an egress write burst open", env.cycle)
+    irqs = len(env.soc.irq_sent)
+    await env.reset(cycles=5, during=watch)
+    check_cycle0(env, watch)
+
+    # During the replay of a rollback
+    await env.run(80)
+    injection = env.inject("pri", "output", "rf_write")
+    await env.wait_cycle(injection.broadcast + 2)
+    env.log.info("reset in cycle %d, two cycles into the replay of broadcast %s", env.cycle, env.broadcasts)
+    await env.reset(cycles=3, during=watch)
+    check_cycle0(env, watch)
+
+    # Right after a core-side AW handshake, so its entry is still uncommitted
+    await env.run(40)
+    await env.run_until(uncommitted_write, 2000, "a core-side AW handshake")
+    env.log.info("reset in cycle %d with an AW handshaked %d cycles before its window closes", env.cycle, n)
+    await env.reset(cycles=4, during=watch)
+    check_cycle0(env, watch)
+
+    env.log.info("%d reset edges sampled, %d interrupts sent before the first reset", watch.edges, irqs)
+    await env.finish(check=False)
+    for error in watch.errors:
+        env.log.error("%s", error)
+    env.check()
+    assert not watch.errors, watch.errors[:4]
+
+
+async def apb_read_from_cycle0(env, address):
+    """APB read with its setup phase in cycle 0 and its access phase in cycle 1."""
+    dut = env.dut
+    generation = env.resets + 1
+    while env.resets < generation or env.cycle != 0:
+        await FallingEdge(dut.i_clk)
+        await Timer(2, "ps")
+    dut.i_apb_psel.value = 1
+    dut.i_apb_penable.value = 0
+    dut.i_apb_pwrite.value = 0
+    dut.i_apb_paddr.value = address
+    await FallingEdge(dut.i_clk)
+    dut.i_apb_penable.value = 1
+    await RisingEdge(dut.i_clk)
+    result = (read_int(dut.o_apb_pready), read_int(dut.o_apb_prdata), read_int(dut.o_apb_pslverr))
+    await FallingEdge(dut.i_clk)
+    dut.i_apb_psel.value = 0
+    dut.i_apb_penable.value = 0
+    return result
+
+
+@cocotb.test()
+async def test_access_in_first_cycle(dut):
+    """Register, control-register, AXI, TCM, interrupt and APB accesses in cycle 0."""
+    env = await make_env(dut, seed=32, program_ops=300, budget=3000)
+    model = env.pri.model
+    boot = {"aw_pending": 1, "aw_id": 1, "aw_offset": 5, "aw_len": 1, "aw_attr": model._attr(0),
+            "w_left": 2, "w_seed": 0x1234_5678, "b_pending": 1,
+            "ar_pending": 1, "ar_id": 2, "ar_offset": 9, "ar_len": 0, "ar_attr": model._attr(0), "r_left": 1}
+    env.set_core_option("boot", boot)
+    problems = []
+
+    for first in ("alu", "csr_cfg", "tcm"):
+        env.set_script({0: {"kind": first, "dest0": 3, "dest1": 4 if env.params["ISSUE"] > 1 else None}})
+        seen = {}
+
+        def cycle_end(cycle, sample, seen=seen):
+            if cycle == 0:
+                seen["irq"] = sample.get("i_irq_valid") == 1 and sample.get("o_irq_ready") == 1
+                seen["tcm"] = sample.get("o_tcm_req")
+
+        def during(edge):
+            # An interrupt waits at its port through the reset
+            if edge == 3:
+                env.soc.send_irq(0xA5)
+
+        env._cycle_callbacks = [cycle_end]
+        apb = cocotb.start_soon(apb_read_from_cycle0(env, ID))
+        await env.reset(cycles=RESET_CYCLES, during=during)
+        await env.run(4)
+        seen["apb"] = apb.result() if apb.done() else None
+        view = env.ref.tracks["pri"].views[0]
+        ready = dict(zip(("awready", "wready", "arready"), (view.skewed[0], view.skewed[1], view.skewed[5])))
+        env.log.info("first op %s: cycle 0 readies %s, CSR ready %d, TCM request %s, interrupt taken %s, "
+                     "APB %s", first, ready, view.csr_wr_ready, seen.get("tcm"), seen.get("irq"), seen.get("apb"))
+        for name, value in ready.items():
+            if value != 1:
+                problems.append(f"{first}: o_pri_axi_{name} low in cycle 0")
+        if view.csr_wr_ready != 1:
+            problems.append(f"{first}: o_pri_csr_wr_ready low in cycle 0")
+        if first == "tcm" and seen.get("tcm") != 1:
+            problems.append("o_tcm_req low for a request in cycle 0")
+        if not seen.get("irq"):
+            problems.append(f"{first}: interrupt not taken in cycle 0")
+        apb = seen.get("apb")
+        if apb is None or apb[0] != 1 or apb[1] != ID_VALUE or apb[2] != 0:
+            problems.append(f"{first}: APB ID read set up in cycle 0 gave {apb}, expected (1, {ID_VALUE:#x}, 0)")
+        env._cycle_callbacks = []
+        await env.finish(check=False)
+        env.check()
+
+    for problem in problems:
+        env.log.error("%s", problem)
+    assert not problems, problems

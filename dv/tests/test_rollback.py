@@ -1,0 +1,121 @@
+# Rollback under injected upsets
+
+import cocotb
+
+from pmltb.env import make_env
+
+OUTPUT_GROUPS = ("rf_write", "csr_write", "axi", "tcm", "irq", "cop", "read_addr")
+
+
+def report(env, title, injections):
+    env.log.info("%s", title)
+    for injection in injections:
+        env.log.info("  %s%s", injection.row(), "" if injection.ok else "   <-- differs")
+
+
+def failed(injections):
+    return [i.row() for i in injections if not i.ok]
+
+
+@cocotb.test()
+async def test_flips_under_traffic(dut):
+    """State-list and output flips in both channels roll back by C = 4 and leave no trace."""
+    env = await make_env(dut, seed=11, program_ops=1400, budget=8000)
+    env.soc.set_backpressure(0.15)
+    env.soc.irq_rate = 0.02
+
+    plan = []
+    for channel in ("pri", "chk"):
+        plan += [(channel, "state", None)] * 2
+        plan += [(channel, "output", group) for group in OUTPUT_GROUPS]
+    env.rng.shuffle(plan)
+
+    injections = []
+    for channel, kind, group in plan:
+        await env.quiet()
+        await env.run(env.rng.randint(5, 40))
+        injection = env.inject(channel, kind, group)
+        env.log.info("inject %s %s %s in cycle %d", channel, kind, group or "", injection.cycle)
+        injections.append(await env.expect(injection))
+
+    await env.finish(check=False)
+    report(env, "measured rollback per group (the specification gives C = 4 for every group)", injections)
+    for line in env.ref.invariant_summary():
+        env.log.info("  %s", line)
+    env.check()
+    assert not failed(injections), failed(injections)
+
+
+@cocotb.test()
+async def test_rollback_of_exactly_n(dut):
+    """A rollback of exactly N: a comparator report in Small, a TCM report and a bad restore in Large."""
+    env = await make_env(dut, seed=12, program_ops=900, budget=6000)
+    n = env.params["WINDOW"]
+    injections = []
+
+    # Small: every comparator report is a rollback of exactly N
+    if n == 4:
+        for group in ("rf_write", "axi", "csr_write"):
+            await env.quiet()
+            await env.run(env.rng.randint(5, 20))
+            injections.append(await env.expect(env.inject("pri", "output", group)))
+        report(env, "comparator rollbacks of C = N = 4", injections)
+
+    # A TCM single error gives C = 3, and a bad restore of it names one cycle
+    # before the snapshot, so the next rollback is 3 + 5 = 8: exactly N in Large
+    await env.quiet()
+    start = env.cycle
+    env.pri.inject_restore_flip(env.rng.randrange(env.params["STATE_W"]))
+    env.soc.inject_flip(bits=(9,))
+    env.log.info("single-bit TCM flip armed in cycle %d, restore flip armed", start)
+    await env.run_until(lambda: len([b for b in env.broadcasts if b[0] > start]) >= 1, 200, "TCM rollback")
+    tcm = [b for b in env.broadcasts if b[0] > start][0]
+    await env.run(2 * n)
+    later = [b for b in env.broadcasts if b[0] > start]
+    env.log.info("broadcasts after the TCM flip: %s", later)
+    if n == 8:
+        expected = [(tcm[0], 3), (tcm[0] + 4, 8)]
+        assert later[:2] == expected, f"expected {expected}, seen {later}"
+        await env.finish()
+    else:
+        assert later == [(tcm[0], 3)], f"expected one rollback of C = 3, seen {later}"
+        assert env.ref.safe_from == tcm[0] + 4, f"escalation expected in cycle {tcm[0] + 3}"
+        await env.run(8)
+        env.check()
+    assert not failed(injections), failed(injections)
+
+
+@cocotb.test()
+async def test_register_written_twice(dut):
+    """A register written twice within the window reads back correctly after a rollback."""
+    large = dut._name.endswith("large")
+    script = {}
+    points = (150, 300, 450)
+    for p in points:
+        script[p - 1] = {"kind": "nop"}
+        script[p] = {"kind": "alu", "srcs": [7, 7, 7, 7], "dest0": 7, "dest1": 7 if large else None}
+        script[p + 1] = {"kind": "alu", "srcs": [7, 9, 7, 9], "dest0": 7, "dest1": None}
+        script[p + 2] = {"kind": "alu", "srcs": [7, 7, 8, 8], "dest0": 8, "dest1": None}
+        script[p + 3] = {"kind": "nop"}
+    env = await make_env(dut, seed=13, program_ops=700, budget=4000, script=script, profile="traffic")
+
+    # Roll back to the first write, between the two writes, and after both
+    injections = []
+    for p, target in zip(points, (0, 1, 2)):
+        await env.quiet()
+        await env.wait_pc(env.pri, p + target)
+        injection = env.inject("pri", "output", "rf_write")
+        env.log.info("x7 written at pc %d and %d, rollback target pc %d in cycle %d", p, p + 1, p + target,
+                     injection.cycle)
+        injections.append(await env.expect(injection))
+
+    await env.finish(check=False)
+    report(env, "rollbacks across two writes of x7", injections)
+    summary = env.ref.invariant_summary()
+    for line in summary:
+        env.log.info("  %s", line)
+    env.check()
+    for rollback in env.ref.rollbacks:
+        assert ("rf", 7) in rollback.verified["pri"], f"x7 not read back after {rollback}"
+        assert ("rf", 7) in rollback.verified["chk"], f"checker x7 not read back after {rollback}"
+    assert not failed(injections), failed(injections)
