@@ -1,0 +1,200 @@
+Register and error management tests
+-----------------------------------
+
+The register tests check the error management unit and the APB4 register
+block at the ports of both builds: the register map and its reset values, the
+detector counters, the error log, the interrupt, escalation as software sees
+it, and the latent-fault self-tests. They run on the top-level testbench
+described above, with both channel models, the SoC agents and the reference
+model, and add an APB4 host. Every expected value comes from the interface
+specification or from the reference model, never from the block.
+
+Testbench
+~~~~~~~~~
+
+The APB4 host is the cocotbext-apb host on the ``i_apb_`` and ``o_apb_``
+ports. A watcher takes ``o_apb_prdata``, ``o_apb_pslverr`` and the number of
+wait states in the middle of each access phase, so every access is checked
+for PSLVERR and for no wait state, including the ones that must be refused.
+An ordinary access takes three cycles: setup, access and one idle cycle. When
+a test needs an access phase in an exact cycle, it queues the access in the
+middle of the cycle two before.
+
+You cause every fault as in the other top-level tests, so the broadcast cycle
+k and the distance are known in advance. The expected step of each counter is
+the number of detector reports of that kind that the reference model saw. The
+expected report bits and comparator groups of a log entry are those of the
+reports in the report cycle r = k - 1. The expected TCM syndrome is computed
+by the testbench's own (72,64) code from the codeword that was read.
+``o_irq`` and ``o_safe_state_req`` are sampled in every cycle.
+
+Where the interface specification leaves room, the tests check the reading
+given here.
+
+.. list-table:: Readings of the specification
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Point
+     - Reading the tests check
+   * - Unlisted bits
+     - Bits outside a register's fields read as zero and ignore writes.
+   * - Counters
+     - Every detector report counts, also one that the coordinator drops
+       because it names a discarded cycle. A state-list upset that is still
+       present in the broadcast cycle therefore counts two state reports.
+   * - Log report bits
+     - Bit 21 is set for every TCM report and bit 22 as well for a double
+       error. A report cycle without a TCM report sets neither, whatever
+       ``i_tcm_rdata`` carries in a cycle with no request.
+   * - Log TCM fields
+     - The word address and syndrome are checked in entries with a TCM report
+       only. The log data after reset is not checked, because no reset value
+       is given.
+   * - Cycle stamp
+     - An entry's stamp may lie from r - 4 to r + 5, because the count may
+       start at the release of reset. Successive rollback entries must differ
+       by exactly the distance between their broadcasts, and an escalation
+       entry by that distance or one less.
+   * - Interrupt events
+     - The rollback event is in the broadcast cycle k, so ``o_irq`` with bit 0
+       enabled rises in k + 1. A clearing write in k or earlier leaves bit 0
+       set and one in k + 1 or later clears it. The escalation event is the
+       cycle before ``o_irq`` rises with bit 1 enabled, and it must be the
+       report cycle or the next.
+   * - Safe-state timeout
+     - With the egress held, ``o_safe_state_req`` rises exactly
+       ``SAFE_TIMEOUT`` cycles after the escalation event.
+   * - Self-test rate
+     - Over a span of cycles, the self-test count steps by the span divided by
+       the period, give or take one.
+
+Tests
+~~~~~
+
+The tests are in the module ``test_regs``. Each runs on a fixed seed and ends
+by running the channel program to its end, so the golden run also checks that
+register traffic left the channels' work unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it does
+   * - ``test_reset_values``
+     - Reads every register after the power-up reset, after a reset in the
+       safe state with every writable register changed and the log, counters,
+       ``STATUS`` and ``IRQ_STATUS`` set, and after a reset under traffic.
+       After each reset a write, its read-back and an ``ID`` read run back to
+       back from the first cycle out of reset. One reset sets up the first
+       access in cycle 0, the others in the cycle before, when the units have
+       left reset and the port is still held quiet. A last reset has a write
+       presented all through it, which must wait and be taken in cycle 0.
+   * - ``test_access_errors``
+     - Reads and writes 17 unmapped offsets, among them aliases of writable
+       registers above 0x400, and writes ones and zeros to every read-only
+       register. Each access must get PSLVERR, and no register may change,
+       with the log, counters and ``IRQ_STATUS`` set by a rollback. Then
+       walks byte strobes over every writable register and the
+       write-one-to-clear ``IRQ_STATUS``.
+   * - ``test_comparator_rollback``
+     - Five rollbacks of C = 4 from state-list and output upsets in both
+       channels, under 10 % backpressure and random SoC interrupts. After
+       each it checks all nine counters, ``LOG_STATUS``, the new entry,
+       ``IRQ_STATUS``, ``o_irq`` against every ``IRQ_ENABLE`` setting and
+       write-one-to-clear. A second error during a replay then makes a retry,
+       and ``STATUS`` must show a retry count of 1 right after it and 0 once
+       N + 1 cycles pass.
+   * - ``test_irq_clear_same_cycle``
+     - Places a clearing write of ``IRQ_STATUS`` bit 0 in k - 2, k - 1, k,
+       k + 1 and k + 2 around a rollback, and checks the bit, ``o_irq`` and
+       the cycle in which ``o_irq`` rises.
+   * - ``test_tcm_flip``
+     - Flips data bit 17, check bit 66, data bits 3 and 40, data bit 0, and
+       check bits 70 and 71 on the next TCM read. Each must roll back with
+       C = 3, step the single or the double counter, and log the word address
+       and the syndrome.
+   * - ``test_escalation``
+     - A wrong ALU result at one program point escalates after three
+       rollbacks at the default retry limit, and after one with ``CONTROL``
+       at 0. ``STATUS`` (safe state, request, cause 2), ``IRQ_STATUS``,
+       ``o_irq``, the counters and every log entry are checked. Two more
+       runs clear ``IRQ_STATUS`` bit 1 in the escalation event cycle and in
+       the cycle after. Last, with ``SAFE_TIMEOUT`` at 48 and the egress held
+       with a request presented, repeated checker faults escalate and the
+       safe-state request must come from the timeout.
+   * - ``test_log_wrap``
+     - Ten rollbacks of mixed causes: comparator state and output groups in
+       both channels and two TCM single errors. ``LOG_STATUS`` is read after
+       each, then all eight entries in a scrambled ``LOG_INDEX`` order. Each
+       slot must hold the newest rollback of its index.
+   * - ``test_selftest``
+     - Periods of 4 and 16 under traffic, with no rollback, no latent fault
+       and no other counter moving. Four faults (an output, a TCM single
+       error, a checker state and a checker AXI output) while the self-tests
+       run must be handled as usual. The period is then lowered from 16 to 4
+       about ten cycles after a self-test, and a period of 0 stops them.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is printed by its test, which fails if the point is not
+reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - Access phases in cycles 0 and 1 after reset
+     - ``test_reset_values``
+   * - Write presented through a reset, taken in cycle 0
+     - ``test_reset_values``
+   * - PSLVERR on unmapped reads and writes and on read-only writes
+     - ``test_access_errors``
+   * - State and output rollbacks of both channels logged
+     - ``test_comparator_rollback``
+   * - ``STATUS`` read during a retry
+     - ``test_comparator_rollback``
+   * - Clearing write in the broadcast cycle
+     - ``test_irq_clear_same_cycle``
+   * - TCM data-bit, check-bit and double errors logged with C = 3
+     - ``test_tcm_flip``
+   * - Escalations by the retry limit at 2 and at 0
+     - ``test_escalation``
+   * - Clearing write in the escalation event cycle
+     - ``test_escalation``
+   * - Safe-state request from the timeout with the egress held
+     - ``test_escalation``
+   * - Log written past eight entries, next index wrapped
+     - ``test_log_wrap``
+   * - Rollbacks while self-tests run
+     - ``test_selftest``
+   * - ``SELFTEST_PERIOD`` lowered between two self-tests
+     - ``test_selftest``
+
+Limits
+~~~~~~
+
+- The latent-fault counter and ``IRQ_STATUS`` bit 2 are only checked to stay
+  at zero. A latent fault needs a broken compare tree or decoder, which
+  cannot be made from the ports.
+- Counter saturation at 0xFFFF is not reached within the cycle budget.
+- Link reports are checked only to stay at zero, because the links are not
+  built. Escalation causes other than the retry limit are checked through
+  ``STATUS`` by the lockstep tests.
+- ``i_apb_pprot`` is held at zero, since the specification gives it no
+  meaning.
+- Double TCM errors are placed only on reads whose word the program does not
+  read again. The golden run treats a word that once read as a double error
+  as poisoned for the rest of the run, so a later clean read of it would show
+  as a false mismatch.
+
+Running
+~~~~~~~
+
+``make job JOB=top/large/test_regs`` runs the module in the Large build (use
+``top/small/test_regs`` for the Small one), and ``FILTER=test_selftest`` runs
+one test. A failed check prints the cycle, the rule, the expected value and
+the value seen, and the test goes on so that one run shows every difference.

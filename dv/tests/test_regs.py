@@ -1,0 +1,1015 @@
+# Register block and error management tests
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge, Timer
+
+from pmltb.apb import ApbPort
+from pmltb.core import MODE_RUN, read_int
+from pmltb.env import Env, build_of
+from pmltb.refmodel import GROUP_ORDER
+from pmltb.refmodel_boundary import DATA_MASK, TCM_DATA_W, secded_check, secded_encode
+
+# Register offsets
+ID = 0x000
+CONFIG = 0x004
+CONTROL = 0x008
+SAFE_TIMEOUT = 0x00C
+SELFTEST_PERIOD = 0x010
+STATUS = 0x014
+IRQ_STATUS = 0x018
+IRQ_ENABLE = 0x01C
+LOG_STATUS = 0x020
+LOG_INDEX = 0x024
+LOG_DATA = (0x028, 0x02C, 0x030)
+COUNT_BASE = 0x040
+
+COUNTERS = ("comparator state", "comparator output", "TCM single", "TCM double", "link", "rollback",
+            "escalation", "latent fault", "self-test")
+CMP_STATE, CMP_OUTPUT, TCM_SINGLE, TCM_DOUBLE, LINK, ROLLBACK, ESCALATE, LATENT, SELFTEST = range(9)
+
+NAMES = {ID: "ID", CONFIG: "CONFIG", CONTROL: "CONTROL", SAFE_TIMEOUT: "SAFE_TIMEOUT",
+         SELFTEST_PERIOD: "SELFTEST_PERIOD", STATUS: "STATUS", IRQ_STATUS: "IRQ_STATUS",
+         IRQ_ENABLE: "IRQ_ENABLE", LOG_STATUS: "LOG_STATUS", LOG_INDEX: "LOG_INDEX",
+         LOG_DATA[0]: "LOG_DATA0", LOG_DATA[1]: "LOG_DATA1", LOG_DATA[2]: "LOG_DATA2"}
+NAMES.update({COUNT_BASE + 4 * i: f"COUNT[{i}]" for i in range(len(COUNTERS))})
+READ_ONLY = [ID, CONFIG, STATUS, LOG_STATUS] + list(LOG_DATA) + [COUNT_BASE + 4 * i for i in range(9)]
+
+# Offsets that decode to nothing, with aliases of writable registers above the map
+UNMAPPED = (0x034, 0x038, 0x03C, 0x064, 0x068, 0x07C, 0x080, 0x100, 0x3FC, 0x408, 0x418, 0x41C,
+            0x424, 0x808, 0x810, 0xC18, 0xFFC)
+
+ID_VALUE = 0x504D4C01
+CAUSE_RETRY = 2
+IRQ_ROLLBACK = 1
+IRQ_ESCALATE = 2
+IRQ_LATENT = 4
+
+# Log entry report bits, by the reference model's report source. Bit 21 is
+# taken to flag every TCM report and bit 22 to mark it double.
+REPORT_BITS = {"state": 19, "output": 20, "tcm_single": 21, "tcm_double": 22, "link": 23}
+SOURCE_COUNTER = {"state": CMP_STATE, "output": CMP_OUTPUT, "tcm_single": TCM_SINGLE,
+                  "tcm_double": TCM_DOUBLE}
+
+# A log stamp may count from reset release rather than cycle 0, and may be the
+# report or the broadcast cycle, so it is accepted in this band around them.
+STAMP_BEFORE = 4
+STAMP_AFTER = 4
+
+
+def config_value(params):
+    return (params["WINDOW"] | params["CSR_SLOTS"] << 4 | params["ISSUE"] << 8 | params["READ_PORTS"] << 12
+            | params["COP_PORTS"] << 16 | params["XLEN"] << 20)
+
+
+def reset_values(params):
+    values = {ID: ID_VALUE, CONFIG: config_value(params), CONTROL: params["RETRY_LIMIT"],
+              SAFE_TIMEOUT: params["SAFE_TIMEOUT"], SELFTEST_PERIOD: 0, STATUS: 0, IRQ_STATUS: 0,
+              IRQ_ENABLE: 0, LOG_STATUS: 0, LOG_INDEX: 0}
+    values.update({COUNT_BASE + 4 * i: 0 for i in range(len(COUNTERS))})
+    return values
+
+
+def show(value):
+    if isinstance(value, int) and not isinstance(value, bool):
+        return f"0x{value:x}" if value > 9 else str(value)
+    return str(value)
+
+
+class Entry:
+    """One 96-bit log entry, split into its fields."""
+
+    def __init__(self, index, words):
+        self.index = index
+        self.words = words
+        low, middle, stamp = (0 if word is None else word for word in words)
+        self.known = None not in words
+        self.stamp = stamp
+        self.tcm_address = middle >> 16
+        self.syndrome = (middle >> 8) & 0xFF
+        self.groups = middle & 0xFF
+        self.cause = low >> 29
+        self.escalate = (low >> 28) & 1
+        self.distance = (low >> 24) & 0xF
+        self.reports = (low >> 19) & 0x1F
+        self.zero = low & 0x7FFFF
+
+    def __str__(self):
+        return (f"entry {self.index}: stamp {self.stamp}, C {self.distance}, reports {self.reports:05b}, "
+                f"groups {self.groups:08b}, escalate {self.escalate} cause {self.cause}, "
+                f"TCM 0x{self.tcm_address:04x} syndrome 0x{self.syndrome:02x}")
+
+
+class Registers:
+    """Register access through the APB4 port, with every difference from the specification kept."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.log = env.log
+        self.apb = ApbPort(env.dut, cycle=lambda: env.cycle)
+        self.problems = []
+        self.changes = {"o_irq": [], "o_safe_state_req": []}
+        cocotb.start_soon(self._watch_pins())
+
+    async def _watch_pins(self):
+        levels = {name: None for name in self.changes}
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            await ReadOnly()
+            if self.env.cycle is None:
+                continue
+            for name, changes in self.changes.items():
+                value = read_int(getattr(self.dut, name))
+                if value != levels[name]:
+                    changes.append((self.env.resets, self.env.cycle, value))
+                    levels[name] = value
+
+    def rise(self, name, cycle):
+        """First cycle from the given one, since the last reset, in which the output is high."""
+        for resets, when, value in self.changes[name]:
+            if resets == self.env.resets and when >= cycle and value == 1:
+                return when
+        return None
+
+    def check(self, what, expected, seen, cycle=None):
+        if expected == seen:
+            return True
+        cycle = self.env.cycle if cycle is None else cycle
+        case = f"cycle {cycle}: {what}: expected {show(expected)}, seen {show(seen)}"
+        self.problems.append(case)
+        self.log.error("%s", case)
+        return False
+
+    def within(self, what, low, high, seen, cycle=None):
+        if seen is not None and low <= seen <= high:
+            return True
+        return self.check(what, f"{low}..{high}", seen, cycle)
+
+    def cover(self, point, reached):
+        self.log.info("cover: %s: %s", point, "reached" if reached else "NOT reached")
+        if not reached:
+            self.problems.append(f"cover point not reached: {point}")
+
+    def finish(self):
+        self.env.check()
+        assert not self.problems, f"{len(self.problems)} register checks failed:\n  " + "\n  ".join(
+            self.problems[:12])
+
+    # Plain accesses
+    async def transfer(self, address, error=0):
+        transfer = await self.apb.read(address)
+        name = NAMES.get(address, hex(address))
+        self.check(f"PSLVERR of a read of {name}", error, transfer.error, transfer.cycle)
+        self.check(f"wait states of a read of {name}", 0, transfer.waits, transfer.cycle)
+        return transfer
+
+    async def read(self, address, error=0):
+        transfer = await self.transfer(address, error)
+        return transfer.rdata
+
+    async def write(self, address, data, strobe=0xF, error=0):
+        transfer = await self.apb.write(address, data, strobe)
+        name = NAMES.get(address, hex(address))
+        self.check(f"PSLVERR of a write of 0x{data:x} to {name}", error, transfer.error, transfer.cycle)
+        self.check(f"wait states of a write to {name}", 0, transfer.waits, transfer.cycle)
+        return transfer
+
+    async def expect(self, address, expected, what=None):
+        value = await self.read(address)
+        self.check(what or NAMES.get(address, hex(address)), expected, value)
+        return value
+
+    async def counters(self):
+        return [await self.read(COUNT_BASE + 4 * i) for i in range(len(COUNTERS))]
+
+    async def entry(self, index):
+        await self.write(LOG_INDEX, index)
+        return Entry(index, [await self.read(address) for address in LOG_DATA])
+
+    async def log_status(self):
+        value = await self.read(LOG_STATUS)
+        return value & 0xFF, (value >> 8) & 0xFF
+
+    async def snapshot(self, with_log=True):
+        addresses = [ID, CONFIG, CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, STATUS, IRQ_STATUS, IRQ_ENABLE,
+                     LOG_STATUS, LOG_INDEX] + [COUNT_BASE + 4 * i for i in range(len(COUNTERS))]
+        if with_log:
+            addresses += list(LOG_DATA)
+        return {address: await self.read(address) for address in addresses}
+
+    # Accesses placed on exact cycles
+    async def mid_cycle(self, cycle):
+        """Return in the middle of the given cycle, after both channels have been driven."""
+        clock = self.dut.i_clk
+        while True:
+            await FallingEdge(clock)
+            await Timer(2, "ps")
+            if self.env.cycle is not None and self.env.cycle >= cycle:
+                break
+        assert self.env.cycle == cycle, f"cycle {cycle} already past (now {self.env.cycle})"
+
+    async def write_at(self, cycle, address, data):
+        """Write with the access phase in the given cycle."""
+        await self.mid_cycle(cycle - 2)
+        transfer = await self.apb.result(self.apb.write_nowait(address, data))
+        assert transfer.cycle == cycle, f"write meant for cycle {cycle} completed in {transfer.cycle}"
+        self.check(f"PSLVERR of a write to {NAMES.get(address, hex(address))}", 0, transfer.error, cycle)
+        await RisingEdge(self.dut.i_clk)
+        await ReadWrite()
+        return transfer
+
+    async def read_at(self, cycle, address):
+        """Read with the setup phase in the cycle before the given one."""
+        await self.mid_cycle(cycle - 2)
+        transfer = await self.apb.result(self.apb.read_nowait(address))
+        assert transfer.cycle == cycle, f"read meant for cycle {cycle} completed in {transfer.cycle}"
+        self.check(f"PSLVERR of a read of {NAMES.get(address, hex(address))}", 0, transfer.error, cycle)
+        await RisingEdge(self.dut.i_clk)
+        await ReadWrite()
+        return transfer.rdata
+
+    async def pin(self, name):
+        """A block output in the middle of the next cycle."""
+        await FallingEdge(self.dut.i_clk)
+        await ReadOnly()
+        value = read_int(getattr(self.dut, name))
+        await RisingEdge(self.dut.i_clk)
+        await ReadWrite()
+        return value
+
+
+# Start-up
+async def start(dut, seed, **options):
+    options.setdefault("budget", 6000)
+    env = Env(dut, build_of(dut), seed, **options)
+    await env.start()
+    regs = Registers(env)
+    regs.log.info("%s build, seed %d", env.build, seed)
+    return env, regs
+
+
+async def reset_with_access(env, regs, cycles=4, delay=0):
+    """Reset the core domain, with a write, a read-back and an ID read from the first cycle out of reset.
+
+    The units leave reset on the second rising edge at which i_rst_n is
+    sampled high, one edge before cycle 0. The first setup phase starts on that
+    edge, or delay cycles later.
+    """
+    dut = env.dut
+
+    async def access():
+        await RisingEdge(dut.i_rst_n)
+        for _ in range(1 + delay):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        queued = [regs.apb.write_nowait(SAFE_TIMEOUT, 0x0123), regs.apb.read_nowait(SAFE_TIMEOUT),
+                  regs.apb.read_nowait(ID)]
+        return [await regs.apb.result(index) for index in queued]
+
+    task = cocotb.start_soon(access())
+    await env.reset(cycles=cycles)
+    transfers = await task
+    where = f"{delay} cycles after the logic leaves reset"
+    regs.log.info("accesses set up from the edge on which the logic leaves reset, %s:", where)
+    for transfer in transfers:
+        regs.log.info("  %s", transfer)
+        regs.check(f"wait states of an access set up {where}", 0, transfer.waits, transfer.cycle)
+        regs.check(f"PSLVERR of an access set up {where}", 0, transfer.error, transfer.cycle)
+    regs.check(f"SAFE_TIMEOUT read back after a write set up {where}", 0x0123, transfers[1].rdata,
+               transfers[1].cycle)
+    regs.check(f"ID read {where}", ID_VALUE, transfers[2].rdata, transfers[2].cycle)
+    await RisingEdge(dut.i_clk)
+    await ReadWrite()
+    await regs.write(SAFE_TIMEOUT, env.params["SAFE_TIMEOUT"])
+    return transfers[0].cycle
+
+
+async def reset_with_held_access(env, regs, cycles=4):
+    """Reset the core domain with a write presented through the reset, which is taken in cycle 0."""
+    dut = env.dut
+
+    async def access():
+        await FallingEdge(dut.i_rst_n)
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        return await regs.apb.result(regs.apb.write_nowait(SAFE_TIMEOUT, 0x0456))
+
+    task = cocotb.start_soon(access())
+    await env.reset(cycles=cycles)
+    transfer = await task
+    regs.log.info("write presented through the reset: %s", transfer)
+    regs.check("cycle in which a write held through reset completes", 0, transfer.cycle)
+    regs.check("PSLVERR of a write held through reset", 0, transfer.error, transfer.cycle)
+    await RisingEdge(dut.i_clk)
+    await ReadWrite()
+    await regs.expect(SAFE_TIMEOUT, 0x0456, "SAFE_TIMEOUT after a write held through reset")
+    await regs.write(SAFE_TIMEOUT, env.params["SAFE_TIMEOUT"])
+    return transfer
+
+
+async def check_reset_values(env, regs, when):
+    expected = reset_values(env.params)
+    values = await regs.snapshot(with_log=False)
+    for address, value in expected.items():
+        regs.check(f"{NAMES[address]} {when}", value, values[address])
+    for name in ("o_irq", "o_safe_state_req"):
+        regs.check(f"{name} {when}", 0, await regs.pin(name))
+    regs.log.info("%s: %s", when, ", ".join(f"{NAMES[a]} {show(v)}" for a, v in values.items()))
+
+
+# Expectations from the reference model
+def reports_between(env, first, last):
+    return [report for report in env.ref.reports if first <= report[0] <= last]
+
+
+def counts_of(reports):
+    counts = [0] * len(COUNTERS)
+    for _, source, _, _ in reports:
+        if source in SOURCE_COUNTER:
+            counts[SOURCE_COUNTER[source]] += 1
+    return counts
+
+
+def evidence(env, report_cycle):
+    """Report bits and comparator groups of one report cycle."""
+    bits = 0
+    groups = 0
+    for _, source, _, names in reports_between(env, report_cycle, report_cycle):
+        bits |= 1 << (REPORT_BITS[source] - 19)
+        if source == "tcm_double":
+            bits |= 1 << (REPORT_BITS["tcm_single"] - 19)
+        if source == "state":
+            groups |= 1
+        for name in names:
+            groups |= 1 << GROUP_ORDER.index(name)
+    return bits, groups
+
+
+def tcm_evidence(env, report_cycle):
+    """Address and syndrome of the TCM report of one report cycle, from the codeword read."""
+    boundary = env.ref.boundary
+    for cycle, named, status, address in boundary.tcm_reports:
+        if cycle != report_cycle:
+            continue
+        for read_cycle, read_address, kind, mask in env.soc.tcm.reads:
+            if read_cycle == named and read_address == address:
+                codeword = secded_encode(env.soc.tcm.word(address)) ^ mask
+                syndrome = secded_check(codeword & DATA_MASK) ^ (codeword >> TCM_DATA_W)
+                return address, syndrome, status
+        return address, None, status
+    return None
+
+
+def check_entry(regs, entry, where, distance=None, report_cycle=None, escalate=0, cause=0, tcm=None):
+    env = regs.env
+    regs.log.info("  %s: %s", where, entry)
+    if not regs.check(f"{where}: entry fully known", True, entry.known):
+        return
+    regs.check(f"{where}: bits [18:0]", 0, entry.zero)
+    regs.check(f"{where}: escalation bit", escalate, entry.escalate)
+    regs.check(f"{where}: escalation cause", cause, entry.cause)
+    if distance is not None:
+        regs.check(f"{where}: distance C", distance, entry.distance)
+    if report_cycle is not None:
+        bits, groups = evidence(env, report_cycle)
+        regs.check(f"{where}: report bits [23:19] of report cycle {report_cycle}", bits, entry.reports)
+        regs.check(f"{where}: comparator groups of report cycle {report_cycle}", groups, entry.groups)
+        low = report_cycle - STAMP_BEFORE
+        high = report_cycle + 1 + STAMP_AFTER
+        regs.within(f"{where}: cycle stamp", low, high, entry.stamp)
+    if tcm is not None:
+        address, syndrome, _ = tcm
+        regs.check(f"{where}: TCM word address", address, entry.tcm_address)
+        if syndrome is not None:
+            regs.check(f"{where}: TCM syndrome", syndrome, entry.syndrome)
+
+
+async def check_counters(regs, before, expected_step, where):
+    after = await regs.counters()
+    for index, name in enumerate(COUNTERS):
+        regs.check(f"{where}: COUNT[{index}] ({name})", before[index] + expected_step[index], after[index])
+    return after
+
+
+async def start_of(env, cycle):
+    """Return right after the rising edge that starts the given cycle."""
+    await env.run_until(lambda: env.cycle is not None and env.cycle >= cycle - 1, env.budget, f"cycle {cycle}")
+    assert env.cycle == cycle - 1, f"start of cycle {cycle} already past (now {env.cycle})"
+
+
+async def escalate_now(env, regs, limit=200):
+    """Mismatch the checker's read addresses every cycle until the block escalates."""
+    first = env.cycle
+    while env.ref.safe_from is None:
+        env.inject("chk", "output", "read_addr", bit=env.rng.randrange(4096))
+        await env.run(1)
+        if env.cycle - first > limit:
+            raise AssertionError(f"no escalation within {limit} cycles of repeated faults")
+    await env.run(4)
+    escalation = env.ref.escalations[-1][0]
+    regs.log.info("escalation in cycle %d (%s), broadcasts %s", escalation, env.ref.safe_cause,
+                  [b for b in env.broadcasts if b[0] >= first])
+    return escalation
+
+
+def running(env):
+    """Make sure that the program was still running through the checks."""
+    assert env.pri.mode == MODE_RUN, f"program ended at cycle {env.cycle}, before the checks were done"
+    env.log.info("checks done in cycle %d at pc %d, running the program to its end", env.cycle, env.pri.pc)
+
+
+def set_retry_limit(env, limit):
+    env.ref.retry_limit = limit
+
+
+def set_safe_timeout(env, timeout):
+    env.ref.safe_timeout = timeout
+    if env.ref.boundary is not None:
+        env.ref.boundary.safe_timeout = timeout
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_reset_values(dut):
+    """Reset values and accesses from the first cycle out of reset, after power-up and mid-traffic resets."""
+    env, regs = await start(dut, seed=61, program_ops=500)
+    env.soc.set_backpressure(0.1)
+    first = [await reset_with_access(env, regs)]
+    await check_reset_values(env, regs, "after power-up reset")
+    entry = await regs.entry(0)
+    regs.log.info("log entry 0 after reset (no value specified): %s", entry.words)
+
+    # Change every writable register and let a rollback and an escalation set the rest
+    await regs.write(CONTROL, 0)
+    set_retry_limit(env, 0)
+    await regs.write(SAFE_TIMEOUT, 0x200)
+    await regs.write(IRQ_ENABLE, 7)
+    await regs.write(LOG_INDEX, 5)
+    await env.run(40)
+    injection = env.inject("pri", "output", "rf_write")
+    await env.expect(injection)
+    regs.check("rollback before the mid-traffic reset", True, injection.ok)
+    escalation = await escalate_now(env, regs)
+    await env.run(20)
+    values = await regs.snapshot(with_log=False)
+    regs.log.info("before the reset: %s", ", ".join(f"{NAMES[a]} {show(v)}" for a, v in values.items()))
+    regs.check("STATUS safe-state bit before the reset", 1, values[STATUS] & 1, escalation)
+    env.check()
+
+    # Reset in the safe state and check every reset value
+    set_retry_limit(env, env.params["RETRY_LIMIT"])
+    regs.log.info("core reset in cycle %d, in the safe state", env.cycle)
+    first.append(await reset_with_access(env, regs, cycles=3, delay=1))
+    await check_reset_values(env, regs, "after a reset in the safe state")
+
+    # Reset again under traffic with no error, then run the program to its end
+    await env.run(150)
+    await regs.write(SELFTEST_PERIOD, 0)
+    await regs.write(IRQ_ENABLE, IRQ_ESCALATE)
+    regs.log.info("core reset in cycle %d under traffic", env.cycle)
+    first.append(await reset_with_access(env, regs, cycles=5))
+    await check_reset_values(env, regs, "after a reset under traffic")
+    regs.cover("access phases in cycles 0 and 1 after reset, the first set up before o_pri_stall falls",
+               first == [0, 1, 0])
+
+    # Hold a write through a reset under traffic
+    await env.run(60)
+    regs.log.info("core reset in cycle %d with a write held through it", env.cycle)
+    held = await reset_with_held_access(env, regs)
+    regs.cover("write presented through a reset, taken in cycle 0", held.cycle == 0 and held.waits > 0)
+    running(env)
+    await env.finish()
+    regs.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_access_errors(dut):
+    """PSLVERR on unmapped offsets and read-only writes with nothing changed; byte strobes."""
+    env, regs = await start(dut, seed=62, program_ops=450)
+    await env.reset()
+
+    # Set rollback and log state so that a stray write would show
+    await regs.write(IRQ_ENABLE, IRQ_ROLLBACK)
+    await regs.write(LOG_INDEX, 0)
+    await env.run(30)
+    injection = env.inject("pri", "state")
+    await env.expect(injection)
+    regs.check("rollback for the test state", True, injection.ok)
+    await env.quiet()
+    before = await regs.snapshot()
+    regs.log.info("state: %s", ", ".join(f"{NAMES[a]} {show(v)}" for a, v in before.items()))
+    regs.check("IRQ_STATUS rollback bit set for the test", 1, before[IRQ_STATUS] & 1)
+
+    # Read and write unmapped offsets
+    regs.log.info("unmapped offsets %s", ", ".join(f"0x{a:03x}" for a in UNMAPPED))
+    for address in UNMAPPED:
+        await regs.read(address, error=1)
+        await regs.write(address, 0xFFFF_FFFF, error=1)
+        await regs.write(address, 0, error=1)
+
+    # Write ones and zeros to the read-only registers
+    regs.log.info("writes to the read-only registers")
+    for address in READ_ONLY:
+        await regs.write(address, 0xFFFF_FFFF, error=1)
+        await regs.write(address, 0, error=1)
+    for address in list(before):
+        await regs.read(address, error=0)
+    after = await regs.snapshot()
+    for address, value in before.items():
+        regs.check(f"{NAMES[address]} after refused writes", value, after[address])
+    regs.check("o_irq after refused writes", 1, await regs.pin("o_irq"))
+
+    # Walk byte strobes over the writable registers
+    regs.log.info("byte strobes")
+    timeout = env.params["SAFE_TIMEOUT"]
+    steps = [
+        (SAFE_TIMEOUT, 0xA5A5_A512, 0b0001, (timeout & 0xFF00) | 0x12),
+        (SAFE_TIMEOUT, 0x5A5A_345A, 0b0010, 0x3412),
+        (SAFE_TIMEOUT, 0xFFFF_FFFF, 0b1100, 0x3412),
+        (SAFE_TIMEOUT, 0xFFFF_FFFF, 0b0000, 0x3412),
+        (SAFE_TIMEOUT, timeout, 0b0011, timeout),
+        (CONTROL, 0xFFFF_FF05, 0b1110, env.params["RETRY_LIMIT"]),
+        (CONTROL, 0xFFFF_FF03, 0b0001, 3),
+        (CONTROL, 0xFFFF_FFFF, 0b1111, 0xF),
+        (CONTROL, env.params["RETRY_LIMIT"], 0b1111, env.params["RETRY_LIMIT"]),
+        (SELFTEST_PERIOD, 0xFFFF_0100, 0b1101, 0),
+        (IRQ_ENABLE, 0xFFFF_FF00, 0b1110, IRQ_ROLLBACK),
+        (IRQ_ENABLE, 0xFFFF_FFFF, 0b1111, 7),
+        (IRQ_ENABLE, 0, 0b0001, 0),
+        (LOG_INDEX, 0xFFFF_FFFF, 0b1110, 0),
+        (LOG_INDEX, 0xFFFF_FFFF, 0b0001, 7),
+        (LOG_INDEX, 0x0000_000A, 0b1111, 2),
+        (LOG_INDEX, 0, 0b1111, 0),
+    ]
+    for address, data, strobe, expected in steps:
+        await regs.write(address, data, strobe)
+        await regs.expect(address, expected, f"{NAMES[address]} after 0x{data:08x} with strobes {strobe:04b}")
+    refused = [t for t in regs.apb.transfers if t.error == 1]
+    regs.cover("PSLVERR on unmapped reads and writes and on read-only writes",
+               {t.write for t in refused} == {False, True} and any(t.address in READ_ONLY for t in refused))
+
+    # Clear IRQ_STATUS under byte strobes
+    await regs.write(IRQ_STATUS, 0xFFFF_FFFF, 0b1110)
+    await regs.expect(IRQ_STATUS, before[IRQ_STATUS], "IRQ_STATUS after a clear with byte 0 masked")
+    await regs.write(IRQ_STATUS, 0, 0b1111)
+    await regs.expect(IRQ_STATUS, before[IRQ_STATUS], "IRQ_STATUS after writing zeros")
+    await regs.write(IRQ_STATUS, IRQ_ROLLBACK, 0b0001)
+    await regs.expect(IRQ_STATUS, 0, "IRQ_STATUS after clearing bit 0")
+    running(env)
+    await env.finish()
+    regs.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_comparator_rollback(dut):
+    """Counters, log entry, IRQ_STATUS and o_irq for comparator rollbacks, and the retry count."""
+    env, regs = await start(dut, seed=63, program_ops=800, budget=5000)
+    env.soc.set_backpressure(0.1)
+    env.soc.irq_rate = 0.02
+    await env.reset()
+    n = env.params["WINDOW"]
+    written = 0
+    stamps = []
+
+    for channel, kind, group in (("pri", "state", None), ("chk", "output", "rf_write"),
+                                 ("pri", "output", "axi"), ("chk", "state", None),
+                                 ("pri", "output", "read_addr")):
+        where = f"{channel} {kind} {group or ''}".strip()
+        await env.quiet()
+        await regs.write(IRQ_ENABLE, 0)
+        await regs.write(IRQ_STATUS, 7)
+        await regs.expect(IRQ_STATUS, 0, f"{where}: IRQ_STATUS cleared before the fault")
+        before = await regs.counters()
+        start_cycle = env.cycle
+        await env.run(env.rng.randint(4, 20))
+        injection = env.inject(channel, kind, group)
+        regs.log.info("%s flip in cycle %d, broadcast expected in %d", where, injection.cycle, injection.broadcast)
+        await env.expect(injection)
+        k = injection.broadcast
+        regs.check(f"{where}: broadcasts", [(k, 4)], injection.seen)
+        await env.quiet()
+
+        # Check the counters and the new log entry
+        step = counts_of(reports_between(env, start_cycle, env.cycle))
+        step[ROLLBACK] = len([b for b in env.broadcasts if b[0] > start_cycle])
+        regs.log.info("%s: reports %s", where, reports_between(env, start_cycle, env.cycle))
+        await check_counters(regs, before, step, where)
+        written += 1
+        fill, head = await regs.log_status()
+        regs.check(f"{where}: LOG_STATUS entries written", min(written, 8), fill)
+        regs.check(f"{where}: LOG_STATUS next index", written % 8, head)
+        entry = await regs.entry((head - 1) % 8)
+        check_entry(regs, entry, where, distance=4, report_cycle=k - 1)
+        stamps.append((k, entry.stamp))
+
+        # Check IRQ_STATUS, o_irq and write-one-to-clear
+        regs.check(f"{where}: IRQ_STATUS", IRQ_ROLLBACK, await regs.read(IRQ_STATUS))
+        regs.check(f"{where}: o_irq with IRQ_ENABLE 0", 0, await regs.pin("o_irq"))
+        for enable, expected in ((IRQ_ROLLBACK, 1), (IRQ_ESCALATE | IRQ_LATENT, 0), (7, 1)):
+            await regs.write(IRQ_ENABLE, enable)
+            regs.check(f"{where}: o_irq with IRQ_ENABLE {enable:03b}", expected, await regs.pin("o_irq"))
+        await regs.write(IRQ_STATUS, IRQ_ESCALATE | IRQ_LATENT)
+        await regs.expect(IRQ_STATUS, IRQ_ROLLBACK, f"{where}: IRQ_STATUS after clearing other bits")
+        regs.check(f"{where}: o_irq after clearing other bits", 1, await regs.pin("o_irq"))
+        await regs.write(IRQ_STATUS, IRQ_ROLLBACK)
+        await regs.expect(IRQ_STATUS, 0, f"{where}: IRQ_STATUS after write-one-to-clear")
+        regs.check(f"{where}: o_irq after write-one-to-clear", 0, await regs.pin("o_irq"))
+
+    regs.cover("comparator state and output rollbacks of both channels logged", len(stamps) == 5)
+
+    # Compare stamp steps with broadcast steps
+    for (k0, s0), (k1, s1) in zip(stamps, stamps[1:]):
+        regs.check(f"stamp step between broadcasts {k0} and {k1}", k1 - k0, s1 - s0)
+
+    # Make a retry with a second error during the replay
+    await env.quiet()
+    await env.run(10)
+    first = env.inject("pri", "output", "rf_write")
+    await start_of(env, first.broadcast + 1)
+    second = env.inject("pri", "output", "rf_write")
+    regs.log.info("retry: broadcasts expected in %d and %d (N + 1 = %d)", first.broadcast, second.broadcast, n + 1)
+    status = await regs.read_at(second.broadcast + 2, STATUS)
+    await env.expect(second)
+    regs.check("broadcasts of the retry pair", [(first.broadcast, 4), (second.broadcast, 4)],
+               [b for b in env.broadcasts if b[0] >= first.broadcast])
+    regs.cover("STATUS read during a retry", second.ok and first.broadcast in dict(env.broadcasts))
+    regs.check("STATUS retry count after a retry", 1, (status >> 4) & 0xF, second.broadcast + 1)
+    regs.check("STATUS safe-state bits after a retry", 0, status & 3, second.broadcast + 1)
+    await env.run(n + 4)
+    status = await regs.read(STATUS)
+    regs.check("STATUS retry count N + 1 cycles after the last broadcast", 0, (status >> 4) & 0xF)
+    running(env)
+    await env.finish()
+    regs.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_irq_clear_same_cycle(dut):
+    """A rollback in the cycle of the clearing write keeps IRQ_STATUS bit 0."""
+    env, regs = await start(dut, seed=64, program_ops=450, budget=4000)
+    await env.reset()
+    await regs.write(IRQ_ENABLE, IRQ_ROLLBACK)
+    results = {}
+
+    # Clear bit 0 around the broadcast cycle k
+    for offset in (0, -1, 2, 1, -2):
+        await env.quiet()
+        await regs.write(IRQ_STATUS, 7)
+        await regs.expect(IRQ_STATUS, 0, f"IRQ_STATUS cleared before offset {offset}")
+        await env.run(env.rng.randint(3, 12))
+        injection = env.inject("pri", "output", "rf_write")
+        k = injection.broadcast
+        await regs.write_at(k + offset, IRQ_STATUS, IRQ_ROLLBACK)
+        await env.expect(injection, slack=2)
+        regs.check(f"broadcast for offset {offset}", True, injection.ok)
+        await env.run(3)
+        value = await regs.read(IRQ_STATUS)
+        irq = await regs.pin("o_irq")
+        results[offset] = value & 1
+        rise = regs.rise("o_irq", k - 2)
+        regs.log.info("clearing write in k %+d (k = %d): IRQ_STATUS 0x%x, o_irq %s, o_irq rose in %s", offset, k,
+                      value, irq, rise)
+        regs.check(f"first cycle of o_irq after a rollback in cycle {k} (offset {offset})", k + 1, rise)
+        regs.check(f"o_irq against IRQ_STATUS bit 0 (offset {offset})", value & 1, irq)
+        regs.check(f"IRQ_STATUS bit 0 after a clear in cycle k {offset:+d} (event in k)", int(offset <= 0),
+                   value & 1)
+    regs.log.info("IRQ_STATUS bit 0 by offset of the clear: %s", results)
+    regs.cover("clearing write in the broadcast cycle", 0 in results)
+    running(env)
+    await env.finish()
+    regs.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_tcm_flip(dut):
+    """TCM single and double flips: counters and log entries with C = 3, the address and the syndrome."""
+    env, regs = await start(dut, seed=65, program_ops=700, budget=5000)
+    env.soc.set_backpressure(0.1)
+    await env.reset()
+    written = 0
+    logged = set()
+
+    for bits in ((17,), (66,), (3, 40), (0,), (70, 71)):
+        kind = "single" if len(bits) == 1 else "double"
+        where = f"TCM {kind} flip of bits {list(bits)}"
+        await env.quiet()
+        before = await regs.counters()
+        start_cycle = env.cycle
+        env.soc.inject_flip(bits=bits)
+        regs.log.info("%s armed in cycle %d", where, start_cycle)
+        await env.run_until(lambda: any(b[0] > start_cycle for b in env.broadcasts), 400, f"{where} rollback")
+        await env.quiet()
+        seen = [b for b in env.broadcasts if b[0] > start_cycle]
+        regs.check(f"{where}: broadcasts", 1, len(seen))
+        regs.check(f"{where}: distance", 3, seen[0][1])
+        k = seen[0][0]
+        tcm = tcm_evidence(env, k - 1)
+        regs.check(f"{where}: TCM report in cycle {k - 1}", True, tcm is not None)
+        if tcm is not None:
+            regs.check(f"{where}: decode status", kind, tcm[2])
+
+        step = counts_of(reports_between(env, start_cycle, env.cycle))
+        step[ROLLBACK] = len(seen)
+        regs.check(f"{where}: TCM {kind} reports in the reference model", 1,
+                   step[TCM_SINGLE if kind == "single" else TCM_DOUBLE])
+        await check_counters(regs, before, step, where)
+        written += 1
+        fill, head = await regs.log_status()
+        regs.check(f"{where}: LOG_STATUS entries written", min(written, 8), fill)
+        regs.check(f"{where}: LOG_STATUS next index", written % 8, head)
+        entry = await regs.entry((head - 1) % 8)
+        check_entry(regs, entry, where, distance=3, report_cycle=k - 1, tcm=tcm)
+        await regs.expect(IRQ_STATUS, IRQ_ROLLBACK, f"{where}: IRQ_STATUS")
+        await regs.write(IRQ_STATUS, 7)
+        if tcm is not None and entry.distance == 3:
+            logged.add((kind, bits[0] >= TCM_DATA_W))
+    regs.cover("TCM data-bit, check-bit and double errors logged with C = 3",
+               {("single", False), ("single", True), ("double", False), ("double", True)} <= logged)
+    running(env)
+    await env.finish()
+    regs.finish()
+
+
+async def retry_escalation(env, regs, limit, point):
+    """A wrong ALU result at one program point, repeated on every replay, until escalation."""
+    env.pri.inject_persistent(point, env.rng.randrange(env.params["XLEN"]))
+    await env.wait_pc(env.pri, point)
+    first = env.cycle + 1
+    expected = [(first + 4 + 5 * i, 4) for i in range(limit + 1)]
+    report = first + 3 + 5 * (limit + 1)
+    await env.wait_cycle(report + 4)
+    seen = [b for b in env.broadcasts if b[0] >= first]
+    regs.log.info("retry limit %d: wrong value at pc %d in cycle %d, broadcasts %s, escalation expected in %d",
+                  limit, point, first, seen, report)
+    regs.check(f"broadcasts before escalation with retry limit {limit}", expected, seen)
+    regs.check(f"escalation report cycle with retry limit {limit}",
+               (report, True), (env.ref.escalations[-1][0] if env.ref.escalations else None,
+                                env.ref.safe_cause is not None and "retry" in env.ref.safe_cause))
+    await env.run_until(lambda: env.soc.sample["o_safe_state_req"] == 1, env.params["SAFE_TIMEOUT"] + 20,
+                        "o_safe_state_req")
+    await env.run(4)
+    return expected, report
+
+
+async def check_escalation(regs, expected, report, where):
+    env = regs.env
+    status = await regs.read(STATUS)
+    regs.log.info("%s: STATUS 0x%x", where, status)
+    regs.check(f"{where}: STATUS safe state", 1, status & 1)
+    regs.check(f"{where}: STATUS safe-state request", 1, (status >> 1) & 1)
+    regs.check(f"{where}: STATUS cause", CAUSE_RETRY, (status >> 8) & 7)
+    regs.check(f"{where}: STATUS bits outside the fields", 0, status & ~0x7F3)
+    await regs.expect(IRQ_STATUS, IRQ_ROLLBACK | IRQ_ESCALATE, f"{where}: IRQ_STATUS")
+    regs.check(f"{where}: o_irq with only the escalation enabled", 1, await regs.pin("o_irq"))
+
+    step = counts_of(env.ref.reports)
+    step[ROLLBACK] = len(expected)
+    step[ESCALATE] = 1
+    await check_counters(regs, [0] * len(COUNTERS), step, where)
+    fill, head = await regs.log_status()
+    regs.check(f"{where}: LOG_STATUS entries written", len(expected) + 1, fill)
+    regs.check(f"{where}: LOG_STATUS next index", len(expected) + 1, head)
+    entries = [await regs.entry(index) for index in range(len(expected) + 1)]
+    for index, (k, distance) in enumerate(expected):
+        check_entry(regs, entries[index], f"{where}: rollback {index}", distance=distance, report_cycle=k - 1)
+    check_entry(regs, entries[-1], f"{where}: escalation", report_cycle=report, escalate=1, cause=CAUSE_RETRY)
+    for index in range(1, len(expected)):
+        regs.check(f"{where}: stamp step between rollbacks {index - 1} and {index}",
+                   expected[index][0] - expected[index - 1][0], entries[index].stamp - entries[index - 1].stamp)
+    step = entries[-1].stamp - entries[-2].stamp
+    gap = report + 1 - expected[-1][0]
+    regs.within(f"{where}: stamp step from the last rollback to the escalation", gap - 1, gap, step)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_escalation(dut):
+    """Escalation by a repeating fault at the default retry limit and at 0, and by the safe-state timeout."""
+    point = 120
+    env, regs = await start(dut, seed=66, program_ops=350, budget=4000,
+                            script={point - 1: {"kind": "nop"}, point: {"kind": "alu"}})
+    await env.reset()
+
+    # Escalate at the default retry limit of 2
+    await regs.write(IRQ_ENABLE, IRQ_ESCALATE)
+    await regs.expect(STATUS, 0, "STATUS before the fault")
+    expected, report = await retry_escalation(env, regs, env.params["RETRY_LIMIT"], point)
+    await check_escalation(regs, expected, report, "retry limit 2")
+    env.check()
+
+    # Escalate on the first retry with a limit of 0
+    await env.reset()
+    await regs.write(CONTROL, 0)
+    await regs.expect(CONTROL, 0)
+    await regs.write(IRQ_ENABLE, IRQ_ESCALATE)
+    set_retry_limit(env, 0)
+    expected, report = await retry_escalation(env, regs, 0, point)
+    await check_escalation(regs, expected, report, "retry limit 0")
+    env.check()
+    regs.cover("escalations by the retry limit at 2 and at 0", len(expected) == 1)
+
+    # Clear bit 1 in the escalation event cycle, found from o_irq
+    event = regs.rise("o_irq", report - 4)
+    event = None if event is None else event - 1
+    regs.log.info("escalation reported in cycle %d, o_irq from cycle %s", report, event and event + 1)
+    regs.within("escalation event cycle (o_irq rise - 1)", report, report + 1, event)
+    delta = report + 1 if event is None else event
+    delta -= report
+    for offset, kept in ((0, 1), (1, 0)):
+        await env.reset()
+        await regs.write(CONTROL, 0)
+        await regs.write(IRQ_ENABLE, IRQ_ESCALATE)
+        env.pri.inject_persistent(point, env.rng.randrange(env.params["XLEN"]))
+        await env.wait_pc(env.pri, point)
+        report = env.cycle + 1 + 3 + 5
+        clear = report + delta + offset
+        await regs.write_at(clear, IRQ_STATUS, IRQ_ESCALATE)
+        await env.run(4)
+        value = await regs.read(IRQ_STATUS)
+        regs.log.info("escalation reported in cycle %d, IRQ_STATUS bit 1 cleared in cycle %d: IRQ_STATUS 0x%x",
+                      report, clear, value)
+        regs.check(f"IRQ_STATUS bit 1 after a clear in the escalation event cycle {offset:+d}", kept,
+                   (value >> 1) & 1)
+        env.check()
+    regs.cover("clearing write in the escalation event cycle", env.ref.safe_from is not None)
+
+    # Time out the safe-state request with the egress held
+    set_retry_limit(env, env.params["RETRY_LIMIT"])
+    await env.reset()
+    timeout = 48
+    await regs.write(SAFE_TIMEOUT, timeout)
+    set_safe_timeout(env, timeout)
+    await regs.write(IRQ_ENABLE, IRQ_ESCALATE)
+    env.soc.stall_egress(True)
+    await env.run_until(lambda: env.soc.sample["o_m_axi_awvalid"] == 1 or env.soc.sample["o_m_axi_arvalid"] == 1,
+                        400, "a request held on the egress")
+    regs.log.info("egress held with a request presented in cycle %d", env.cycle)
+    escalation = await escalate_now(env, regs)
+    event = regs.rise("o_irq", escalation - 4)
+    event = escalation + delta if event is None else event - 1
+    await start_of(env, event + timeout - 6)
+    status = await regs.read(STATUS)
+    regs.check("STATUS safe-state request before the timeout", 0, (status >> 1) & 1)
+    await env.run_until(lambda: regs.rise("o_safe_state_req", 0) is not None, timeout + 40,
+                        "o_safe_state_req after the timeout")
+    await env.run(4)
+    request = regs.rise("o_safe_state_req", 0)
+    regs.log.info("escalation reported in cycle %d, event in cycle %d, o_safe_state_req in cycle %d, "
+                  "SAFE_TIMEOUT %d", escalation, event, request, timeout)
+    regs.check("o_safe_state_req with the egress held, SAFE_TIMEOUT cycles after the escalation event",
+               event + timeout, request)
+    regs.cover("safe-state request from a SAFE_TIMEOUT of 48 with the egress held",
+               request is not None and env.soc.sample["o_m_axi_awvalid"] | env.soc.sample["o_m_axi_arvalid"] == 1)
+    status = await regs.read(STATUS)
+    regs.check("STATUS after the timeout", (CAUSE_RETRY << 8) | 3, status & 0x703)
+    env.check()
+    set_safe_timeout(env, env.params["SAFE_TIMEOUT"])
+    env.soc.stall_egress(False)
+    await env.reset()
+    running(env)
+    await env.finish()
+    regs.finish()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_log_wrap(dut):
+    """Ten rollbacks: the log fill saturates at 8, the index wraps, and LOG_INDEX selects each entry."""
+    env, regs = await start(dut, seed=67, program_ops=600, budget=5000)
+    env.soc.set_backpressure(0.1)
+    await env.reset()
+    faults = [("pri", "output", "rf_write"), ("chk", "state", None), ("tcm", (5,), None),
+              ("pri", "output", "csr_write"), ("chk", "output", "axi"), ("pri", "state", None),
+              ("tcm", (67,), None), ("chk", "output", "tcm"), ("pri", "output", "irq"),
+              ("chk", "output", "read_addr")]
+    records = []
+    heads = []
+
+    for number, (channel, kind, group) in enumerate(faults):
+        await env.quiet()
+        start_cycle = env.cycle
+        await env.run(env.rng.randint(3, 15))
+        if channel == "tcm":
+            env.soc.inject_flip(bits=kind)
+        else:
+            env.inject(channel, kind, group)
+        await env.run_until(lambda: any(b[0] > start_cycle for b in env.broadcasts), 400, "the rollback")
+        await env.quiet()
+        seen = [b for b in env.broadcasts if b[0] > start_cycle]
+        regs.check(f"rollback {number}: broadcasts", 1, len(seen))
+        k, distance = seen[0]
+        tcm = tcm_evidence(env, k - 1) if channel == "tcm" else None
+        records.append((k, distance, tcm))
+        fill, head = await regs.log_status()
+        regs.log.info("rollback %d (%s %s %s) in cycle %d with C = %d: LOG_STATUS entries %d, next %d", number,
+                      channel, kind, group or "", k, distance, fill, head)
+        regs.check(f"rollback {number}: LOG_STATUS entries written", min(number + 1, 8), fill)
+        regs.check(f"rollback {number}: LOG_STATUS next index", (number + 1) % 8, head)
+        heads.append(head)
+
+    regs.cover("log written past eight entries, next index wrapped", heads[7:] == [0, 1, 2])
+
+    # Read every entry through LOG_INDEX
+    await regs.write(LOG_INDEX, 0xFF)
+    await regs.expect(LOG_INDEX, 7, "LOG_INDEX after writing 0xFF")
+    entries = {}
+    for index in (3, 0, 7, 1, 6, 2, 5, 4):
+        entries[index] = await regs.entry(index)
+        await regs.expect(LOG_INDEX, index)
+    for index in range(8):
+        number = max(m for m in range(len(records)) if m % 8 == index)
+        k, distance, tcm = records[number]
+        check_entry(regs, entries[index], f"slot {index} (rollback {number})", distance=distance,
+                    report_cycle=k - 1, tcm=tcm)
+    order = [(len(records) + i) % 8 for i in range(8)]
+    for older, newer in zip(order, order[1:]):
+        number = max(m for m in range(len(records)) if m % 8 == newer)
+        gap = records[number][0] - records[number - 1][0]
+        regs.check(f"stamp step from slot {older} to slot {newer}", gap,
+                   entries[newer].stamp - entries[older].stamp)
+    running(env)
+    await env.finish()
+    regs.finish()
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def test_selftest(dut):
+    """Self-tests under traffic: the count climbs, no latent fault, no rollback, and the traffic is unchanged."""
+    env, regs = await start(dut, seed=68, program_ops=1100, budget=6000)
+    env.soc.set_backpressure(0.1)
+    env.soc.irq_rate = 0.02
+    await env.reset()
+    await regs.write(IRQ_ENABLE, IRQ_LATENT)
+    counter = COUNT_BASE + 4 * SELFTEST
+
+    async def measure(period, cycles, where):
+        first = await regs.transfer(counter)
+        await env.run(cycles)
+        last = await regs.transfer(counter)
+        span = last.cycle - first.cycle
+        runs = last.rdata - first.rdata
+        low, high = (span // period - 1, span // period + 1) if period else (0, 0)
+        regs.log.info("%s: SELFTEST_PERIOD %d, %d self-tests in %d cycles", where, period, runs, span)
+        regs.within(f"{where}: self-tests in {span} cycles at period {period}", low, high, runs, last.cycle)
+
+    # Run self-tests at periods 4 and 16 under traffic
+    before = await regs.counters()
+    start_cycle = env.cycle
+    await regs.write(SELFTEST_PERIOD, 4)
+    await regs.expect(SELFTEST_PERIOD, 4)
+    await measure(4, 240, "period 4")
+    await regs.write(SELFTEST_PERIOD, 16)
+    await regs.expect(SELFTEST_PERIOD, 16)
+    await measure(16, 480, "period 16")
+    regs.check("broadcasts during self-tests with no fault", [],
+               [b for b in env.broadcasts if b[0] > start_cycle])
+    after = await regs.counters()
+    for index in (CMP_STATE, CMP_OUTPUT, TCM_SINGLE, TCM_DOUBLE, LINK, ROLLBACK, ESCALATE, LATENT):
+        regs.check(f"COUNT[{index}] ({COUNTERS[index]}) during self-tests", before[index], after[index])
+    await regs.expect(IRQ_STATUS, 0, "IRQ_STATUS during self-tests")
+    regs.check("o_irq with the latent-fault interrupt enabled", 0, await regs.pin("o_irq"))
+
+    # Inject faults while the self-tests run
+    for fault in (("pri", "output", "rf_write"), ("tcm", (33,), None), ("chk", "state", None),
+                  ("chk", "output", "axi")):
+        await env.quiet()
+        before = await regs.counters()
+        start_cycle = env.cycle
+        await env.run(env.rng.randint(3, 17))
+        if fault[0] == "tcm":
+            env.soc.inject_flip(bits=fault[1])
+        else:
+            env.inject(*fault)
+        await env.run_until(lambda: any(b[0] > start_cycle for b in env.broadcasts), 400, "the rollback")
+        await env.quiet()
+        where = f"{fault[0]} {fault[1]} {fault[2] or ''} during self-tests".replace("  ", " ")
+        seen = [b for b in env.broadcasts if b[0] > start_cycle]
+        regs.check(f"{where}: distances", [3 if fault[0] == "tcm" else 4], [distance for _, distance in seen])
+        step = counts_of(reports_between(env, start_cycle, env.cycle))
+        step[ROLLBACK] = len(seen)
+        after = await regs.counters()
+        for index in range(SELFTEST):
+            regs.check(f"{where}: COUNT[{index}] ({COUNTERS[index]})", before[index] + step[index], after[index])
+        regs.check(f"{where}: self-tests still counted", True, after[SELFTEST] > before[SELFTEST])
+    regs.cover("rollbacks while self-tests run", len(env.broadcasts) >= 4)
+    await regs.expect(IRQ_STATUS, IRQ_ROLLBACK, "IRQ_STATUS after the faults")
+    await regs.write(IRQ_STATUS, IRQ_ROLLBACK)
+
+    # Lower the period between two self-tests
+    last = await regs.read(counter)
+    changed = False
+    for _ in range(12):
+        if await regs.read(counter) != last:
+            changed = True
+            break
+    await env.run(6)
+    written = await regs.write(SELFTEST_PERIOD, 4)
+    regs.log.info("SELFTEST_PERIOD 4 written in cycle %d, about ten cycles after a self-test", written.cycle)
+    regs.cover("SELFTEST_PERIOD lowered between two self-tests", changed)
+    await measure(4, 240, "period 4 written between two self-tests")
+
+    # Turn the self-tests off
+    await regs.write(SELFTEST_PERIOD, 0)
+    await measure(0, 100, "period 0")
+    await regs.expect(COUNT_BASE + 4 * LATENT, 0, "COUNT[7] (latent fault) at the end")
+    await regs.expect(IRQ_STATUS, 0, "IRQ_STATUS at the end")
+    running(env)
+    await env.finish()
+    regs.finish()
