@@ -444,7 +444,9 @@ never broadcasts again until core reset. In the safe state:
   presented to either channel;
 - ``o_safe_state_req`` rises once the egress is idle (no burst in progress and
   no transaction outstanding) or ``SAFE_TIMEOUT`` cycles after escalation,
-  whichever comes first, and stays high until core reset.
+  whichever comes first, and stays high until core reset. The escalation
+  cycle is the first cycle of the safe state, the cycle after the report
+  cycle, and the log entry of the escalation is written in it.
 
 Covered state
 -------------
@@ -667,7 +669,8 @@ report cycle.
    * - Bits
      - Field
    * - [95:64]
-     - Cycle stamp (core cycles since reset)
+     - Cycle stamp: the number of the cycle in which the entry is written,
+       counted from cycle 0
    * - [63:48]
      - TCM word address of the TCM report
    * - [47:40]

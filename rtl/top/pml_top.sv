@@ -910,7 +910,7 @@ module pml_top
       .LOG_DEPTH(LOG_DEPTH)
   ) u_emu (
       .i_clk               (i_clk),
-      .i_rst_n             (rst_n),
+      .i_rst_n             (late_rst_n),
       .i_rollback_valid    (rollback_valid),
       .i_rollback_distance (rollback_distance),
       .i_escalate_valid    (escalate_valid),
