@@ -1,0 +1,3 @@
+// Lint waivers, each under its reason
+
+`verilator_config
