@@ -6,10 +6,7 @@ module pml_coord
     parameter int WINDOW = 8,
     parameter int LINK_PORTS = 2,
     parameter int RETRY_LIMIT = 2,
-    parameter int SAFE_TIMEOUT = 1024,
-    localparam int RETRY_W = 4,
-    localparam int TIMEOUT_W = 16,
-    localparam int SOURCE_W = 8
+    parameter int SAFE_TIMEOUT = 1024
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,12 +39,9 @@ module pml_coord
     output logic o_safe_request,
 
     // Decision record
-    output logic                     o_decision_valid,
-    output logic      [  DIST_W-1:0] o_decision_distance,
-    output logic      [SOURCE_W-1:0] o_decision_sources,
-    output logic                     o_escalate_valid,
-    output escalate_e                o_escalate_cause,
-    output logic      [ RETRY_W-1:0] o_retry_count
+    output logic                    o_escalate_valid,
+    output escalate_e               o_escalate_cause,
+    output logic      [RETRY_W-1:0] o_retry_count
 );
 
   // Report slots: the two comparator reports, TCM, then one a link
@@ -88,13 +82,10 @@ module pml_coord
   logic      [  RETRY_W-1:0]             retry_count_r;
   logic      [          1:0]             hold_r;
 
-  // Safe state and decision record registers
+  // Safe state registers
   logic                                  safe_r;
   logic                                  safe_request_r;
   logic      [TIMEOUT_W-1:0]             safe_elapsed_r;
-  logic                                  decision_valid_r;
-  logic      [   DIST_W-1:0]             decision_distance_r;
-  logic      [ SOURCE_W-1:0]             decision_sources_r;
   logic                                  escalate_r;
   escalate_e                             escalate_cause_r;
 
@@ -132,7 +123,6 @@ module pml_coord
   logic                                  rollback_nxt;
   logic      [   DIST_W-1:0]             distance_nxt;
   logic      [   DIST_W-1:0]             chk_distance_nxt;
-  logic      [ SOURCE_W-1:0]             sources;
 
   // Present the maps with the current broadcast included
   always_comb begin
@@ -252,18 +242,6 @@ module pml_coord
     else escalate_cause = ESC_NONE;
   end
 
-  // Name the sources of the decision
-  // A TCM report does not carry its kind, so it is recorded as a single error
-  // and the error log takes the kind from the TCM checker.
-  always_comb begin
-    sources = '0;
-    sources[SRC_CMP_STATE] = kept[SLOT_STATE];
-    sources[SRC_CMP_OUTPUT] = kept[SLOT_OUTPUT];
-    sources[SRC_TCM_SINGLE] = kept[SLOT_TCM];
-    sources[SRC_LINK] = |kept[SLOTS-1:SLOT_LINK];
-    sources[SRC_OVERFLOW] = active && i_overflow;
-  end
-
   // Register the broadcast
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,19 +323,6 @@ module pml_coord
     end
   end
 
-  // Record the decision
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      decision_valid_r <= 1'b0;
-      decision_distance_r <= '0;
-      decision_sources_r <= '0;
-    end else begin
-      decision_valid_r <= rollback_nxt || escalate;
-      decision_distance_r <= distance_nxt;
-      decision_sources_r <= sources;
-    end
-  end
-
   // Drive the outputs
   assign o_rollback_valid = rollback_r;
   assign o_rollback_distance = distance_r;
@@ -367,9 +332,6 @@ module pml_coord
   assign o_chk_stall = !i_rst_n || safe_r || |hold_r;
   assign o_safe_state = safe_r;
   assign o_safe_request = safe_request_r;
-  assign o_decision_valid = decision_valid_r;
-  assign o_decision_distance = decision_distance_r;
-  assign o_decision_sources = decision_sources_r;
   assign o_escalate_valid = escalate_r;
   assign o_escalate_cause = escalate_cause_r;
   assign o_retry_count = retry_count_r;

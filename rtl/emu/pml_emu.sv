@@ -2,12 +2,7 @@
 
 module pml_emu
   import pml_pkg::*;
-#(
-    parameter int LOG_DEPTH = 8,
-    localparam int LOG_INDEX_W = $clog2(LOG_DEPTH),
-    localparam int COUNT_W = 16,
-    localparam int LOG_W = 96
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -41,17 +36,26 @@ module pml_emu
     input  logic                    i_tcm_selftest_pass,
 
     // Counters and log
-    output logic [COUNT_INDEX_COUNT-1:0][COUNT_W-1:0] o_count,
-    input  logic [      LOG_INDEX_W-1:0]              i_log_index,
-    output logic [            LOG_W-1:0]              o_log_entry,
-    output logic [        LOG_INDEX_W:0]              o_log_fill,
-    output logic [      LOG_INDEX_W-1:0]              o_log_head,
+    output logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] o_count,
+    input  logic [      LOG_INDEX_W-1:0]                    i_log_index,
+    output logic [            LOG_W-1:0]                    o_log_entry,
+    output logic [        LOG_INDEX_W:0]                    o_log_fill,
+    output logic [      LOG_INDEX_W-1:0]                    o_log_head,
 
     // Interrupt events
     output logic o_event_rollback,
     output logic o_event_escalate,
     output logic o_event_latent
 );
+
+  localparam int GROUP_SEL_W = $clog2(GROUP_COUNT);
+  localparam int FLIP_INDEX_W = $clog2(TCM_CODE_W);
+  localparam int EVENT_W = 2;
+  localparam int STAMP_W = 32;
+  localparam int LOG_ADDR_W = 16;
+  localparam int LOG_PAD_W = LOG_W - STAMP_W - LOG_ADDR_W - TCM_CHECK_W - GROUP_COUNT - $bits(
+      escalate_e
+  ) - 1 - DIST_W - 5;
 
   // Evidence of the report cycle
   logic                   cmp_state_r;
@@ -86,25 +90,25 @@ module pml_emu
   end
 
   // Cycle stamp
-  logic [31:0] stamp_r;
+  logic [STAMP_W-1:0] stamp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) stamp_r <= '0;
-    else stamp_r <= stamp_r + 32'd1;
+    else stamp_r <= stamp_r + STAMP_W'(1);
   end
 
   // Self-test scheduler
   // Tests alternate between the comparator trees and the TCM decoders. The
   // TCM test alternates a single and a double flip at a walking position.
-  logic [15:0] period_count_r;
-  logic        selftest_due;
-  logic        selftest_tcm_r;
-  logic [ 3:0] selftest_step_r;
-  logic [ 6:0] flip_index_r;
-  logic        flip_double_r;
+  logic [    PERIOD_W-1:0] period_count_r;
+  logic                    selftest_due;
+  logic                    selftest_tcm_r;
+  logic [   GROUP_SEL_W:0] selftest_step_r;
+  logic [FLIP_INDEX_W-1:0] flip_index_r;
+  logic                    flip_double_r;
 
   // A period lowered below the running count starts a test at once
-  assign selftest_due = (i_selftest_period != '0) && (period_count_r >= i_selftest_period - 16'd1);
+  assign selftest_due = (i_selftest_period != '0) && (period_count_r >= i_selftest_period - PERIOD_W'(1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,12 +122,12 @@ module pml_emu
       selftest_tcm_r <= ~selftest_tcm_r;
       if (selftest_tcm_r) begin
         flip_double_r <= ~flip_double_r;
-        flip_index_r  <= (flip_index_r == 7'(TCM_CODE_W - 2)) ? '0 : flip_index_r + 7'd1;
+        flip_index_r  <= (flip_index_r == FLIP_INDEX_W'(TCM_CODE_W - 2)) ? '0 : flip_index_r + 1'b1;
       end else begin
-        selftest_step_r <= selftest_step_r + 4'd1;
+        selftest_step_r <= selftest_step_r + 1'b1;
       end
     end else if (i_selftest_period != '0) begin
-      period_count_r <= period_count_r + 16'd1;
+      period_count_r <= period_count_r + PERIOD_W'(1);
     end else begin
       period_count_r <= '0;
     end
@@ -131,13 +135,13 @@ module pml_emu
 
   assign o_cmp_selftest_valid = selftest_due & ~selftest_tcm_r;
   assign o_cmp_selftest_tree  = selftest_step_r[3];
-  assign o_cmp_selftest_group = group_e'(selftest_step_r[2:0]);
+  assign o_cmp_selftest_group = group_e'(selftest_step_r[GROUP_SEL_W-1:0]);
   assign o_tcm_selftest_valid = selftest_due & selftest_tcm_r;
 
   always_comb begin
     o_tcm_selftest_flip = '0;
     o_tcm_selftest_flip[flip_index_r] = 1'b1;
-    if (flip_double_r) o_tcm_selftest_flip[flip_index_r+7'd1] = 1'b1;
+    if (flip_double_r) o_tcm_selftest_flip[flip_index_r+1'b1] = 1'b1;
   end
 
   // Latent faults
@@ -150,23 +154,30 @@ module pml_emu
   assign latent = i_tree_fault | cmp_selftest_fail | tcm_selftest_fail;
 
   // Saturating counters
-  logic [COUNT_INDEX_COUNT-1:0] count_event;
-  logic [COUNT_INDEX_COUNT-1:0][COUNT_W-1:0] count_r;
+  // Two self-tests or two latent faults can end in one cycle, so each counter
+  // steps by an amount rather than a flag.
+  logic [COUNT_INDEX_COUNT-1:0][EVENT_W-1:0] count_step;
+  logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] count_r;
+  logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W:0] count_sum;
 
-  assign count_event[COUNT_CMP_STATE] = i_cmp_state_valid;
-  assign count_event[COUNT_CMP_OUTPUT] = i_cmp_output_valid;
-  assign count_event[COUNT_TCM_SINGLE] = i_tcm_valid & ~i_tcm_double;
-  assign count_event[COUNT_TCM_DOUBLE] = i_tcm_valid & i_tcm_double;
-  assign count_event[COUNT_LINK] = i_link_valid;
-  assign count_event[COUNT_ROLLBACK] = i_rollback_valid;
-  assign count_event[COUNT_ESCALATE] = i_escalate_valid;
-  assign count_event[COUNT_LATENT] = latent;
-  assign count_event[COUNT_SELFTEST] = i_cmp_selftest_done | i_tcm_selftest_done;
+  assign count_step[COUNT_CMP_STATE] = EVENT_W'(i_cmp_state_valid);
+  assign count_step[COUNT_CMP_OUTPUT] = EVENT_W'(i_cmp_output_valid);
+  assign count_step[COUNT_TCM_SINGLE] = EVENT_W'(i_tcm_valid && !i_tcm_double);
+  assign count_step[COUNT_TCM_DOUBLE] = EVENT_W'(i_tcm_valid & i_tcm_double);
+  assign count_step[COUNT_LINK] = EVENT_W'(i_link_valid);
+  assign count_step[COUNT_ROLLBACK] = EVENT_W'(i_rollback_valid);
+  assign count_step[COUNT_ESCALATE] = EVENT_W'(i_escalate_valid);
+  assign count_step[COUNT_LATENT] = EVENT_W'(i_tree_fault | cmp_selftest_fail)
+      + EVENT_W'(tcm_selftest_fail);
+  assign count_step[COUNT_SELFTEST] = EVENT_W'(i_cmp_selftest_done) + EVENT_W'(i_tcm_selftest_done);
 
-  always_ff @(posedge i_clk) begin
-    for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
+  for (genvar index = 0; index < COUNT_INDEX_COUNT; index++) begin : g_count
+    assign count_sum[index] = {1'b0, count_r[index]} + (ERROR_COUNT_W + 1)'(count_step[index]);
+
+    always_ff @(posedge i_clk) begin
       if (!i_rst_n) count_r[index] <= '0;
-      else if (count_event[index] && !(&count_r[index])) count_r[index] <= count_r[index] + 1'b1;
+      else
+        count_r[index] <= count_sum[index][ERROR_COUNT_W] ? '1 : count_sum[index][ERROR_COUNT_W-1:0];
     end
   end
 
@@ -183,10 +194,10 @@ module pml_emu
 
   assign log_record = {
     stamp_r,
-    16'(tcm_addr_r),
+    LOG_ADDR_W'(tcm_addr_r),
     tcm_syndrome_r,
     cmp_groups_r,
-    3'(i_escalate_cause),
+    i_escalate_cause,
     i_escalate_valid,
     DIST_W'(i_rollback_distance),
     link_valid_r,
@@ -194,7 +205,7 @@ module pml_emu
     tcm_valid_r,
     cmp_output_r,
     cmp_state_r,
-    (LOG_W - 32 - 16 - TCM_CHECK_W - GROUP_COUNT - 4 - DIST_W - 5)'(0)
+    LOG_PAD_W'(0)
   };
 
   always_ff @(posedge i_clk) begin
@@ -232,10 +243,25 @@ module pml_emu
   // Assertions
 `ifndef SYNTHESIS
   a_fill_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(log_fill_r) <= LOG_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(log_fill_r) <= LOG_DEPTH)
+  else $error("log fill %0d beyond depth", log_fill_r);
+
   a_one_selftest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_cmp_selftest_valid && o_tcm_selftest_valid));
+      !(o_cmp_selftest_valid && o_tcm_selftest_valid))
+  else $error("two self-tests started in one cycle");
+
+  a_log_head_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_write |=> log_head_r != $past(
+      log_head_r
+  ))
+  else $error("log written without moving its head");
+
+  a_flip_weight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tcm_selftest_valid |-> $countones(
+      o_tcm_selftest_flip
+  ) inside {1, 2})
+  else $error("self-test flip of weight %0d", $countones(o_tcm_selftest_flip));
 `endif
 
 endmodule

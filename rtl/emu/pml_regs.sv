@@ -10,11 +10,7 @@ module pml_regs
     parameter int CSR_SLOTS = 2,
     parameter int COP_PORTS = 2,
     parameter int RETRY_LIMIT = 2,
-    parameter int SAFE_TIMEOUT = 1024,
-    parameter int LOG_DEPTH = 8,
-    localparam int LOG_INDEX_W = $clog2(LOG_DEPTH),
-    localparam int COUNT_W = 16,
-    localparam int LOG_W = 96
+    parameter int SAFE_TIMEOUT = 1024
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,15 +21,16 @@ module pml_regs
     input  logic                  i_pwrite,
     input  logic [APB_ADDR_W-1:0] i_paddr,
     input  logic [APB_DATA_W-1:0] i_pwdata,
-    input  logic [           3:0] i_pstrb,
+    input  logic [APB_STRB_W-1:0] i_pstrb,
+    input  logic                  i_ready,
     output logic                  o_pready,
     output logic [APB_DATA_W-1:0] o_prdata,
     output logic                  o_pslverr,
 
     // Control
-    output logic [ 3:0] o_retry_limit,
-    output logic [15:0] o_safe_timeout,
-    output logic [15:0] o_selftest_period,
+    output logic [  RETRY_W-1:0] o_retry_limit,
+    output logic [TIMEOUT_W-1:0] o_safe_timeout,
+    output logic [ PERIOD_W-1:0] o_selftest_period,
 
     // Status
     input logic            i_safe_state,
@@ -43,43 +40,55 @@ module pml_regs
     input escalate_e       i_escalate_cause,
 
     // Error management unit
-    input  logic [COUNT_INDEX_COUNT-1:0][COUNT_W-1:0] i_count,
-    output logic [      LOG_INDEX_W-1:0]              o_log_index,
-    input  logic [            LOG_W-1:0]              i_log_entry,
-    input  logic [        LOG_INDEX_W:0]              i_log_fill,
-    input  logic [      LOG_INDEX_W-1:0]              i_log_head,
-    input  logic                                      i_event_rollback,
-    input  logic                                      i_event_escalate,
-    input  logic                                      i_event_latent,
+    input  logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] i_count,
+    output logic [      LOG_INDEX_W-1:0]                    o_log_index,
+    input  logic [            LOG_W-1:0]                    i_log_entry,
+    input  logic [        LOG_INDEX_W:0]                    i_log_fill,
+    input  logic [      LOG_INDEX_W-1:0]                    i_log_head,
+    input  logic                                            i_event_rollback,
+    input  logic                                            i_event_escalate,
+    input  logic                                            i_event_latent,
 
     output logic o_irq
 );
 
-  localparam logic [31:0] CONFIG_VALUE = {
-    4'd0, 8'(XLEN), 4'(COP_PORTS), 4'(READ_PORTS), 4'(ISSUE), 4'(CSR_SLOTS), 4'(WINDOW)
+  localparam config_reg_t CONFIG_VALUE = '{
+      reserved: '0,
+      xlen: XLEN_FIELD_W'(XLEN),
+      cop_ports: FIELD_W'(COP_PORTS),
+      read_ports: FIELD_W'(READ_PORTS),
+      issue: FIELD_W'(ISSUE),
+      csr_slots: FIELD_W'(CSR_SLOTS),
+      window: FIELD_W'(WINDOW)
   };
 
+  localparam int COUNT_SEL_W = $clog2(COUNT_INDEX_COUNT);
+  localparam int WORD_W = 32;
+  localparam int BYTE_W = 8;
+
   // Access phases
-  logic setup;
+  // Read data is captured in every cycle of a selected access until it
+  // completes, so an access held across a reset sees the registers after it.
+  logic capture;
   logic write_access;
   logic [APB_DATA_W-1:0] write_mask;
 
-  assign setup = i_psel & ~i_penable;
-  assign write_access = i_psel & i_penable & i_pwrite;
+  assign capture = i_psel & ~(i_penable & i_ready);
+  assign write_access = i_psel & i_penable & i_ready & i_pwrite;
 
-  for (genvar lane = 0; lane < 4; lane++) begin : g_mask
-    assign write_mask[lane*8+:8] = {8{i_pstrb[lane]}};
+  for (genvar lane = 0; lane < APB_STRB_W; lane++) begin : g_mask
+    assign write_mask[lane*BYTE_W+:BYTE_W] = {BYTE_W{i_pstrb[lane]}};
   end
 
   // Address decode
-  logic                                 count_hit;
-  logic [$clog2(COUNT_INDEX_COUNT)-1:0] count_index;
-  logic                                 writable;
-  logic                                 readable;
+  logic                   count_hit;
+  logic [COUNT_SEL_W-1:0] count_index;
+  logic                   writable;
+  logic                   readable;
 
   assign count_hit = (i_paddr >= REG_COUNT_BASE)
       && (i_paddr < REG_COUNT_BASE + APB_ADDR_W'(4 * COUNT_INDEX_COUNT)) && (i_paddr[1:0] == 2'b00);
-  assign count_index = ($clog2(COUNT_INDEX_COUNT))'((i_paddr - REG_COUNT_BASE) >> 2);
+  assign count_index = COUNT_SEL_W'((i_paddr - REG_COUNT_BASE) >> 2);
 
   always_comb begin
     unique case (i_paddr)
@@ -101,15 +110,15 @@ module pml_regs
   end
 
   // Control registers
-  logic [            3:0] retry_limit_r;
-  logic [           15:0] safe_timeout_r;
-  logic [           15:0] selftest_period_r;
-  logic [  IRQ_COUNT-1:0] irq_status_r;
-  logic [  IRQ_COUNT-1:0] irq_enable_r;
-  logic [LOG_INDEX_W-1:0] log_index_r;
-  logic [            2:0] escalate_cause_r;
-  logic [  IRQ_COUNT-1:0] irq_event;
-  logic [  IRQ_COUNT-1:0] irq_clear;
+  logic      [    RETRY_W-1:0] retry_limit_r;
+  logic      [  TIMEOUT_W-1:0] safe_timeout_r;
+  logic      [   PERIOD_W-1:0] selftest_period_r;
+  logic      [  IRQ_COUNT-1:0] irq_status_r;
+  logic      [  IRQ_COUNT-1:0] irq_enable_r;
+  logic      [LOG_INDEX_W-1:0] log_index_r;
+  escalate_e                   escalate_cause_r;
+  logic      [  IRQ_COUNT-1:0] irq_event;
+  logic      [  IRQ_COUNT-1:0] irq_clear;
 
   assign irq_event[IRQ_ROLLBACK] = i_event_rollback;
   assign irq_event[IRQ_ESCALATE] = i_event_escalate;
@@ -119,23 +128,23 @@ module pml_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      retry_limit_r     <= 4'(RETRY_LIMIT);
-      safe_timeout_r    <= 16'(SAFE_TIMEOUT);
+      retry_limit_r     <= RETRY_W'(RETRY_LIMIT);
+      safe_timeout_r    <= TIMEOUT_W'(SAFE_TIMEOUT);
       selftest_period_r <= '0;
       irq_enable_r      <= '0;
       log_index_r       <= '0;
     end else if (write_access) begin
       unique case (i_paddr)
         REG_CONTROL:
-        retry_limit_r <= 4'((i_pwdata & write_mask) | (32'(retry_limit_r) & ~write_mask));
+        retry_limit_r <= RETRY_W'((i_pwdata & write_mask) | (APB_DATA_W'(retry_limit_r) & ~write_mask));
         REG_SAFE_TIMEOUT:
-        safe_timeout_r <= 16'((i_pwdata & write_mask) | (32'(safe_timeout_r) & ~write_mask));
+        safe_timeout_r <= TIMEOUT_W'((i_pwdata & write_mask) | (APB_DATA_W'(safe_timeout_r) & ~write_mask));
         REG_SELFTEST_PERIOD:
-        selftest_period_r <= 16'((i_pwdata & write_mask) | (32'(selftest_period_r) & ~write_mask));
+        selftest_period_r <= PERIOD_W'((i_pwdata & write_mask) | (APB_DATA_W'(selftest_period_r) & ~write_mask));
         REG_IRQ_ENABLE:
-        irq_enable_r <= IRQ_COUNT'((i_pwdata & write_mask) | (32'(irq_enable_r) & ~write_mask));
+        irq_enable_r <= IRQ_COUNT'((i_pwdata & write_mask) | (APB_DATA_W'(irq_enable_r) & ~write_mask));
         REG_LOG_INDEX:
-        log_index_r <= LOG_INDEX_W'((i_pwdata & write_mask) | (32'(log_index_r) & ~write_mask));
+        log_index_r <= LOG_INDEX_W'((i_pwdata & write_mask) | (APB_DATA_W'(log_index_r) & ~write_mask));
         default: ;
       endcase
     end
@@ -149,8 +158,8 @@ module pml_regs
 
   // Escalation cause
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) escalate_cause_r <= 3'(ESC_NONE);
-    else if (i_escalate_valid) escalate_cause_r <= 3'(i_escalate_cause);
+    if (!i_rst_n) escalate_cause_r <= ESC_NONE;
+    else if (i_escalate_valid) escalate_cause_r <= i_escalate_cause;
   end
 
   assign o_retry_limit = retry_limit_r;
@@ -159,7 +168,7 @@ module pml_regs
   assign o_log_index = log_index_r;
   assign o_irq = |(irq_status_r & irq_enable_r);
 
-  // Read data, registered in the setup phase
+  // Read data
   logic [APB_DATA_W-1:0] read_data;
   logic [APB_DATA_W-1:0] prdata_r;
   logic                  pslverr_r;
@@ -169,19 +178,37 @@ module pml_regs
     unique case (i_paddr)
       REG_ID: read_data = BLOCK_ID;
       REG_CONFIG: read_data = CONFIG_VALUE;
-      REG_CONTROL: read_data = 32'(retry_limit_r);
-      REG_SAFE_TIMEOUT: read_data = 32'(safe_timeout_r);
-      REG_SELFTEST_PERIOD: read_data = 32'(selftest_period_r);
+      REG_CONTROL: read_data = APB_DATA_W'(retry_limit_r);
+      REG_SAFE_TIMEOUT: read_data = APB_DATA_W'(safe_timeout_r);
+      REG_SELFTEST_PERIOD: read_data = APB_DATA_W'(selftest_period_r);
       REG_STATUS:
-      read_data = {21'd0, escalate_cause_r, i_retry_count, 2'd0, i_safe_request, i_safe_state};
-      REG_IRQ_STATUS: read_data = 32'(irq_status_r);
-      REG_IRQ_ENABLE: read_data = 32'(irq_enable_r);
-      REG_LOG_STATUS: read_data = {16'd0, 8'(i_log_head), 8'(i_log_fill)};
-      REG_LOG_INDEX: read_data = 32'(log_index_r);
-      REG_LOG_DATA0: read_data = i_log_entry[31:0];
-      REG_LOG_DATA1: read_data = i_log_entry[63:32];
-      REG_LOG_DATA2: read_data = i_log_entry[95:64];
-      default: if (count_hit) read_data = 32'(i_count[count_index]);
+      read_data = status_reg_t'{
+          reserved_high: '0,
+          cause: escalate_cause_r,
+          retry_count: i_retry_count,
+          reserved_low: '0,
+          safe_request: i_safe_request,
+          safe_state: i_safe_state
+      };
+      REG_IRQ_STATUS: read_data = APB_DATA_W'(irq_status_r);
+      REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_r);
+      REG_LOG_STATUS:
+      read_data = log_status_reg_t'{
+          reserved: '0,
+          head: LOG_FIELD_W'(i_log_head),
+          fill: LOG_FIELD_W'(i_log_fill)
+      };
+      REG_LOG_INDEX: read_data = APB_DATA_W'(log_index_r);
+      REG_LOG_DATA0: read_data = i_log_entry[0*WORD_W+:WORD_W];
+      REG_LOG_DATA1: read_data = i_log_entry[1*WORD_W+:WORD_W];
+      REG_LOG_DATA2: read_data = i_log_entry[2*WORD_W+:WORD_W];
+      default: begin
+        for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
+          if (count_hit && count_index == COUNT_SEL_W'(index)) begin
+            read_data = APB_DATA_W'(i_count[index]);
+          end
+        end
+      end
     endcase
   end
 
@@ -189,15 +216,15 @@ module pml_regs
     if (!i_rst_n) begin
       prdata_r  <= '0;
       pslverr_r <= 1'b0;
-    end else if (setup) begin
+    end else if (capture) begin
       prdata_r  <= i_pwrite ? '0 : read_data;
       pslverr_r <= i_pwrite ? ~writable : ~readable;
     end
   end
 
-  assign o_pready  = 1'b1;
+  assign o_pready  = i_ready;
   assign o_prdata  = prdata_r;
-  assign o_pslverr = i_psel & i_penable & pslverr_r;
+  assign o_pslverr = i_psel & i_penable & i_ready & pslverr_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -205,9 +232,17 @@ module pml_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (irq_clear != '0) && (irq_event == '0) |=> (irq_status_r & $past(
       irq_clear
-  )) == '0);
+  )) == '0)
+  else $error("interrupt status bit survived its clear");
+
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> i_penable || !i_psel);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> i_penable)
+  else $error("APB setup phase not followed by an access phase");
+
+  a_error_only_on_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pslverr |-> i_psel && i_penable && o_pready)
+  else $error("PSLVERR outside a completing access phase");
 `endif
 
 endmodule

@@ -37,7 +37,6 @@ package pml_pkg;
   localparam int IRQ_ID_W = 8;
   localparam int COP_REQ_W = 64;
   localparam int COP_RSP_W = 64;
-  localparam int COP_PORT_MAX = 2;
 
   // APB4 completer
   localparam int APB_ADDR_W = 12;
@@ -93,16 +92,15 @@ package pml_pkg;
         + (TCM_DATA_W + 1) + (1 + IRQ_ID_W) + ports * (2 + COP_RSP_W);
   endfunction
 
-  // Error sources as logged and counted
-  typedef enum logic [2:0] {
-    SRC_CMP_STATE  = 3'd0,
-    SRC_CMP_OUTPUT = 3'd1,
-    SRC_TCM_SINGLE = 3'd2,
-    SRC_TCM_DOUBLE = 3'd3,
-    SRC_LINK       = 3'd4,
-    SRC_OVERFLOW   = 3'd5,
-    SRC_TREE       = 3'd6
-  } source_e;
+  // Error management widths
+  localparam int RETRY_W = 4;
+  localparam int TIMEOUT_W = 16;
+  localparam int PERIOD_W = 16;
+  localparam int ERROR_COUNT_W = 16;
+  localparam int LOG_W = 96;
+  localparam int LOG_DEPTH = 8;
+  localparam int LOG_INDEX_W = $clog2(LOG_DEPTH);
+  localparam int APB_STRB_W = APB_DATA_W / 8;
 
   // Error counters
   localparam int COUNT_CMP_STATE = 0;
@@ -149,6 +147,36 @@ package pml_pkg;
     ESC_LINK     = 3'd5,
     ESC_DATA     = 3'd6
   } escalate_e;
+
+  // Register layouts
+  localparam int FIELD_W = 4;
+  localparam int XLEN_FIELD_W = 8;
+  localparam int LOG_FIELD_W = 8;
+
+  typedef struct packed {
+    logic [FIELD_W-1:0]      reserved;
+    logic [XLEN_FIELD_W-1:0] xlen;
+    logic [FIELD_W-1:0]      cop_ports;
+    logic [FIELD_W-1:0]      read_ports;
+    logic [FIELD_W-1:0]      issue;
+    logic [FIELD_W-1:0]      csr_slots;
+    logic [FIELD_W-1:0]      window;
+  } config_reg_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-RETRY_W-$bits(escalate_e)-4-1:0] reserved_high;
+    escalate_e                                         cause;
+    logic [RETRY_W-1:0]                                retry_count;
+    logic [1:0]                                        reserved_low;
+    logic                                              safe_request;
+    logic                                              safe_state;
+  } status_reg_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-2*LOG_FIELD_W-1:0] reserved;
+    logic [LOG_FIELD_W-1:0]              head;
+    logic [LOG_FIELD_W-1:0]              fill;
+  } log_status_reg_t;
 
   // Single-error-correcting, double-error-detecting (72,64) code
   // Hsiao odd-weight columns: the 56 weight-three patterns, then the first

@@ -241,7 +241,7 @@ module pml_top
     input  logic                  i_apb_pwrite,
     input  logic [APB_ADDR_W-1:0] i_apb_paddr,
     input  logic [APB_DATA_W-1:0] i_apb_pwdata,
-    input  logic [           3:0] i_apb_pstrb,
+    input  logic [APB_STRB_W-1:0] i_apb_pstrb,
     input  logic [           2:0] i_apb_pprot,
     output logic                  o_apb_pready,
     output logic [APB_DATA_W-1:0] o_apb_prdata,
@@ -258,9 +258,6 @@ module pml_top
   localparam int AXI_W = axi_group_w(AXI_DATA_W);
   localparam int COP_W = cop_group_w(COP_PORTS);
   localparam int RA_W = read_addr_group_w(READ_PORTS);
-  localparam int LOG_DEPTH = 8;
-  localparam int LOG_INDEX_W = $clog2(LOG_DEPTH);
-  localparam int LOG_W = 96;
 
   // Core reset
   logic rst_n;
@@ -285,111 +282,108 @@ module pml_top
   );
 
   // Coordinator command
-  logic                                    rollback_valid;
-  logic      [           DIST_W-1:0]       rollback_distance;
-  logic                                    chk_rollback_valid;
-  logic      [           DIST_W-1:0]       chk_rollback_distance;
-  logic                                    pri_stall;
-  logic                                    chk_stall;
-  logic                                    safe_state;
-  logic                                    safe_request;
-  logic                                    pri_present;
+  logic                                                 rollback_valid;
+  logic      [           DIST_W-1:0]                    rollback_distance;
+  logic                                                 chk_rollback_valid;
+  logic      [           DIST_W-1:0]                    chk_rollback_distance;
+  logic                                                 pri_stall;
+  logic                                                 chk_stall;
+  logic                                                 safe_state;
+  logic                                                 safe_request;
+  logic                                                 pri_present;
 
   // Reports
-  logic                                    cmp_state_valid;
-  logic                                    cmp_output_valid;
-  logic      [      GROUP_COUNT-1:0]       cmp_groups;
-  logic                                    tree_fault;
-  logic                                    tcm_report_valid;
-  logic      [            AGE_W-1:0]       tcm_report_age;
-  logic                                    tcm_report_double;
-  logic      [       TCM_ADDR_W-1:0]       tcm_report_addr;
-  logic      [      TCM_CHECK_W-1:0]       tcm_report_syndrome;
-  logic                                    pri_overflow;
-  logic                                    chk_overflow;
-  logic                                    egress_idle;
-  logic                                    commit_uncorrectable;
-  logic                                    replay_uncorrectable;
+  logic                                                 cmp_state_valid;
+  logic                                                 cmp_output_valid;
+  logic      [      GROUP_COUNT-1:0]                    cmp_groups;
+  logic                                                 tree_fault;
+  logic                                                 tcm_report_valid;
+  logic      [            AGE_W-1:0]                    tcm_report_age;
+  logic                                                 tcm_report_double;
+  logic      [       TCM_ADDR_W-1:0]                    tcm_report_addr;
+  logic      [      TCM_CHECK_W-1:0]                    tcm_report_syndrome;
+  logic                                                 pri_overflow;
+  logic                                                 chk_overflow;
+  logic                                                 egress_idle;
+  logic                                                 commit_uncorrectable;
+  logic                                                 replay_uncorrectable;
 
   // Error management and registers
-  logic                                    escalate_valid;
-  escalate_e                               escalate_cause;
-  logic      [                  3:0]       retry_count;
-  logic      [                  3:0]       retry_limit;
-  logic      [                 15:0]       safe_timeout;
-  logic      [                 15:0]       selftest_period;
-  logic                                    cmp_selftest_valid;
-  logic                                    cmp_selftest_tree;
-  group_e                                  cmp_selftest_group;
-  logic                                    cmp_selftest_done;
-  logic                                    cmp_selftest_pass;
-  logic                                    tcm_selftest_valid;
-  logic      [       TCM_CODE_W-1:0]       tcm_selftest_flip;
-  logic                                    tcm_selftest_done;
-  logic                                    tcm_selftest_pass;
-  logic      [COUNT_INDEX_COUNT-1:0][15:0] error_count;
-  logic      [      LOG_INDEX_W-1:0]       log_index;
-  logic      [            LOG_W-1:0]       log_entry;
-  logic      [        LOG_INDEX_W:0]       log_fill;
-  logic      [      LOG_INDEX_W-1:0]       log_head;
-  logic                                    event_rollback;
-  logic                                    event_escalate;
-  logic                                    event_latent;
-  logic                                    decision_valid_unused;
-  logic      [           DIST_W-1:0]       decision_distance_unused;
-  logic      [                  7:0]       decision_sources_unused;
+  logic                                                 escalate_valid;
+  escalate_e                                            escalate_cause;
+  logic      [          RETRY_W-1:0]                    retry_count;
+  logic      [          RETRY_W-1:0]                    retry_limit;
+  logic      [        TIMEOUT_W-1:0]                    safe_timeout;
+  logic      [         PERIOD_W-1:0]                    selftest_period;
+  logic                                                 cmp_selftest_valid;
+  logic                                                 cmp_selftest_tree;
+  group_e                                               cmp_selftest_group;
+  logic                                                 cmp_selftest_done;
+  logic                                                 cmp_selftest_pass;
+  logic                                                 tcm_selftest_valid;
+  logic      [       TCM_CODE_W-1:0]                    tcm_selftest_flip;
+  logic                                                 tcm_selftest_done;
+  logic                                                 tcm_selftest_pass;
+  logic      [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] error_count;
+  logic      [      LOG_INDEX_W-1:0]                    log_index;
+  logic      [            LOG_W-1:0]                    log_entry;
+  logic      [        LOG_INDEX_W:0]                    log_fill;
+  logic      [      LOG_INDEX_W-1:0]                    log_head;
+  logic                                                 event_rollback;
+  logic                                                 event_escalate;
+  logic                                                 event_latent;
 
   // Primary presentations before the stall gate
-  logic                                    pri_csr_wr_ready;
-  logic                                    commit_awready;
-  logic                                    commit_wready;
-  logic                                    commit_arready;
-  logic                                    replay_bvalid;
-  logic                                    replay_rvalid;
-  logic                                    replay_irq_valid;
-  logic      [         AXI_ID_W-1:0]       replay_bid;
-  logic      [       AXI_RESP_W-1:0]       replay_bresp;
-  logic      [         AXI_ID_W-1:0]       replay_rid;
-  logic      [       AXI_DATA_W-1:0]       replay_rdata;
-  logic      [       AXI_RESP_W-1:0]       replay_rresp;
-  logic                                    replay_rlast;
-  logic      [         IRQ_ID_W-1:0]       replay_irq_id;
-  logic      [       TCM_DATA_W-1:0]       tcm_pri_data;
-  logic                                    tcm_pri_poison;
+  logic                                                 pri_csr_wr_ready;
+  logic                                                 commit_awready;
+  logic                                                 commit_wready;
+  logic                                                 commit_arready;
+  logic                                                 replay_bvalid;
+  logic                                                 replay_rvalid;
+  logic                                                 replay_irq_valid;
+  logic      [         AXI_ID_W-1:0]                    replay_bid;
+  logic      [       AXI_RESP_W-1:0]                    replay_bresp;
+  logic      [         AXI_ID_W-1:0]                    replay_rid;
+  logic      [       AXI_DATA_W-1:0]                    replay_rdata;
+  logic      [       AXI_RESP_W-1:0]                    replay_rresp;
+  logic                                                 replay_rlast;
+  logic      [         IRQ_ID_W-1:0]                    replay_irq_id;
+  logic      [       TCM_DATA_W-1:0]                    tcm_pri_data;
+  logic                                                 tcm_pri_poison;
 
   // Skew line
-  logic      [           SKEW_W-1:0]       pri_inputs;
-  logic      [           SKEW_W-1:0]       chk_inputs;
+  logic      [           SKEW_W-1:0]                    pri_inputs;
+  logic      [           SKEW_W-1:0]                    chk_inputs;
 
   // Comparator groups
-  logic      [            RFW_W-1:0]       pri_rf_write;
-  logic      [            RFW_W-1:0]       chk_rf_write;
-  logic      [           CSRW_W-1:0]       pri_csr_write;
-  logic      [           CSRW_W-1:0]       chk_csr_write;
-  logic      [            AXI_W-1:0]       pri_axi;
-  logic      [            AXI_W-1:0]       chk_axi;
-  logic      [      TCM_GROUP_W-1:0]       pri_tcm;
-  logic      [      TCM_GROUP_W-1:0]       chk_tcm;
-  logic      [      IRQ_GROUP_W-1:0]       pri_irq;
-  logic      [      IRQ_GROUP_W-1:0]       chk_irq;
-  logic      [            COP_W-1:0]       pri_cop;
-  logic      [            COP_W-1:0]       chk_cop;
-  logic      [             RA_W-1:0]       pri_read_addr;
-  logic      [             RA_W-1:0]       chk_read_addr;
+  logic      [            RFW_W-1:0]                    pri_rf_write;
+  logic      [            RFW_W-1:0]                    chk_rf_write;
+  logic      [           CSRW_W-1:0]                    pri_csr_write;
+  logic      [           CSRW_W-1:0]                    chk_csr_write;
+  logic      [            AXI_W-1:0]                    pri_axi;
+  logic      [            AXI_W-1:0]                    chk_axi;
+  logic      [      TCM_GROUP_W-1:0]                    pri_tcm;
+  logic      [      TCM_GROUP_W-1:0]                    chk_tcm;
+  logic      [      IRQ_GROUP_W-1:0]                    pri_irq;
+  logic      [      IRQ_GROUP_W-1:0]                    chk_irq;
+  logic      [            COP_W-1:0]                    pri_cop;
+  logic      [            COP_W-1:0]                    chk_cop;
+  logic      [             RA_W-1:0]                    pri_read_addr;
+  logic      [             RA_W-1:0]                    chk_read_addr;
 
   // Hold every SoC-side valid and ready low until cycle 0
   // The units clear their registers one edge after the synchronized reset
   // falls, so the reset itself gates the ports in that first cycle, and the
   // late release covers the settling cycle before cycle 0.
-  logic                                    tcm_req;
-  logic                                    egress_awvalid;
-  logic                                    egress_wvalid;
-  logic                                    egress_arvalid;
-  logic                                    replay_m_rready;
-  logic                                    replay_m_bready;
-  logic                                    replay_irq_ready;
-  logic                                    regs_pready;
-  logic                                    regs_pslverr;
+  logic                                                 tcm_req;
+  logic                                                 egress_awvalid;
+  logic                                                 egress_wvalid;
+  logic                                                 egress_arvalid;
+  logic                                                 replay_m_rready;
+  logic                                                 replay_m_bready;
+  logic                                                 replay_irq_ready;
+  logic                                                 regs_pready;
+  logic                                                 regs_pslverr;
 
   assign o_tcm_req = tcm_req & late_rst_n;
   assign o_m_axi_awvalid = egress_awvalid & late_rst_n;
@@ -398,8 +392,8 @@ module pml_top
   assign o_m_axi_rready = replay_m_rready & late_rst_n;
   assign o_m_axi_bready = replay_m_bready & late_rst_n;
   assign o_irq_ready = replay_irq_ready & late_rst_n;
-  assign o_apb_pready = regs_pready & late_rst_n;
-  assign o_apb_pslverr = regs_pslverr & late_rst_n;
+  assign o_apb_pready = regs_pready;
+  assign o_apb_pslverr = regs_pslverr;
 
   // Stall both channels from the first edge of reset
   logic coord_pri_stall;
@@ -428,7 +422,7 @@ module pml_top
   assign o_pri_irq_valid = replay_irq_valid & pri_present;
   assign o_pri_irq_id = replay_irq_id;
 
-  // Coprocessor links are not built: never accept, never present
+  // Tie off the coprocessor links
   assign o_pri_cop_req_ready = '0;
   assign o_pri_cop_rsp_valid = '0;
   assign o_pri_cop_rsp_data = '0;
@@ -489,10 +483,17 @@ module pml_top
   } = chk_inputs_live;
 
   // Rollback commands and stalls
-  assign o_pri_rollback_valid = rollback_valid;
+  // A decision registered in the cycle before reset still reaches the
+  // command register, so the strobes are gated like every other valid.
+  logic pri_restore_valid;
+  logic chk_restore_valid;
+
+  assign o_pri_rollback_valid = rollback_valid & late_rst_n;
+  assign o_pri_restore_valid = pri_restore_valid & late_rst_n;
+  assign o_chk_restore_valid = chk_restore_valid & late_rst_n;
   assign o_pri_rollback_distance = rollback_distance;
   assign o_pri_stall = pri_stall;
-  assign o_chk_rollback_valid = chk_rollback_valid;
+  assign o_chk_rollback_valid = chk_rollback_valid & late_rst_n;
   assign o_chk_rollback_distance = chk_rollback_distance;
   assign o_chk_stall = chk_stall;
 
@@ -523,7 +524,7 @@ module pml_top
       .i_csr_rd_addr      (i_pri_csr_rd_addr),
       .o_csr_rd_data      (o_pri_csr_rd_data),
       .i_state            (i_pri_state),
-      .o_restore_valid    (o_pri_restore_valid),
+      .o_restore_valid    (pri_restore_valid),
       .o_restore_state    (o_pri_restore_state),
       .o_csr_overflow     (pri_overflow)
   );
@@ -560,7 +561,7 @@ module pml_top
       .i_csr_rd_addr      (i_chk_csr_rd_addr),
       .o_csr_rd_data      (o_chk_csr_rd_data),
       .i_state            (i_chk_state),
-      .o_restore_valid    (o_chk_restore_valid),
+      .o_restore_valid    (chk_restore_valid),
       .o_restore_state    (o_chk_restore_state),
       .o_csr_overflow     (chk_overflow)
   );
@@ -679,7 +680,6 @@ module pml_top
   );
 
   // Skew line and duplex comparator
-
   pml_lockstep #(
       .STATE_W(STATE_W),
       .SKEW_W (SKEW_W),
@@ -728,7 +728,6 @@ module pml_top
   );
 
   // TCM checker
-
   pml_tcm #(
       .WINDOW(WINDOW)
   ) u_tcm (
@@ -782,9 +781,6 @@ module pml_top
       .o_chk_stall(coord_chk_stall),
       .o_safe_state(safe_state),
       .o_safe_request(safe_request),
-      .o_decision_valid(decision_valid_unused),
-      .o_decision_distance(decision_distance_unused),
-      .o_decision_sources(decision_sources_unused),
       .o_escalate_valid(escalate_valid),
       .o_escalate_cause(escalate_cause),
       .o_retry_count(retry_count)
@@ -906,9 +902,7 @@ module pml_top
   );
 
   // Error management unit
-  pml_emu #(
-      .LOG_DEPTH(LOG_DEPTH)
-  ) u_emu (
+  pml_emu u_emu (
       .i_clk               (i_clk),
       .i_rst_n             (late_rst_n),
       .i_rollback_valid    (rollback_valid),
@@ -953,8 +947,7 @@ module pml_top
       .CSR_SLOTS   (CSR_SLOTS),
       .COP_PORTS   (COP_PORTS),
       .RETRY_LIMIT (RETRY_LIMIT),
-      .SAFE_TIMEOUT(SAFE_TIMEOUT),
-      .LOG_DEPTH   (LOG_DEPTH)
+      .SAFE_TIMEOUT(SAFE_TIMEOUT)
   ) u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
@@ -963,6 +956,7 @@ module pml_top
       .i_pwrite         (i_apb_pwrite),
       .i_paddr          (i_apb_paddr),
       .i_pwdata         (i_apb_pwdata),
+      .i_ready          (late_rst_n),
       .i_pstrb          (i_apb_pstrb),
       .o_pready         (regs_pready),
       .o_prdata         (o_apb_prdata),
@@ -986,7 +980,7 @@ module pml_top
       .o_irq            (o_irq)
   );
 
-  // Inputs without a consumer yet
+  // Unused inputs and outputs
   logic unused_inputs;
   assign unused_inputs = ^{
     i_cop_clk,
@@ -997,10 +991,7 @@ module pml_top
     i_cop_rollback_valid,
     i_cop_rollback_distance,
     i_apb_pprot,
-    chk_csr_wr_ready_unused,
-    decision_valid_unused,
-    decision_distance_unused,
-    decision_sources_unused
+    chk_csr_wr_ready_unused
   };
 
   // Assertions
@@ -1010,7 +1001,8 @@ module pml_top
   assert property (@(posedge i_clk) $time > 0 && late_rst_n === 1'b0 |-> pri_stall && chk_stall && !o_m_axi_awvalid
       && !o_m_axi_wvalid && !o_m_axi_arvalid && !o_pri_axi_awready && !o_pri_axi_wready
       && !o_pri_axi_arready && !o_pri_csr_wr_ready && !o_apb_pready && !o_m_axi_rready
-      && !o_m_axi_bready && !o_irq_ready);
+      && !o_m_axi_bready && !o_irq_ready && !o_pri_rollback_valid && !o_chk_rollback_valid
+      && !o_pri_restore_valid && !o_chk_restore_valid);
   a_no_broadcast_in_safe_state :
   assert property (@(posedge i_clk) disable iff (!rst_n) safe_state |-> !rollback_valid);
 `endif

@@ -50,9 +50,6 @@ class CoordModel:
         self.safe_request = False
         self.escalate_pulse = False
         self.escalate_cause = ESC_NONE
-        self.decision_valid = False
-        self.decision_distance = 0
-        self.decision_sources = 0
         self.log = []
 
     # Outputs presented in the current cycle
@@ -70,9 +67,6 @@ class CoordModel:
             "o_chk_stall": int(self.safe or held),
             "o_safe_state": int(self.safe),
             "o_safe_request": int(self.safe_request),
-            "o_decision_valid": int(self.decision_valid),
-            "o_decision_distance": self.decision_distance,
-            "o_decision_sources": self.decision_sources,
             "o_escalate_valid": int(self.escalate_pulse),
             "o_escalate_cause": self.escalate_cause,
             "o_retry_count": self.retry_count,
@@ -125,12 +119,6 @@ class CoordModel:
                 if valid and not self._discarded_now(r - age):
                     kept.append((SRC_LINK, r - age, True))
 
-        sources = 0
-        for src, _, _ in kept:
-            sources |= 1 << src
-        if active and rep.overflow:
-            sources |= 1 << SRC_OVERFLOW
-
         distance = 0
         cause = ESC_NONE
         if kept:
@@ -177,7 +165,4 @@ class CoordModel:
             self.escalate_cause = cause
             self.log.append(("escalate", r + 1, cause))
 
-        self.decision_valid = rollback or escalate
-        self.decision_distance = distance
-        self.decision_sources = sources
         self.cycle = r + 1

@@ -174,7 +174,6 @@ async def same_cycle_reports(dut):
         await h.cycle(rep)
         seen = await h.cycle()
         assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want
-        assert seen["o_decision_valid"] == 1 and seen["o_decision_distance"] == want
         await h.idle_cycles(h.window + 4)
     dut._log.info("larger distance wins in %d pairs", len(pairs))
 
@@ -196,7 +195,6 @@ async def discarded_work_dropped(dut):
                 await h.cycle(Reports(tcm=True, tcm_age=age))
                 seen = await h.cycle()
                 assert seen["o_rollback_valid"] == 0, (c, offset, x_back)
-                assert seen["o_decision_valid"] == 0
         dut._log.info("distance %d: reports on cycles k - %d .. k dropped", c, c)
 
     # The cycle just before the restore target is live
