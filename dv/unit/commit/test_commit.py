@@ -467,7 +467,7 @@ async def test_reset_in_flight(dut):
 
 @cocotb.test()
 async def test_upset_correction(dut):
-    """Upsets in held W beats: single errors corrected, a double error flagged."""
+    """Upsets in held W beats: single errors corrected, a double error flagged with no strobes."""
     bench = CommitBench(dut, 97)
     await bench.start()
     rng = bench.rng
@@ -495,7 +495,8 @@ async def test_upset_correction(dut):
     mask = (1 << (lane * 64 + first)) | (1 << (lane * 64 + second))
     ram[row].value = int(ram[row].value) ^ (mask << data_lsb)
     entry = queue[bench.depth - 1]
-    entry.payload = (entry.payload[0] ^ mask,) + entry.payload[1:]
+    # The uncorrectable beat leaves with its strobes low
+    entry.payload = (entry.payload[0] ^ mask, 0) + entry.payload[2:]
     entry.double = True
     dut._log.info("flipped one bit in %d held beats and two in one", bench.depth - 2)
 
