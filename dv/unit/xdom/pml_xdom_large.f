@@ -1,0 +1,13 @@
+../../../rtl/pkg/pml_pkg.sv
+../../../rtl/common/pml_ram_ar.sv
+../../../rtl/common/pml_sync.sv
+../../../rtl/common/pml_reset_sync.sv
+../../../rtl/common/pml_async_fifo.sv
+../../../rtl/xdom/pml_xdom_monitor.sv
+../../../rtl/xdom/pml_xdom_link.sv
+../../../rtl/xdom/pml_xdom_end.sv
+../../../rtl/xdom/pml_xdom_hub.sv
+../../../rtl/xdom/pml_xdom_port.sv
+../../../rtl/xdom/pml_xdom.sv
+-GWINDOW=8
+-GREACH=4

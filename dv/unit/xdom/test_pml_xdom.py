@@ -1,0 +1,465 @@
+"""Unit tests of one coprocessor link, core and port clocks running apart."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from xdom_model import Coordinator, CoprocessorModel, CoreModel
+
+SEED = 41_017
+CORE_PS = 2500
+PORT_PS = 4000
+COMPLETE_LIMIT = 8
+
+
+class Harness:
+    """Drives both domains a cycle at a time and checks them against the models."""
+
+    def __init__(self, dut, seed, phase=None):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.window = int(dut.WINDOW.value)
+        self.reach = int(dut.REACH.value)
+        self.core = CoreModel(random.Random(seed + 1))
+        self.cop = CoprocessorModel(random.Random(seed + 2), self.reach)
+        self.coord = Coordinator(self.window)
+        self.phase = self.rng.randrange(0, PORT_PS, 10) if phase is None else phase
+        self.core_cycle = 0
+        self.port_cycle = 0
+        self.core_reset = False
+        self.port_reset = False
+        self.hold_rate = 0.0
+        self.safe_state = False
+        self.running = False
+        self.core_clock = None
+        self.port_clock = None
+        self.completions = []
+        self.open_rollback = None
+        self.cop_request_first = []
+        self.cop_response_first = []
+        self.core_first = []
+
+    # Clocks and resets
+
+    async def start(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_port_rst_n.value = 0
+        self._idle_inputs()
+        self.core_clock = Clock(dut.i_clk, CORE_PS, unit="ps")
+        self.core_clock.start()
+        await Timer(self.phase + 1, unit="ps")
+        self.port_clock = Clock(dut.i_port_clk, PORT_PS, unit="ps")
+        self.port_clock.start()
+        self.running = True
+        cocotb.start_soon(self._core_loop())
+        cocotb.start_soon(self._port_loop())
+        self.core_reset = True
+        self.port_reset = True
+        await self.port_cycles(4)
+        self.core_reset = False
+        self.port_reset = False
+        await self.wait_link()
+        dut._log.info("link up, window %d, reach %d, port phase %d ps",
+                      self.window, self.reach, self.phase)
+
+    async def stop(self):
+        self.running = False
+        await self.port_cycles(2)
+        self.core_clock.stop()
+        self.port_clock.stop()
+
+    def _idle_inputs(self):
+        dut = self.dut
+        for name in ("i_rollback_valid", "i_rollback_distance", "i_hold", "i_safe_state",
+                     "i_req_valid", "i_req_data", "i_rsp_ready", "i_cop_req_ready",
+                     "i_cop_rsp_valid", "i_cop_rsp_data", "i_cop_rollback_valid",
+                     "i_cop_rollback_distance"):
+            getattr(dut, name).value = 0
+
+    async def core_cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.i_clk)
+
+    async def port_cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.i_port_clk)
+
+    def link_up(self):
+        return int(self.dut.o_link_up.value) == 1 and int(self.dut.u_port.u_link.o_up.value) == 1
+
+    async def wait_link(self, limit=400):
+        for _ in range(limit):
+            await RisingEdge(self.dut.i_clk)
+            if self.link_up():
+                return
+        raise AssertionError("link did not come up")
+
+    # Core domain
+
+    async def _core_loop(self):
+        dut = self.dut
+        while self.running:
+            await FallingEdge(dut.i_clk)
+            cycle = self.core_cycle
+            if self.core_reset:
+                dut.i_rst_n.value = 0
+                self._idle_core()
+                self.core.reset()
+                self.core_cycle += 1
+                self.first_core = True
+                continue
+            dut.i_rst_n.value = 1
+            valid, word, ready = self.core.begin(cycle)
+            rollback, distance = self.coord.command(cycle)
+            hold = self.safe_state or ((not rollback) and self.rng.random() < self.hold_rate)
+            dut.i_safe_state.value = int(self.safe_state)
+            dut.i_req_valid.value = int(valid)
+            dut.i_req_data.value = word
+            dut.i_rsp_ready.value = int(ready)
+            dut.i_rollback_valid.value = int(rollback)
+            dut.i_rollback_distance.value = distance
+            dut.i_hold.value = int(hold)
+            await Timer(100, unit="ps")
+            req_ready = int(dut.o_req_ready.value)
+            rsp_valid = int(dut.o_rsp_valid.value)
+            rsp_word = int(dut.o_rsp_data.value)
+            if getattr(self, "first_core", False):
+                self.core_first.append((valid, req_ready, rsp_valid))
+                self.first_core = False
+            if int(dut.o_report_valid.value):
+                self.core.note(f"{cycle}: report age {int(dut.o_report_age.value)}")
+                self.coord.report(cycle, int(dut.o_report_age.value))
+            if rollback:
+                self.core.note(f"{cycle}: rollback {distance}")
+                self.core.roll_back(cycle, distance)
+                self._rollback_started(cycle)
+            elif not hold:
+                if valid and req_ready:
+                    self.core.note(f"{cycle}: request {self.core.next_request}")
+                    self.core.request_taken()
+                if rsp_valid and ready:
+                    self.core.note(f"{cycle}: response {self.core.next_response}")
+                    self.core.response_taken(rsp_word)
+            self._track_completion()
+            self.core_cycle += 1
+
+    def _idle_core(self):
+        dut = self.dut
+        self.safe_state = False
+        for name in ("i_rollback_valid", "i_rollback_distance", "i_hold", "i_req_valid",
+                     "i_rsp_ready", "i_safe_state"):
+            getattr(dut, name).value = 0
+
+    def _edge_time(self):
+        """Time of the rising edge that began the current core cycle."""
+        return cocotb.utils.get_sim_time("ps") - CORE_PS // 2 - 100
+
+    def _rollback_started(self, cycle):
+        if self.open_rollback is None:
+            self.open_rollback = {"start": self._edge_time(), "cycle": cycle, "cut": False}
+
+    def _track_completion(self):
+        """Time from a broadcast until the hub holds the answer to its cut."""
+        if self.open_rollback is None or self.open_rollback["cycle"] == self.core_cycle:
+            return
+        end = self.dut.u_hub.u_end
+        # An answer that the hub owes the port does not hold the hub's own cut
+        asks = int(end.pend_r.value) and int(end.pend_asks_r.value)
+        busy = asks or int(end.unanswered_r.value)
+        if busy:
+            self.open_rollback["cut"] = True
+            return
+        if self.open_rollback["cut"]:
+            took = self._edge_time() - self.open_rollback["start"]
+            self.completions.append(took / PORT_PS)
+            if took > COMPLETE_LIMIT * PORT_PS:
+                self.dut._log.warning("rollback of cycle %d took %.2f port cycles: %s",
+                                      self.open_rollback["cycle"], took / PORT_PS,
+                                      " | ".join(self.core.trace[-12:]))
+        self.open_rollback = None
+
+    # Port domain
+
+    async def _port_loop(self):
+        dut = self.dut
+        while self.running:
+            await FallingEdge(dut.i_port_clk)
+            cycle = self.port_cycle
+            self.port_cycle += 1
+            if self.port_reset:
+                dut.i_port_rst_n.value = 0
+                dut.i_cop_req_ready.value = self.rng.getrandbits(1)
+                dut.i_cop_rsp_valid.value = self.rng.getrandbits(1)
+                dut.i_cop_rollback_valid.value = 0
+                self.cop.reset()
+                self.first_port = 3
+                await Timer(100, unit="ps")
+                continue
+            dut.i_port_rst_n.value = 1
+            ready, answer, word, own = self.cop.begin(cycle)
+            dut.i_cop_req_ready.value = int(ready)
+            dut.i_cop_rsp_valid.value = int(answer)
+            dut.i_cop_rsp_data.value = word
+            dut.i_cop_rollback_valid.value = int(own > 0)
+            dut.i_cop_rollback_distance.value = own
+            await Timer(100, unit="ps")
+            req_valid = int(dut.o_cop_req_valid.value)
+            req_word = int(dut.o_cop_req_data.value)
+            rsp_ready = int(dut.o_cop_rsp_ready.value)
+            commanded = int(dut.o_cop_rollback_distance.value) if int(
+                dut.o_cop_rollback_valid.value) else 0
+            if getattr(self, "first_port", 0):
+                # The synchronized reset lags the pin, so the first cycles
+                # after the pin rises are still reset cycles inside
+                self.cop_request_first.append(req_valid)
+                self.cop_response_first.append(rsp_ready)
+                self.first_port -= 1
+            self.cop.step(cycle, ready and req_valid, req_word, answer and rsp_ready, own,
+                          commanded)
+
+    # Checks
+
+    async def drain(self, limit=3000):
+        """Stop new requests and wait for every answer."""
+        self.core.sending = False
+        saved = self.cop.rollback_rate
+        self.cop.rollback_rate = 0.0
+        for _ in range(limit):
+            await RisingEdge(self.dut.i_clk)
+            if self.core.outstanding == 0 and not self.coord.planned:
+                break
+        await self.core_cycles(40)
+        self.cop.rollback_rate = saved
+        assert self.core.outstanding == 0, f"{self.core.outstanding} requests never answered"
+
+    def check_counts(self):
+        hub = self.dut.u_hub.u_end
+        port = self.dut.u_port.u_end
+        counts = {
+            "hub sent": int(hub.send_next_r.value),
+            "port took": int(port.recv_next_r.value),
+            "port sent": int(port.send_next_r.value),
+            "hub took": int(hub.recv_next_r.value),
+        }
+        self.dut._log.info("transaction counts %s", counts)
+        assert counts["hub sent"] == counts["port took"], counts
+        assert counts["port sent"] == counts["hub took"], counts
+        mask = (1 << 6) - 1
+        assert counts["hub sent"] == self.core.next_request & mask or self.core.lost, (
+            f"hub count {counts['hub sent']} against core {self.core.next_request}")
+
+    def summary(self, name):
+        log = self.dut._log
+        log.info("%s: %d responses delivered, %d lost, %d broadcasts, %d link reports "
+                 "(%d dropped), %d coprocessor rollbacks, %d commanded",
+                 name, self.core.delivered, self.core.lost, self.coord.broadcast_count,
+                 len(self.coord.reports), self.coord.dropped, len(self.cop.own),
+                 len(self.cop.commanded))
+        if self.coord.distances:
+            log.info("%s: link report distances %s, largest C = %d against N = %d",
+                     name, sorted(set(self.coord.distances)), max(self.coord.distances),
+                     self.window)
+        if self.completions:
+            log.info("%s: cross-domain rollback completion %.2f port cycles at most "
+                     "(%d measured, limit %d)", name, max(self.completions),
+                     len(self.completions), COMPLETE_LIMIT)
+        if self.cop.commanded:
+            log.info("%s: commanded coprocessor distance %d at most", name,
+                     max(self.cop.commanded))
+        assert not self.coord.escalations, f"link reports escalated: {self.coord.escalations}"
+        assert all(t <= COMPLETE_LIMIT for t in self.completions), (
+            f"cross-domain rollback took {max(self.completions):.2f} port cycles")
+
+
+def seed_of(name):
+    return SEED + sum(ord(c) for c in name) + int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+
+async def setup(dut, name, phase=None):
+    h = Harness(dut, seed_of(name), phase)
+    await h.start()
+    return h
+
+
+def plan_hub_rollbacks(h, count, start, spacing, distances=None):
+    cycle = start
+    for _ in range(count):
+        cycle += h.rng.randint(spacing, 2 * spacing)
+        distance = h.rng.choice(distances or range(1, h.window + 1))
+        h.coord.plan(cycle, distance)
+    return cycle
+
+
+@cocotb.test()
+async def normal_traffic(dut):
+    """Pipelined coprocessor, random readies on both sides, no rollback."""
+    h = await setup(dut, "normal_traffic")
+    await h.core_cycles(3000)
+    await h.drain()
+    h.check_counts()
+    h.summary("normal_traffic")
+    assert h.core.delivered > 300, f"only {h.core.delivered} responses"
+    assert not h.coord.reports, "link report without a rollback"
+    await h.stop()
+
+
+@cocotb.test()
+async def hub_rollback_in_flight(dut):
+    """Hub rollbacks with requests in flight: no second rollback, bounded completion."""
+    h = await setup(dut, "hub_rollback_in_flight")
+    h.core.max_outstanding = 6
+    h.core.ready_rate = 0.9
+    h.cop.ready_rate = 0.9
+    h.cop.latency = 3
+    end = plan_hub_rollbacks(h, 120, h.core_cycle + 20, 12)
+    while h.core_cycle < end + 20:
+        await h.core_cycles(50)
+    await h.drain()
+    h.check_counts()
+    h.summary("hub_rollback_in_flight")
+    assert not h.coord.reports, f"hub rollback caused link reports {h.coord.reports}"
+    assert len(h.completions) > 20, f"only {len(h.completions)} rollbacks carried a cut"
+    await h.stop()
+
+
+@cocotb.test()
+async def replay_after_broadcast_every_phase(dut):
+    """A request voided by a broadcast is replayed in the next cycle, at every clock phase."""
+    phases = range(0, PORT_PS, 250)
+    for phase in phases:
+        h = await setup(dut, f"replay_phase_{phase}", phase)
+        h.core.request_rate = 1.0
+        h.core.ready_rate = 1.0
+        for offset in range(8):
+            await h.core_cycles(offset + 6)
+            # A broadcast with C = 1 discards the request of the cycle before
+            h.coord.plan(h.core_cycle + 2, 1)
+            await h.core_cycles(30)
+        await h.drain()
+        h.check_counts()
+        h.summary(f"replay_phase_{phase}")
+        assert not h.coord.reports
+        await h.stop()
+        await Timer(PORT_PS * 3, unit="ps")
+
+
+@cocotb.test()
+async def coprocessor_rollback_full_reach(dut):
+    """Coprocessor rollbacks of the full reach just after a response: C never exceeds N."""
+    distances = []
+    rollbacks = 0
+    for phase in range(0, PORT_PS, 500):
+        h = await setup(dut, f"full_reach_{phase}", phase)
+        h.core.ready_rate = 1.0
+        h.core.request_rate = 1.0
+        h.core.max_outstanding = 6
+        h.cop.latency = 1
+        h.cop.valid_rate = 1.0
+        h.cop.rollback_after_send = True
+        h.cop.rollback_rate = 0.5
+        await h.core_cycles(1000)
+        await h.drain()
+        h.check_counts()
+        h.summary(f"full_reach_{phase}")
+        distances += h.coord.distances
+        rollbacks += len(h.cop.own)
+        await h.stop()
+        await Timer(PORT_PS * 3, unit="ps")
+    dut._log.info("coprocessor_rollback_full_reach: %d coprocessor rollbacks of reach %d, "
+                  "%d link reports, largest C = %s against N = %d", rollbacks,
+                  int(dut.REACH.value), len(distances), max(distances, default="none"),
+                  int(dut.WINDOW.value))
+    assert rollbacks > 40, f"only {rollbacks} coprocessor rollbacks"
+    assert all(c <= int(dut.WINDOW.value) for c in distances)
+
+
+@cocotb.test()
+async def crossing_rollbacks(dut):
+    """Rollbacks from both sides close together, so their cuts cross."""
+    h = await setup(dut, "crossing_rollbacks")
+    h.core.max_outstanding = 6
+    h.cop.rollback_rate = 0.08
+    h.hold_rate = 0.05
+    end = plan_hub_rollbacks(h, 150, h.core_cycle + 20, 8)
+    while h.core_cycle < end + 20:
+        await h.core_cycles(50)
+    await h.drain()
+    h.check_counts()
+    h.summary("crossing_rollbacks")
+    await h.stop()
+
+
+async def reset_alone(dut, name, core_side):
+    h = await setup(dut, name)
+    h.core.max_outstanding = 6
+    for round_index in range(4):
+        await h.core_cycles(h.rng.randint(100, 300))
+        h.core.allow_lost = True
+        if core_side:
+            h.core_reset = True
+            await h.core_cycles(h.rng.randint(3, 12))
+            h.core_reset = False
+            h.cop.state["expect"] = None
+        else:
+            h.port_reset = True
+            await h.port_cycles(h.rng.randint(3, 12))
+            h.port_reset = False
+        await h.wait_link()
+        await h.core_cycles(60)
+        h.core.allow_lost = False
+        dut._log.info("%s: round %d done, %d lost responses so far", name, round_index,
+                      h.core.lost)
+    await h.drain()
+    h.check_counts()
+    h.summary(name)
+    return h
+
+
+@cocotb.test()
+async def reset_core_alone(dut):
+    """Core-domain reset in mid-traffic, then a request in the first cycle after it."""
+    h = await reset_alone(dut, "reset_core_alone", core_side=True)
+    for valid, ready, rsp_valid in h.core_first:
+        assert not ready and not rsp_valid, "core side open in the first cycle after reset"
+    await h.stop()
+
+
+@cocotb.test()
+async def reset_port_alone(dut):
+    """Port-domain reset in mid-traffic, then a response offered in the first cycle after it."""
+    h = await reset_alone(dut, "reset_port_alone", core_side=False)
+    assert h.core.lost > 0 or h.core.delivered > 0
+    assert not any(h.cop_request_first), "port presented a request in or just after reset"
+    assert not any(h.cop_response_first), "port accepted a response in or just after reset"
+    await h.stop()
+
+
+@cocotb.test()
+async def safe_state_takes_link_down(dut):
+    """The safe state takes the link down, the port drains its coprocessor, reset recovers."""
+    h = await setup(dut, "safe_state_takes_link_down")
+    h.core.max_outstanding = 6
+    await h.core_cycles(300)
+    h.safe_state = True
+    await h.core_cycles(8)
+    assert not h.link_up(), "link still up in the safe state"
+    await h.core_cycles(200)
+    assert int(dut.o_req_ready.value) == 0, "request ready in the safe state"
+    assert int(dut.o_cop_req_valid.value) == 0, "port still presents requests"
+    assert not h.cop.state["pending"], "port did not drain the coprocessor"
+    dut._log.info("safe state: link down, coprocessor drained after %d answers", h.cop.answered)
+    h.core_reset = True
+    await h.core_cycles(4)
+    h.core_reset = False
+    h.cop.state["expect"] = None
+    await h.wait_link()
+    await h.core_cycles(300)
+    await h.drain()
+    h.check_counts()
+    h.summary("safe_state_takes_link_down")
+    assert h.core.delivered > 30, "no traffic after the reset"
+    await h.stop()

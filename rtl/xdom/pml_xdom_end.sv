@@ -1,0 +1,551 @@
+// Link end: sender of one stream, consumer of the other
+
+module pml_xdom_end
+  import pml_pkg::*;
+#(
+    parameter  int                WINDOW         = 8,
+    parameter  int                SEND_W         = 64,
+    parameter  int                RECV_W         = 64,
+    parameter  int                FIFO_DEPTH     = 8,
+    parameter  int                GUARD          = 0,
+    parameter  bit                OWE_DELIVERIES = 1'b1,
+    parameter  logic [RECV_W-1:0] LOST_DATA      = '1,
+    localparam int                SEQ_W          = 6,
+    localparam int                EPOCH_W        = 2,
+    localparam int                ANSWER_W       = 2,
+    localparam int                PTR_W          = $clog2(FIFO_DEPTH) + 1,
+    localparam int                SEND_ENTRY_W   = SEQ_W + EPOCH_W + SEND_W,
+    localparam int                RECV_ENTRY_W   = SEQ_W + EPOCH_W + RECV_W,
+    localparam int                CUT_W          = SEQ_W + EPOCH_W + PTR_W + ANSWER_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_up,
+
+    // Rollback of this side and stalled cycles
+    input logic              i_rollback_valid,
+    input logic [DIST_W-1:0] i_rollback_distance,
+    input logic              i_rollback_asks,
+    input logic              i_hold,
+
+    // Local producer
+    input  logic              i_send_valid,
+    output logic              o_send_ready,
+    input  logic [SEND_W-1:0] i_send_data,
+
+    // Outgoing stream and cuts
+    output logic                    o_stream_valid,
+    input  logic                    i_stream_ready,
+    output logic [SEND_ENTRY_W-1:0] o_stream_data,
+    input  logic [       PTR_W-1:0] i_stream_ptr,
+    output logic                    o_cut_valid,
+    input  logic                    i_cut_ready,
+    output logic [       CUT_W-1:0] o_cut_data,
+
+    // Incoming stream and cuts
+    input  logic [RECV_ENTRY_W-1:0] i_peer_data,
+    input  logic [       PTR_W-1:0] i_peer_ptr,
+    input  logic [       PTR_W-1:0] i_peer_wr_ptr,
+    output logic                    o_peer_pop,
+    input  logic                    i_peer_cut_valid,
+    input  logic [       CUT_W-1:0] i_peer_cut_data,
+    output logic                    o_peer_cut_pop,
+
+    // Local consumer
+    output logic              o_deliver_valid,
+    input  logic              i_deliver_ready,
+    output logic [RECV_W-1:0] o_deliver_data,
+
+    // Consumptions voided by a cut
+    output logic              o_void_valid,
+    output logic              o_void_ok,
+    output logic [DIST_W-1:0] o_void_age,
+
+    output logic o_quiet
+);
+
+  localparam int ADDR_W = $clog2(FIFO_DEPTH);
+  localparam int HALF = 1 << (SEQ_W - 1);
+  localparam int TALLY_W = $clog2(WINDOW + 1);
+  localparam int LOG_ADDR_W = $clog2(WINDOW);
+  localparam int LOG_PTR_W = LOG_ADDR_W + 1;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]    seq;
+    logic [EPOCH_W-1:0]  epoch;
+    logic [PTR_W-1:0]    wr_ptr;
+    logic [ANSWER_W-1:0] answers;
+    logic                asks;
+  } cut_t;
+
+  // Sender state
+  logic [     SEQ_W-1:0] send_next_r;
+  logic [     SEQ_W-1:0] send_next_nxt;
+  logic [   EPOCH_W-1:0] send_epoch_r;
+  logic [   EPOCH_W-1:0] send_epoch_nxt;
+  logic                  pend_r;
+  logic                  pend_nxt;
+  logic                  pend_asks_r;
+  logic                  pend_asks_nxt;
+  logic [  ANSWER_W-1:0] pend_answers_r;
+  logic [  ANSWER_W-1:0] pend_answers_nxt;
+  logic [  ANSWER_W-1:0] unanswered_r;
+  logic [  ANSWER_W-1:0] unanswered_nxt;
+
+  // Consumer state
+  logic [     SEQ_W-1:0] recv_next_r;
+  logic [     SEQ_W-1:0] recv_next_nxt;
+  logic [   EPOCH_W-1:0] recv_epoch_r;
+  logic [   EPOCH_W-1:0] recv_epoch_nxt;
+  logic [     PTR_W-1:0] old_left_r;
+  logic [     PTR_W-1:0] old_left_nxt;
+  logic [FIFO_DEPTH-1:0] void_r;
+  logic [FIFO_DEPTH-1:0] void_nxt;
+  logic [ LOG_PTR_W-1:0] head_r;
+  logic [ LOG_PTR_W-1:0] head_nxt;
+  logic [ LOG_PTR_W-1:0] tail_r;
+  logic [ LOG_PTR_W-1:0] tail_nxt;
+
+  // Lost transfers while the link is down
+  logic [     SEQ_W-1:0] owed_r;
+  logic [     SEQ_W-1:0] owed_nxt;
+  logic [     SEQ_W-1:0] owed_base;
+  logic [       SEQ_W:0] owed_sum;
+  logic                  up_q;
+  logic                  void_q;
+
+  logic                  ignore;
+  logic                  held;
+  logic                  send;
+  logic                  deliver;
+  logic                  deliver_stream;
+  logic                  deliver_log;
+  logic                  drop;
+  logic                  pop;
+  logic                  cut_write;
+  logic                  rollback_voids;
+  logic [     SEQ_W-1:0] send_kept;
+  logic                  cut_asks;
+  logic                  answer_now;
+
+  // Incoming head and cut
+  logic [     SEQ_W-1:0] head_seq;
+  logic [   EPOCH_W-1:0] head_epoch;
+  logic [    RECV_W-1:0] head_data;
+  logic                  head_visible;
+  logic                  head_guarded;
+  logic                  head_old;
+  logic                  head_void;
+  logic                  head_current;
+  logic [     PTR_W-1:0] guard_ptr;
+  logic [    ADDR_W-1:0] head_slot;
+  logic [     PTR_W-1:0] cut_old;
+  logic [     SEQ_W-1:0] ahead;
+  logic [     PTR_W-1:0] keep;
+  logic [FIFO_DEPTH-1:0] live_old;
+  logic [FIFO_DEPTH-1:0] void_mark;
+  logic [FIFO_DEPTH-1:0] earlier;
+  cut_t                  cut_in;
+  cut_t                  cut_out;
+  logic                  cut_visible;
+  logic                  apply;
+  logic [     SEQ_W-1:0] cut_next;
+  logic [     SEQ_W-1:0] behind;
+  logic                  behind_any;
+  logic [ LOG_PTR_W-1:0] pending;
+  logic                  void_any;
+  logic [     SEQ_W-1:0] void_count;
+
+  // Monitors
+  logic [   TALLY_W-1:0] rewind_sends;
+  logic [   TALLY_W-1:0] rewind_deliveries;
+  logic                  send_empty;
+  logic                  deliver_empty;
+  logic [   TALLY_W-1:0] find_count;
+  logic                  find_ok;
+  logic [    DIST_W-1:0] find_age;
+  logic [    RECV_W-1:0] log_data;
+  logic                  send_find_ok_unused;
+  logic [    DIST_W-1:0] send_find_age_unused;
+
+  // Later in modular order
+  function automatic logic seq_after(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+    diff = a - b;
+    return (diff != '0) && (32'(diff) < HALF);
+  endfunction
+
+  assign ignore = i_rollback_valid | i_hold;
+  assign held = (unanswered_r != '0) | (pend_r & pend_asks_r);
+
+  // Split the incoming head and cut
+  assign {head_seq, head_epoch, head_data} = i_peer_data;
+  assign cut_in = cut_t'(i_peer_cut_data);
+
+  // Hold each arrival for the guard before it can be delivered
+  if (GUARD > 0) begin : g_guard
+    logic [PTR_W-1:0] guard_r[GUARD];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_up) begin
+        for (int stage = 0; stage < GUARD; stage++) guard_r[stage] <= '0;
+      end else begin
+        guard_r[0] <= i_peer_wr_ptr;
+        for (int stage = 1; stage < GUARD; stage++) guard_r[stage] <= guard_r[stage-1];
+      end
+    end
+
+    assign guard_ptr = guard_r[GUARD-1];
+  end else begin : g_no_guard
+    assign guard_ptr = i_peer_wr_ptr;
+  end
+
+  // Classify the head of the incoming stream
+  // Entries written before the last applied cut are old, and each old entry
+  // carries a void mark set when the cut was applied. A newer entry waits
+  // until its own epoch's cut has been applied.
+  assign head_slot = i_peer_ptr[ADDR_W-1:0];
+  assign head_visible = i_peer_ptr != i_peer_wr_ptr;
+  assign head_guarded = PTR_W'(guard_ptr - i_peer_ptr - PTR_W'(1)) < PTR_W'(FIFO_DEPTH);
+  assign head_old = old_left_r != '0;
+  assign head_void = head_old & void_r[head_slot];
+  assign head_current = head_old ? !head_void : (head_epoch == recv_epoch_r);
+
+  // Apply a cut once every entry written ahead of it is visible
+  assign cut_visible = PTR_W'(i_peer_wr_ptr - i_peer_ptr) >= PTR_W'(cut_in.wr_ptr - i_peer_ptr);
+  assign apply = i_up & i_peer_cut_valid & cut_visible & !i_rollback_valid;
+  assign o_peer_cut_pop = apply;
+
+  // Count the consumptions that the cut voids
+  assign cut_next = cut_in.seq + SEQ_W'(1);
+  assign behind = recv_next_r - cut_next;
+  assign behind_any = seq_after(recv_next_r, cut_next);
+  assign pending = tail_r - head_r;
+  assign void_any = apply & behind_any & (32'(behind) > 32'(pending));
+  assign void_count = behind - SEQ_W'(pending);
+  assign find_count = (32'(void_count) > WINDOW) ? '1 : TALLY_W'(void_count);
+
+  // Mark the old entries past the cut, keeping the first surviving ones
+  // Surviving old entries hold consecutive numbers from recv_next, so the
+  // first unmarked ones in stream order, as many as keep, survive and the
+  // rest are void.
+  assign cut_old = cut_in.wr_ptr - i_peer_ptr;
+  assign ahead = cut_next - recv_next_r;
+  assign keep = behind_any ? '0 : (32'(ahead) > FIFO_DEPTH) ? PTR_W'(FIFO_DEPTH) : PTR_W'(ahead);
+
+  always_comb begin
+    for (int position = 0; position < FIFO_DEPTH; position++) begin
+      live_old[position] = (PTR_W'(position) < cut_old)
+          & !void_r[ADDR_W'(head_slot + ADDR_W'(position))];
+    end
+  end
+
+  always_comb begin
+    void_mark = '0;
+    for (int position = 0; position < FIFO_DEPTH; position++) begin
+      earlier = live_old & ((FIFO_DEPTH'(1) << position) - FIFO_DEPTH'(1));
+      if (live_old[position] && PTR_W'($countones(earlier)) >= keep) begin
+        void_mark[ADDR_W'(head_slot+ADDR_W'(position))] = 1'b1;
+      end
+    end
+  end
+
+  assign o_void_valid = void_any;
+  assign o_void_ok = find_ok;
+  assign o_void_age = find_age;
+
+  // Deliver the replay log first, then the stream
+  assign deliver_log = i_up & (head_r != tail_r);
+
+  always_comb begin
+    if (!i_up) begin
+      o_deliver_valid = OWE_DELIVERIES & (owed_r != '0);
+      o_deliver_data  = LOST_DATA;
+    end else if (deliver_log) begin
+      o_deliver_valid = !held & !apply;
+      o_deliver_data  = log_data;
+    end else begin
+      o_deliver_valid = !held & !apply & head_visible & head_guarded & head_current;
+      o_deliver_data  = head_data;
+    end
+
+    // Offer nothing in reset, from its first cycle
+    if (!i_rst_n) o_deliver_valid = 1'b0;
+  end
+
+  assign deliver = o_deliver_valid & i_deliver_ready & !ignore;
+  assign deliver_stream = deliver & i_up & !deliver_log;
+  assign drop = i_up & !apply & head_visible & head_void;
+  assign pop = drop | deliver_stream;
+  assign o_peer_pop = pop;
+
+  // Accept from the local producer
+  always_comb begin
+    if (!i_up) begin
+      o_send_ready = !OWE_DELIVERIES & (owed_r != '0);
+    end else begin
+      o_send_ready = !pend_r & !held & i_stream_ready;
+    end
+    if (!i_rst_n) o_send_ready = 1'b0;
+  end
+
+  assign send = i_send_valid & o_send_ready & !ignore;
+  assign o_stream_valid = send & i_up;
+  // A send in the cycle of an answer cut follows that cut, so it takes the
+  // new epoch
+  assign o_stream_data = {send_next_r, cut_write ? cut_out.epoch : send_epoch_r, i_send_data};
+
+  // Write a cut, taking in the sends that this cycle's rollback voids and
+  // the answer to a cut applied in this cycle
+  // A cut is held for the cycle after one that voided consumptions, because
+  // that void brings a rollback of this side whose result the cut must carry.
+  assign rollback_voids = i_rollback_valid & (rewind_sends != '0);
+  assign send_kept = i_rollback_valid ? send_next_r - SEQ_W'(rewind_sends) : send_next_r;
+  assign cut_asks = pend_asks_r | (rollback_voids & i_rollback_asks);
+  assign cut_out.seq = send_kept - SEQ_W'(1);
+  assign cut_out.epoch = send_epoch_r + EPOCH_W'(1);
+  assign cut_out.wr_ptr = i_stream_ptr;
+  assign answer_now = apply & cut_in.asks & !void_any;
+  assign cut_out.answers = pend_answers_r + ANSWER_W'(answer_now);
+  assign cut_out.asks = cut_asks;
+  assign o_cut_data = cut_out;
+  assign o_cut_valid = i_up & (pend_r | rollback_voids | answer_now) & (i_rollback_valid | !void_q);
+  assign cut_write = o_cut_valid & i_cut_ready;
+
+  // Transaction monitors
+  pml_xdom_monitor #(
+      .WINDOW(WINDOW)
+  ) u_send_monitor (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_event            (send),
+      .i_rollback_valid   (i_rollback_valid),
+      .i_rollback_distance(i_rollback_distance),
+      .o_rewind_count     (rewind_sends),
+      .i_find_count       ('0),
+      .o_find_ok          (send_find_ok_unused),
+      .o_find_age         (send_find_age_unused),
+      .i_trim_valid       (1'b0),
+      .i_trim_age         ('0),
+      .o_empty            (send_empty)
+  );
+
+  pml_xdom_monitor #(
+      .WINDOW(WINDOW)
+  ) u_deliver_monitor (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_event            (deliver),
+      .i_rollback_valid   (i_rollback_valid),
+      .i_rollback_distance(i_rollback_distance),
+      .o_rewind_count     (rewind_deliveries),
+      .i_find_count       (find_count),
+      .o_find_ok          (find_ok),
+      .o_find_age         (find_age),
+      .i_trim_valid       (void_any),
+      .i_trim_age         (find_age),
+      .o_empty            (deliver_empty)
+  );
+
+  // Replay log of the consumed entries
+  pml_ram_ar #(
+      .WIDTH (RECV_W),
+      .DEPTH (WINDOW),
+      .READS (1),
+      .WRITES(1)
+  ) u_log (
+      .i_clk    (i_clk),
+      .i_wr_en  (deliver_stream),
+      .i_wr_addr(tail_r[LOG_ADDR_W-1:0]),
+      .i_wr_data(head_data),
+      .i_rd_addr(head_r[LOG_ADDR_W-1:0]),
+      .o_rd_data(log_data)
+  );
+
+  // Sender update
+  always_comb begin
+    send_next_nxt    = send_next_r + SEQ_W'(send & i_up);
+    send_epoch_nxt   = send_epoch_r;
+    pend_nxt         = pend_r;
+    pend_asks_nxt    = pend_asks_r;
+    pend_answers_nxt = pend_answers_r;
+    unanswered_nxt   = unanswered_r;
+
+    if (rollback_voids) begin
+      send_next_nxt = send_kept;
+      pend_nxt      = 1'b1;
+      pend_asks_nxt = cut_asks;
+    end
+
+    if (cut_write) begin
+      send_epoch_nxt   = cut_out.epoch;
+      unanswered_nxt   = unanswered_r + ANSWER_W'(cut_asks);
+      pend_nxt         = 1'b0;
+      pend_asks_nxt    = 1'b0;
+      pend_answers_nxt = '0;
+    end
+
+    if (apply) begin
+      unanswered_nxt = unanswered_nxt - cut_in.answers;
+      if (cut_in.asks && !(cut_write && answer_now)) begin
+        pend_nxt         = 1'b1;
+        pend_answers_nxt = pend_answers_nxt + ANSWER_W'(1);
+      end
+    end
+  end
+
+  // Consumer update
+  always_comb begin
+    recv_next_nxt  = recv_next_r + SEQ_W'(deliver_stream);
+    recv_epoch_nxt = recv_epoch_r;
+    old_left_nxt   = old_left_r - PTR_W'(pop & head_old);
+    void_nxt       = void_r;
+    if (pop) void_nxt[head_slot] = 1'b0;
+    head_nxt = head_r + LOG_PTR_W'(deliver & i_up);
+    tail_nxt = tail_r + LOG_PTR_W'(deliver_stream);
+
+    if (i_rollback_valid) begin
+      head_nxt = head_r - LOG_PTR_W'(rewind_deliveries);
+    end
+
+    if (apply) begin
+      recv_epoch_nxt = cut_in.epoch;
+      old_left_nxt   = cut_old;
+      void_nxt       = void_r | void_mark;
+      if (behind_any) begin
+        recv_next_nxt = cut_next;
+        tail_nxt = tail_r - LOG_PTR_W'(behind);
+        if (void_any) head_nxt = tail_nxt;
+      end
+    end
+  end
+
+  // Settle the transfers lost with the link
+  // The hub answers each request still outstanding with the lost-response
+  // word, and the port drains the coprocessor's answers to requests it took.
+  // A rollback while down moves the count like the transfers it undoes.
+  always_comb begin
+    if (up_q) begin
+      owed_base = OWE_DELIVERIES ? send_next_r - (recv_next_r - SEQ_W'(pending))
+          : (recv_next_r - SEQ_W'(pending)) - send_next_r;
+    end else begin
+      owed_base = owed_r;
+    end
+    if (OWE_DELIVERIES) begin
+      owed_sum = {1'b0, owed_base} + (SEQ_W + 1)'(rewind_deliveries)
+          - (SEQ_W + 1)'(rewind_sends) - (SEQ_W + 1)'(deliver);
+    end else begin
+      owed_sum = {1'b0, owed_base} + (SEQ_W + 1)'(rewind_sends)
+          - (SEQ_W + 1)'(rewind_deliveries) - (SEQ_W + 1)'(send);
+    end
+    owed_nxt = owed_sum[SEQ_W] ? '0 : owed_sum[SEQ_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+      up_q   <= 1'b0;
+    end else begin
+      owed_r <= i_up ? '0 : owed_nxt;
+      up_q   <= i_up;
+    end
+  end
+
+  // Link state, cleared while the link is down
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_up) begin
+      send_next_r    <= '0;
+      send_epoch_r   <= '0;
+      pend_r         <= 1'b0;
+      pend_asks_r    <= 1'b0;
+      pend_answers_r <= '0;
+      unanswered_r   <= '0;
+      recv_next_r    <= '0;
+      recv_epoch_r   <= '0;
+      old_left_r     <= '0;
+      head_r         <= '0;
+      tail_r         <= '0;
+      void_q         <= '0;
+      void_r         <= '0;
+    end else begin
+      send_next_r    <= send_next_nxt;
+      send_epoch_r   <= send_epoch_nxt;
+      pend_r         <= pend_nxt;
+      pend_asks_r    <= pend_asks_nxt;
+      pend_answers_r <= pend_answers_nxt;
+      unanswered_r   <= unanswered_nxt;
+      recv_next_r    <= recv_next_nxt;
+      recv_epoch_r   <= recv_epoch_nxt;
+      old_left_r     <= old_left_nxt;
+      head_r         <= head_nxt;
+      tail_r         <= tail_nxt;
+      void_q         <= void_any;
+      void_r         <= void_nxt;
+    end
+  end
+
+  assign o_quiet = !i_up & (owed_r == '0) & send_empty & deliver_empty;
+
+  // Assertions
+`ifndef SYNTHESIS
+  if (WINDOW != (1 << LOG_ADDR_W)) begin : g_window_check
+    $error("window %0d is not a power of two", WINDOW);
+  end
+
+  a_no_delivery_while_unanswered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_up && deliver |-> unanswered_r == '0)
+  else $error("delivery while a cut is unanswered");
+
+  a_sequence_consecutive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deliver_stream |-> head_seq == recv_next_r)
+  else $error("entry %0d delivered, %0d expected", head_seq, recv_next_r);
+
+  a_epoch_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_up && head_visible && !head_old |-> EPOCH_W'(head_epoch - recv_epoch_r) <= EPOCH_W'(2))
+  else $error("entry from unexpected epoch %0d", head_epoch);
+
+  a_cut_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      apply |-> cut_in.epoch == recv_epoch_r + EPOCH_W'(1))
+  else $error("cut of epoch %0d after epoch %0d", cut_in.epoch, recv_epoch_r);
+
+  a_cut_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply |-> cut_in.answers <= unanswered_r)
+  else $error("cut answers %0d of %0d open cuts", cut_in.answers, unanswered_r);
+
+  a_open_cuts_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(cut_write && cut_asks && unanswered_r == '1))
+  else $error("too many open cuts");
+
+  a_void_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) void_any |-> find_ok)
+  else $error("cut voids a consumption beyond the window");
+
+  a_log_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(LOG_PTR_W'(tail_r - head_r)) <= WINDOW)
+  else $error("replay log holds more than the window");
+
+  a_rewind_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_up && i_rollback_valid |-> 32'(pending) + 32'(rewind_deliveries) <= WINDOW)
+  else $error("rewind passes the oldest logged entry");
+
+  a_no_stream_while_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_up |-> !o_stream_valid && !pop && !apply && !o_cut_valid)
+  else $error("link transfer while the link is down");
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_deliver_valid && !o_send_ready)
+  else $error("transfer offered in reset");
+
+  a_stream_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stream_valid |-> i_stream_ready)
+  else $error("stream entry written into a full FIFO");
+`endif
+
+endmodule
