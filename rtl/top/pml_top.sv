@@ -11,6 +11,7 @@ module pml_top
     parameter int STATE_W = 1024,
     parameter int AXI_DATA_W = 128,
     parameter int COP_PORTS = 2,
+    parameter int COP_REACH = 4,
     parameter int RETRY_LIMIT = 2,
     parameter int SAFE_TIMEOUT = 1024,
     localparam int AXI_STRB_W = AXI_DATA_W / 8
@@ -422,15 +423,17 @@ module pml_top
   assign o_pri_irq_valid = replay_irq_valid & pri_present;
   assign o_pri_irq_id = replay_irq_id;
 
-  // Tie off the coprocessor links
-  assign o_pri_cop_req_ready = '0;
-  assign o_pri_cop_rsp_valid = '0;
-  assign o_pri_cop_rsp_data = '0;
-  assign o_cop_req_valid = '0;
-  assign o_cop_req_data = '0;
-  assign o_cop_rsp_ready = '0;
-  assign o_cop_rollback_valid = '0;
-  assign o_cop_rollback_distance = '0;
+  // Coprocessor presentations to the primary
+  logic [COP_PORTS-1:0]                link_valid;
+  logic [COP_PORTS-1:0][    AGE_W-1:0] link_age;
+  logic [COP_PORTS-1:0]                link_req_ready;
+  logic [COP_PORTS-1:0]                link_rsp_valid;
+  logic [COP_PORTS-1:0][COP_RSP_W-1:0] link_rsp_data;
+  logic [COP_PORTS-1:0]                link_up_unused;
+
+  assign o_pri_cop_req_ready = link_req_ready & {COP_PORTS{pri_present}};
+  assign o_pri_cop_rsp_valid = link_rsp_valid & {COP_PORTS{pri_present}};
+  assign o_pri_cop_rsp_data  = link_rsp_data;
 
   // Clear the checker's presentations in reset
   logic [SKEW_W-1:0] chk_inputs_live;
@@ -766,8 +769,8 @@ module pml_top
       .i_cmp_output_valid(cmp_output_valid),
       .i_tcm_valid(tcm_report_valid),
       .i_tcm_age(tcm_report_age),
-      .i_link_valid('0),
-      .i_link_age('0),
+      .i_link_valid(link_valid),
+      .i_link_age(link_age),
       .i_overflow(pri_overflow | chk_overflow),
       .i_data_fault(commit_uncorrectable | replay_uncorrectable),
       .i_retry_limit(retry_limit),
@@ -901,6 +904,42 @@ module pml_top
       .o_uncorrectable    (replay_uncorrectable)
   );
 
+  // Coprocessor links
+  for (genvar port = 0; port < COP_PORTS; port++) begin : g_link
+    pml_xdom #(
+        .WINDOW(WINDOW),
+        .REACH (COP_REACH)
+    ) u_xdom (
+        .i_clk                  (i_clk),
+        .i_rst_n                (rst_n),
+        .i_rollback_valid       (rollback_valid),
+        .i_rollback_distance    (rollback_distance),
+        .i_hold                 (pri_stall),
+        .i_safe_state           (safe_state),
+        .i_req_valid            (i_pri_cop_req_valid[port] & pri_present),
+        .o_req_ready            (link_req_ready[port]),
+        .i_req_data             (i_pri_cop_req_data[port]),
+        .o_rsp_valid            (link_rsp_valid[port]),
+        .i_rsp_ready            (i_pri_cop_rsp_ready[port]),
+        .o_rsp_data             (link_rsp_data[port]),
+        .o_report_valid         (link_valid[port]),
+        .o_report_age           (link_age[port]),
+        .o_link_up              (link_up_unused[port]),
+        .i_port_clk             (i_cop_clk[port]),
+        .i_port_rst_n           (i_cop_rst_n[port]),
+        .o_cop_req_valid        (o_cop_req_valid[port]),
+        .i_cop_req_ready        (i_cop_req_ready[port]),
+        .o_cop_req_data         (o_cop_req_data[port]),
+        .i_cop_rsp_valid        (i_cop_rsp_valid[port]),
+        .o_cop_rsp_ready        (o_cop_rsp_ready[port]),
+        .i_cop_rsp_data         (i_cop_rsp_data[port]),
+        .o_cop_rollback_valid   (o_cop_rollback_valid[port]),
+        .o_cop_rollback_distance(o_cop_rollback_distance[port]),
+        .i_cop_rollback_valid   (i_cop_rollback_valid[port]),
+        .i_cop_rollback_distance(i_cop_rollback_distance[port])
+    );
+  end
+
   // Error management unit
   pml_emu u_emu (
       .i_clk               (i_clk),
@@ -916,7 +955,7 @@ module pml_top
       .i_tcm_double        (tcm_report_double),
       .i_tcm_addr          (tcm_report_addr),
       .i_tcm_syndrome      (tcm_report_syndrome),
-      .i_link_valid        (1'b0),
+      .i_link_valid        (|link_valid),
       .i_tree_fault        (tree_fault),
       .i_selftest_period   (selftest_period),
       .o_cmp_selftest_valid(cmp_selftest_valid),
@@ -982,17 +1021,7 @@ module pml_top
 
   // Unused inputs and outputs
   logic unused_inputs;
-  assign unused_inputs = ^{
-    i_cop_clk,
-    i_cop_rst_n,
-    i_cop_req_ready,
-    i_cop_rsp_valid,
-    i_cop_rsp_data,
-    i_cop_rollback_valid,
-    i_cop_rollback_distance,
-    i_apb_pprot,
-    chk_csr_wr_ready_unused
-  };
+  assign unused_inputs = ^{link_up_unused, i_apb_pprot, chk_csr_wr_ready_unused};
 
   // Assertions
 `ifndef SYNTHESIS

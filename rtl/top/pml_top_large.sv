@@ -11,6 +11,7 @@ module pml_top_large
     localparam int STATE_W = 1024,
     localparam int AXI_DATA_W = 128,
     localparam int COP_PORTS = 2,
+    localparam int COP_REACH = 4,
     localparam int AXI_STRB_W = AXI_DATA_W / 8
 ) (
     input logic i_clk,
@@ -258,7 +259,8 @@ module pml_top_large
       .CSR_SLOTS(CSR_SLOTS),
       .STATE_W(STATE_W),
       .AXI_DATA_W(AXI_DATA_W),
-      .COP_PORTS(COP_PORTS)
+      .COP_PORTS(COP_PORTS),
+      .COP_REACH(COP_REACH)
   ) u_top (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -11,6 +11,7 @@ module pml_top_small
     localparam int STATE_W = 512,
     localparam int AXI_DATA_W = 64,
     localparam int COP_PORTS = 1,
+    localparam int COP_REACH = 2,
     localparam int AXI_STRB_W = AXI_DATA_W / 8
 ) (
     input logic i_clk,
@@ -258,7 +259,8 @@ module pml_top_small
       .CSR_SLOTS(CSR_SLOTS),
       .STATE_W(STATE_W),
       .AXI_DATA_W(AXI_DATA_W),
-      .COP_PORTS(COP_PORTS)
+      .COP_PORTS(COP_PORTS),
+      .COP_REACH(COP_REACH)
   ) u_top (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
