@@ -110,8 +110,9 @@ gates one edge later, so cycle 0 begins at the third such edge.
 
 Cycle 0 is the first core cycle in which ``o_pri_stall`` is low. From the first
 rising edge at which ``i_rst_n`` is sampled low until cycle 0, both stalls are
-high and every valid and ready that the block drives is low (``o_apb_pready``
-included), so no port accepts a transfer. An access presented in cycle 0 is
+high and every core-domain valid and ready that the block drives is low
+(``o_apb_pready`` included), so no core-domain port accepts a transfer. The
+coprocessor ports follow their own resets and the link rules below. An access presented in cycle 0 is
 accepted. The checker is stalled in
 cycles 0 and 1, because it executes the primary's cycle 0 in cycle 2.
 
@@ -577,10 +578,43 @@ waiting for the write response.
 Coprocessor links
 -----------------
 
-The link transducers are not built in this release. The core-side request
-readies and response valids are low, the SoC-side request valids, response
-readies and rollback commands are low, and the links never report. The link
-protocol that they will implement is specified below.
+Each coprocessor port has a link: a hub-side transducer in the core domain and
+a port-side transducer in the port's clock domain, joined by an async FIFO for
+requests, one for responses, and a small cut FIFO in each direction. The
+primary's requests enter the link. The checker's requests go only to the
+comparator, and the checker receives the primary's response presentations two
+cycles later like every other input.
+
+- A request is accepted when ``i_pri_cop_req_valid`` and
+  ``o_pri_cop_req_ready`` are high in a cycle that is neither a broadcast nor
+  stalled. A response is delivered when ``o_pri_cop_rsp_valid`` and
+  ``i_pri_cop_rsp_ready`` are high in such a cycle.
+- On the port side the usual valid and ready rules hold on ``o_cop_req_*`` and
+  ``i_cop_rsp_*``.
+- A hub rollback sends a cut to every port. From that cycle until the port's
+  answer arrives, the hub delivers no response from that port and accepts no
+  request.
+- A hub rollback that voids requests the coprocessor has already taken makes
+  the port command a coprocessor rollback on ``o_cop_rollback_valid`` with a
+  distance in port cycles. A coprocessor must be able to roll back up to 9 port
+  cycles on command.
+- A coprocessor that rolls back on its own reports it on
+  ``i_cop_rollback_valid`` with a distance in port cycles of at most the reach
+  (4 in Large, 2 in Small), no later than that many port cycles after the
+  response it voids. A rollback of D in port cycle p discards the work of
+  cycles p - D to p, including the handshakes of cycle p. If a voided response
+  was already delivered, the link reports to the coordinator, which rolls the
+  hub back. Each response is held for a guard of 2 core cycles in Large and 3
+  in Small before delivery, so that the distance of such a report stays within
+  N.
+- A cross-domain rollback completes within 8 port cycles.
+- When either side of a link is in reset, or the block is in the safe state,
+  the link is down. The hub answers every request still outstanding with a
+  response whose data is all ones, accepts no new request, and the port side
+  accepts and discards the coprocessor's late responses. The link comes up
+  again once both sides have left reset and nothing is owed.
+
+The protocol that the transducers implement is specified below.
 
 .. include:: link_protocol.rst
 

@@ -16,8 +16,10 @@ QUIET_LOW = (
         "csr_wr_ready", "axi_awready", "axi_wready", "axi_arready", "axi_bvalid", "axi_rvalid",
         "irq_valid", "restore_valid", "rollback_valid", "cop_req_ready", "cop_rsp_valid")]
     + ["o_m_axi_awvalid", "o_m_axi_wvalid", "o_m_axi_arvalid", "o_m_axi_bready", "o_m_axi_rready",
-       "o_tcm_req", "o_irq_ready", "o_cop_req_valid", "o_cop_rsp_ready", "o_cop_rollback_valid", "o_apb_pready"]
+       "o_tcm_req", "o_irq_ready", "o_cop_req_valid", "o_cop_rollback_valid", "o_apb_pready"]
 )
+# The port side of a link is not in reset during a core reset: it takes and
+# drops the coprocessor's late responses, so o_cop_rsp_ready may stay high.
 QUIET_HIGH = ("o_pri_stall", "o_chk_stall")
 
 
