@@ -17,7 +17,7 @@ top_of = pml_top_$1
 
 include $(ROOT)/tools/flow.mk
 
-.PHONY: ci lint test elab mutants synth model coverage formal pnr clean lists test-jobs job FORCE
+.PHONY: ci lint test elab mutants synth model coverage formal pnr clean lists test-jobs job formal-jobs FORCE
 
 # Run every step, so that one report shows all that fails
 ci:
@@ -131,8 +131,41 @@ model:
 	@test -f $(SRC)/model/Makefile || { echo "model: model/Makefile does not exist yet"; exit 1; }
 	$(MAKE) -C $(SRC)/model
 
+# Proofs, and simulations of the same properties at the sizes of each build.
+# A job is prove/<proof> or sim/<unit>_<build>.
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard $(SRC)/formal/*.sby))))
+FORMAL_SIMS := $(sort $(basename $(notdir $(wildcard $(SRC)/formal/sim/*.f))))
+FORMAL_JOBS := $(FORMAL_PROOFS:%=prove/%) $(FORMAL_SIMS:%=sim/%)
+
+formal_set = $(lastword $(subst _, ,$1))
+formal_unit = $(patsubst %_$(call formal_set,$1),%,$1)
+
+formal:
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_SIMS)) simulations on $(JOBS) cores"
+	@$(MAKE) --no-print-directory -j$(JOBS) formal-jobs
+	@$(RUN_TESTS) total $(FORMAL_JOBS:%=$(BUILD)/formal/%) | sed 's/^test:/formal:/'
+
+formal-jobs: $(FORMAL_JOBS:%=$(BUILD)/formal/%/rc)
+
+# A proof passes only when every one of its tasks ends in PASS
+$(BUILD)/formal/prove/%/rc: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D) && cd $(SRC)/formal && start=$$SECONDS; \
+	sby -f --prefix $(@D)/run $*.sby > $(@D)/sby.log 2>&1; status=$$?; \
+	tasks=$$(sed -n 's/.*\/run_\{0,1\}\([^]/]*\)\] DONE (\([A-Z]*\).*/\1 \2/p' $(@D)/sby.log); \
+	if [ $$status -ne 0 ] || [ -z "$$tasks" ] || echo "$$tasks" | grep -qv 'PASS$$'; then status=1; fi; \
+	if [ $$status -eq 0 ]; then row=pass; else row=fail; fi; \
+	failed=$$(sed -n 's/.*failed assertion .*\.\(a_[a-z_]*\) .* step \([0-9]*\).*/\1 at step \2/p' $(@D)/sby.log | sort -u); \
+	detail=$$(echo $$tasks$${failed:+, failed: $$failed}); \
+	printf 'prove.%s\t%s\t%s\n' $* $$row "$$detail" > $(@D)/results.tsv; \
+	echo $$status > $@; \
+	echo "formal: prove/$* $$row in $$((SECONDS - start)) s ($$detail), log in $(@D)/sby.log"
+
+$(BUILD)/formal/sim/%/rc: FORCE
+	@$(call sim_job,$(@D),$(SRC)/formal/sim/$*.f,pml_$(call formal_unit,$*),test_sva_$(call formal_unit,$*),$(SRC)/formal/sim,$(call formal_set,$*))
+	@$(RUN_TESTS) job --known $(KNOWN) --set $(call formal_set,$*) --modules test_sva_$(call formal_unit,$*) --name formal/sim/$* $(@D) | sed 's/^test:/formal:/'
+
 # Refuse the targets that are not built yet
-coverage formal pnr:
+coverage pnr:
 	@echo "$@: not built yet"; exit 1
 
 clean:

@@ -46,14 +46,16 @@ it. The rules themselves are in the interface specification.
      - Cascade to the safe state, or a duplicated response
      - The port answers every request cut, and the hub delivers nothing from
        that port until the answer arrives.
-     - Link protocol model (``make model``). Link RTL not built.
+     - Link unit test (hub rollback with requests in flight), ``test_links``,
+       link protocol model (``make model``)
    * - R5
      - A cut and the replayed request cross in one port cycle, and the port
        voids the new request.
      - Lost transfer, hang
      - Cuts are ordered against the stream they cut. The link protocol model
        covers the crossing.
-     - Link protocol model (``make model``). Link RTL not built.
+     - Link unit test (replay right after the broadcast at every clock
+       phase), link protocol model (``make model``)
    * - R6
      - With a full replay log, an entry is freed in the cycle that a rollback
        of N rewinds to it, and a new arrival overwrites it.
@@ -84,7 +86,8 @@ it. The rules themselves are in the interface specification.
      - Missed target, safe state on a correctable error
      - The coprocessor's reach is stated, and the hub holds each response for
        a guard computed from the reach and the synchronizer latency.
-     - Link protocol model (``make model``). Link RTL not built.
+     - Link unit test (coprocessor rollback at the full reach), ``test_links``,
+       link protocol model (``make model``)
    * - R10
      - Control-register writes at a rate of one in four stall 14% of cycles
        with M = 2, N = 8.
@@ -122,7 +125,7 @@ it. The rules themselves are in the interface specification.
        when the response path fills.
      - Hang, missed target
      - Cuts travel in a separate channel, with epochs on the stream entries.
-     - Link protocol model (``make model``). Link RTL not built.
+     - Link unit test, link protocol model (``make model``)
    * - S3
      - In the Small build a persistent upset re-reports every five cycles,
        while the retry count clears after four error-free cycles, so the core
@@ -142,9 +145,11 @@ it. The rules themselves are in the interface specification.
      - A single upset in a beat held in the commit buffer or the replay log
        leaves with no report, since these buffers exist once.
      - Silent data corruption
-     - Open. Check bits on the held entries are not built in this release. The
-       specification lists it as a limitation.
-     - None
+     - W data in the commit buffer and R data in the replay log carry SECDED
+       check bits per 64-bit lane, corrected as they leave. A double upset
+       escalates and its W beat leaves with no strobes. The other held fields
+       are still unprotected, which the specification lists as a limitation.
+     - Commit unit test (upsets in held W beats), replay unit test
    * - S6
      - A W beat leaves the egress before its AW, the block then escalates and
        drops the uncommitted AW, and the fabric holds data with no address.

@@ -1,0 +1,22 @@
+[tasks]
+control
+timeout
+
+[options]
+mode prove
+timeout 180
+timeout: depth 3
+
+[engines]
+control: abc pdr
+timeout: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top pml_coord -G WINDOW=4 -G LINK_PORTS=1 pml_pkg.sv pml_coord.sv pml_coord_check.sv
+prep -top pml_coord
+control: chformal -assert -remove pml_coord/u_check.a_request_by_timeout pml_coord/u_check.a_timer_match
+
+[files]
+../rtl/pkg/pml_pkg.sv
+../rtl/coord/pml_coord.sv
+pml_coord_check.sv

@@ -1,0 +1,146 @@
+// Rollback coordinator properties
+
+module pml_coord_check
+  import pml_pkg::*;
+#(
+    parameter int WINDOW = 8,
+    localparam int TIMEOUT_W = 16,
+    localparam int ELAPSED_W = TIMEOUT_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [TIMEOUT_W-1:0] i_safe_timeout,
+    input logic                 i_egress_idle,
+
+    input logic              o_rollback_valid,
+    input logic [DIST_W-1:0] o_rollback_distance,
+    input logic              o_chk_rollback_valid,
+    input logic              o_pri_stall,
+    input logic              o_chk_stall,
+    input logic              o_safe_state,
+    input logic              o_safe_request,
+
+    input logic [TIMEOUT_W-1:0] safe_elapsed_r
+);
+
+  logic                 first_r = 1'b1;
+  logic [          2:1] broadcast_r;
+  logic                 safe_r;
+  logic                 safe_idle_r;
+  logic [TIMEOUT_W-1:0] timeout_r;
+  logic [ELAPSED_W-1:0] elapsed_r;
+  logic [ELAPSED_W-1:0] bound;
+  logic [ELAPSED_W-1:0] timer;
+
+  // Remember the last broadcasts and the time in the safe state
+  always_ff @(posedge i_clk) begin
+    first_r   <= 1'b0;
+    timeout_r <= i_safe_timeout;
+    if (!i_rst_n) begin
+      broadcast_r <= '0;
+      safe_r      <= 1'b0;
+      safe_idle_r <= 1'b0;
+      elapsed_r   <= '0;
+    end else begin
+      broadcast_r <= {broadcast_r[1], o_rollback_valid};
+      safe_r      <= o_safe_state;
+      safe_idle_r <= o_safe_state & i_egress_idle;
+      if (o_safe_state && elapsed_r != '1) elapsed_r <= elapsed_r + ELAPSED_W'(1);
+    end
+  end
+
+  // Set the request deadline, never before the cycle after the first
+  // safe-state cycle
+  assign bound = (i_safe_timeout == '0) ? ELAPSED_W'(1) : ELAPSED_W'(i_safe_timeout);
+
+  // Predict the escalation timer, which saturates one count early
+  assign timer = (elapsed_r >= ELAPSED_W'({TIMEOUT_W{1'b1}})) ? ELAPSED_W'({TIMEOUT_W{1'b1}})
+      : elapsed_r + ELAPSED_W'(1);
+
+`ifdef FORMAL
+  // Keep the time-out register unchanged in the safe state
+  always_comb begin
+    if (first_r) assume (!i_rst_n);
+    if (safe_r && i_rst_n) assume (i_safe_timeout == timeout_r);
+  end
+
+  a_distance_range :
+  assert property (@(posedge i_clk)
+      !i_rst_n || !o_rollback_valid || (o_rollback_distance >= 1
+      && 32'(o_rollback_distance) <= WINDOW));
+  a_safe_quiet :
+  assert property (@(posedge i_clk)
+      !i_rst_n || !o_safe_state || (!o_rollback_valid && !o_chk_rollback_valid
+      && o_pri_stall && o_chk_stall));
+  a_safe_sticky :
+  assert property (@(posedge i_clk) !i_rst_n || !safe_r || o_safe_state);
+  a_checker_stall :
+  assert property (@(posedge i_clk) !i_rst_n || broadcast_r == '0 || o_chk_stall);
+  a_request_in_safe :
+  assert property (@(posedge i_clk) !i_rst_n || !o_safe_request || o_safe_state);
+  a_request_when_idle :
+  assert property (@(posedge i_clk) !i_rst_n || !safe_idle_r || o_safe_request);
+  a_request_by_timeout :
+  assert property (@(posedge i_clk) !i_rst_n || !o_safe_state || elapsed_r < bound || o_safe_request);
+  a_timer_match :
+  assert property (@(posedge i_clk) !i_rst_n || ELAPSED_W'(safe_elapsed_r) == (o_safe_state ? timer : 1)
+      && (o_safe_state || elapsed_r == '0));
+`else
+  a_distance_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rollback_valid |-> o_rollback_distance >= 1 && 32'(o_rollback_distance) <= WINDOW)
+  else $error("broadcast distance %0d outside 1 to %0d", o_rollback_distance, WINDOW);
+
+  a_safe_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_safe_state |-> !o_rollback_valid && !o_chk_rollback_valid && o_pri_stall && o_chk_stall)
+  else $error("broadcast or running channel in the safe state");
+
+  a_safe_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_safe_state |=> o_safe_state)
+  else $error("safe state left without reset");
+
+  a_checker_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rollback_valid |=> o_chk_stall ##1 o_chk_stall)
+  else $error("checker not stalled for two cycles after a broadcast");
+
+  a_request_in_safe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_safe_request |-> o_safe_state)
+  else $error("safe-state request outside the safe state");
+
+  a_request_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_safe_state && i_egress_idle |=> o_safe_request)
+  else $error("no safe-state request one cycle after an idle egress");
+
+  a_request_by_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_safe_state && elapsed_r >= bound |-> o_safe_request)
+  else $error("no safe-state request %0d cycles after escalation", elapsed_r);
+
+  a_timer_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ELAPSED_W'(safe_elapsed_r) == (o_safe_state ? timer : 1) && (o_safe_state || elapsed_r == '0))
+  else $error("escalation timer %0d, expected %0d", safe_elapsed_r, timer);
+`endif
+
+endmodule
+
+bind pml_coord pml_coord_check #(
+    .WINDOW(WINDOW)
+) u_check (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_safe_timeout      (i_safe_timeout),
+    .i_egress_idle       (i_egress_idle),
+    .o_rollback_valid    (o_rollback_valid),
+    .o_rollback_distance (o_rollback_distance),
+    .o_chk_rollback_valid(o_chk_rollback_valid),
+    .o_pri_stall         (o_pri_stall),
+    .o_chk_stall         (o_chk_stall),
+    .o_safe_state        (o_safe_state),
+    .o_safe_request      (o_safe_request),
+    .safe_elapsed_r      (safe_elapsed_r)
+);

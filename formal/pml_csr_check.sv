@@ -1,0 +1,190 @@
+// Control register file properties
+
+module pml_csr_check
+  import pml_pkg::*;
+#(
+    parameter int XLEN = 64,
+    parameter int WINDOW = 8,
+    parameter int SLOTS = 2,
+    localparam int COUNT_W = $clog2(WINDOW + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic              i_rollback_valid,
+    input logic [DIST_W-1:0] i_rollback_distance,
+    input logic              i_hold,
+
+    input logic                  i_wr_valid,
+    input logic                  i_wr_grant,
+    input logic                  o_wr_ready,
+    input logic [CSR_ADDR_W-1:0] i_wr_addr,
+    input logic [      XLEN-1:0] i_wr_data,
+
+    input logic [CSR_ADDR_W-1:0] i_rd_addr,
+    input logic [      XLEN-1:0] o_rd_data,
+
+    input logic o_overflow,
+
+    input logic [SLOTS-1:0] valid_r
+);
+
+  logic                            first_r = 1'b1;
+  logic [      WINDOW:1]           taken_r;
+  logic [      WINDOW:0]           hole_r;
+  logic [   COUNT_W-1:0]           since_r;
+  logic                            track_r;
+  logic [CSR_ADDR_W-1:0]           track_addr_r;
+  logic [      XLEN-1:0]           value_r;
+  logic [      WINDOW:1][XLEN-1:0] history_r;
+
+  logic                            accept;
+  logic [      WINDOW:1]           discard;
+  logic [   COUNT_W-1:0]           live_count;
+  logic [   COUNT_W-1:0]           recent_count;
+  logic [   COUNT_W-1:0]           entry_count;
+  logic [      XLEN-1:0]           restored;
+
+  // Pick the tracked register, a free constant in the formal run and the
+  // first one written after reset in simulation
+`ifdef FORMAL
+  // Hold the unset start value, so that the proof takes a free constant
+  always_ff @(posedge i_clk) track_addr_r <= track_addr_r;
+  assign track_r = 1'b1;
+`else
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_r <= 1'b0;
+    end else if (accept && !track_r) begin
+      track_r      <= 1'b1;
+      track_addr_r <= i_wr_addr;
+    end
+  end
+`endif
+
+  // Decode writes and the discarded cycles
+  assign accept = i_wr_valid & i_wr_grant & ~i_hold & ~i_rollback_valid;
+
+  for (genvar age = 1; age <= WINDOW; age++) begin : g_discard
+    assign discard[age] = i_rollback_valid & (32'(i_rollback_distance) >= age);
+  end
+
+  always_comb begin
+    live_count   = '0;
+    recent_count = '0;
+    entry_count  = '0;
+    for (int age = 1; age <= WINDOW; age++) begin
+      live_count += COUNT_W'(taken_r[age]);
+      if (age < WINDOW) recent_count += COUNT_W'(taken_r[age]);
+    end
+    for (int slot = 0; slot < SLOTS; slot++) entry_count += COUNT_W'(valid_r[slot]);
+  end
+
+  // Age the accepted writes and the discarded cycles
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    if (!i_rst_n) begin
+      taken_r <= '0;
+      hole_r  <= '0;
+      since_r <= '0;
+    end else begin
+      taken_r[1] <= accept;
+      hole_r[0]  <= 1'b0;
+      for (int age = 1; age <= WINDOW; age++) begin
+        if (age > 1) taken_r[age] <= taken_r[age-1] & ~discard[age-1];
+        hole_r[age] <= hole_r[age-1] | (i_rollback_valid && 32'(i_rollback_distance) >= age - 1);
+      end
+      if (32'(since_r) < WINDOW) since_r <= since_r + COUNT_W'(1);
+    end
+  end
+
+  // Keep the tracked register and its recent values
+  always_comb begin
+    restored = value_r;
+    for (int age = 1; age <= WINDOW; age++) begin
+      if (32'(i_rollback_distance) == age) restored = history_r[age];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      value_r   <= '0;
+      history_r <= '0;
+    end else begin
+      history_r <= {history_r[WINDOW-1:1], value_r};
+      if (i_rollback_valid) value_r <= restored;
+      else if (accept && (i_wr_addr == track_addr_r || !track_r)) value_r <= i_wr_data;
+    end
+  end
+
+`ifdef FORMAL
+  // Tie the grant to the ready, read the tracked register, and keep each
+  // target after reset and outside the cycles that a rollback discarded
+  always_comb begin
+    if (first_r) assume (!i_rst_n);
+    assume (i_wr_grant == o_wr_ready);
+    assume (i_rd_addr == track_addr_r);
+    if (i_rollback_valid) begin
+      assume (32'(i_rollback_distance) <= WINDOW);
+      assume (i_rollback_distance <= DIST_W'(since_r));
+      assume (!hole_r[i_rollback_distance]);
+    end
+  end
+
+  a_read_restored :
+  assert property (@(posedge i_clk)
+      !i_rst_n || !track_r || i_rd_addr != track_addr_r || o_rd_data == value_r);
+  a_live_bound :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(live_count) <= SLOTS);
+  a_entries_match :
+  assert property (@(posedge i_clk) !i_rst_n || entry_count == live_count);
+  a_ready_rule :
+  assert property (@(posedge i_clk) !i_rst_n || o_wr_ready == (32'(recent_count) < SLOTS));
+  a_no_overflow :
+  assert property (@(posedge i_clk) !i_rst_n || !o_overflow);
+`else
+  a_read_restored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_r && i_rd_addr == track_addr_r |-> o_rd_data == value_r)
+  else $error("register %0d reads %0h, expected %0h", track_addr_r, o_rd_data, value_r);
+
+  a_live_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(live_count) <= SLOTS)
+  else $error("%0d live writes above %0d slots", live_count, SLOTS);
+
+  a_entries_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_count == live_count)
+  else $error("buffer holds %0d entries, expected %0d", entry_count, live_count);
+
+  a_ready_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_ready == (32'(recent_count) < SLOTS))
+  else $error("ready %0d with %0d recent writes", o_wr_ready, recent_count);
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant == o_wr_ready |-> !o_overflow)
+  else $error("overflow under the ready rule");
+`endif
+
+endmodule
+
+bind pml_csr pml_csr_check #(
+    .XLEN  (XLEN),
+    .WINDOW(WINDOW),
+    .SLOTS (SLOTS)
+) u_check (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_rollback_valid   (i_rollback_valid),
+    .i_rollback_distance(i_rollback_distance),
+    .i_hold             (i_hold),
+    .i_wr_valid         (i_wr_valid),
+    .i_wr_grant         (i_wr_grant),
+    .o_wr_ready         (o_wr_ready),
+    .i_wr_addr          (i_wr_addr),
+    .i_wr_data          (i_wr_data),
+    .i_rd_addr          (i_rd_addr),
+    .o_rd_data          (o_rd_data),
+    .o_overflow         (o_overflow),
+    .valid_r            (valid_r)
+);

@@ -1,0 +1,5 @@
+../../rtl/pkg/pml_pkg.sv
+../../rtl/coord/pml_coord.sv
+../pml_coord_check.sv
+-GWINDOW=8
+-GLINK_PORTS=2

@@ -1,0 +1,7 @@
+../../rtl/pkg/pml_pkg.sv
+../../rtl/common/pml_ram_ar.sv
+../../rtl/chan/pml_csr.sv
+../pml_csr_check.sv
+-GXLEN=32
+-GWINDOW=4
+-GSLOTS=1

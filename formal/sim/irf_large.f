@@ -1,0 +1,8 @@
+../../rtl/pkg/pml_pkg.sv
+../../rtl/common/pml_ram_ar.sv
+../../rtl/chan/pml_irf.sv
+../pml_irf_check.sv
+-GXLEN=64
+-GISSUE=2
+-GREAD_PORTS=4
+-GWINDOW=8

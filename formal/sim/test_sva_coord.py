@@ -1,0 +1,58 @@
+"""Random error reports into the rollback coordinator with its properties
+bound in."""
+
+import random
+
+import cocotb
+
+from sva_bench import Run, start
+
+
+@cocotb.test()
+async def random_reports(dut):
+    rng = random.Random(cocotb.RANDOM_SEED)
+    window = int(dut.WINDOW.value)
+    ports = int(dut.LINK_PORTS.value)
+    run = Run(dut, f"coordinator, window {window}, {ports} link ports")
+
+    # Idle inputs before reset ends
+    for port in ("i_cmp_state_valid", "i_cmp_output_valid", "i_tcm_valid", "i_tcm_age",
+                 "i_link_valid", "i_link_age", "i_overflow", "i_data_fault", "i_egress_idle"):
+        getattr(dut, port).value = 0
+    dut.i_retry_limit.value = 2
+    dut.i_safe_timeout.value = rng.randrange(24)
+    await start(dut)
+
+    reset_left = 0
+    async for cycle in run.cycles():
+        # Reset some time after each escalation, with a new time-out
+        if reset_left:
+            reset_left -= 1
+            dut.i_rst_n.value = int(reset_left == 0)
+            continue
+        if int(dut.o_safe_state.value) and rng.random() < 1 / 40:
+            dut.i_rst_n.value = 0
+            dut.i_safe_timeout.value = rng.randrange(24)
+            reset_left = 2
+            run.count("resets")
+            continue
+        if int(dut.o_rollback_valid.value):
+            run.count("broadcasts")
+        if int(dut.o_escalate_valid.value):
+            run.count("escalations")
+
+        # Reports are rare, so that most rollbacks are not retries
+        dut.i_cmp_state_valid.value = int(rng.random() < 0.01)
+        dut.i_cmp_output_valid.value = int(rng.random() < 0.01)
+        dut.i_tcm_valid.value = int(rng.random() < 0.01)
+        dut.i_tcm_age.value = rng.choice((2, 2, 2, rng.randrange(window + 2)))
+        link_valid = 0
+        link_age = 0
+        for port in range(ports):
+            link_valid |= int(rng.random() < 0.005) << port
+            link_age |= rng.randrange(window + 1) << (5 * port)
+        dut.i_link_valid.value = link_valid
+        dut.i_link_age.value = link_age
+        dut.i_overflow.value = int(rng.random() < 0.0005)
+        dut.i_data_fault.value = int(rng.random() < 0.0005)
+        dut.i_egress_idle.value = int(rng.random() < 0.2)
