@@ -7,7 +7,7 @@ BUILDS := large small
 SEED ?= 1
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
-CI_STEPS := lint test elab mutants
+CI_STEPS := lint test elab mutants formal
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
