@@ -589,6 +589,8 @@ cycles later like every other input.
   ``o_pri_cop_req_ready`` are high in a cycle that is neither a broadcast nor
   stalled. A response is delivered when ``o_pri_cop_rsp_valid`` and
   ``i_pri_cop_rsp_ready`` are high in such a cycle.
+- ``o_pri_cop_rsp_data`` is zero while the link offers no response, so the
+  presentation is stable within the core cycle.
 - On the port side the usual valid and ready rules hold on ``o_cop_req_*`` and
   ``i_cop_rsp_*``.
 - A hub rollback sends a cut to every port. From that cycle until the port's

@@ -341,3 +341,5 @@ happened and no core-side AXI4 ready fell.
 .. include:: test_plan_boundary.rst
 
 .. include:: test_plan_regs.rst
+
+.. include:: test_plan_links.rst

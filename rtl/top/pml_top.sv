@@ -433,7 +433,14 @@ module pml_top
 
   assign o_pri_cop_req_ready = link_req_ready & {COP_PORTS{pri_present}};
   assign o_pri_cop_rsp_valid = link_rsp_valid & {COP_PORTS{pri_present}};
-  assign o_pri_cop_rsp_data  = link_rsp_data;
+
+  // Zero the response data when no response is offered
+  // The link reads its response FIFO asynchronously, so an empty slot can be
+  // written by the port clock in mid-cycle. Masking keeps the presentation
+  // stable within the core cycle, as the skew line expects.
+  for (genvar port = 0; port < COP_PORTS; port++) begin : g_rsp_data
+    assign o_pri_cop_rsp_data[port] = link_rsp_valid[port] ? link_rsp_data[port] : '0;
+  end
 
   // Clear the checker's presentations in reset
   logic [SKEW_W-1:0] chk_inputs_live;

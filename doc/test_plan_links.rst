@@ -1,0 +1,125 @@
+Coprocessor link tests
+======================
+
+The link tests drive every coprocessor port of the top level from both ends.
+On the port side, each port has a coprocessor model in the port's 250 MHz
+clock. It is pipelined and deterministic: each response is a function of its
+request and of an accumulator over every request taken before, so a response
+that is computed again after a rollback comes out the same. The model keeps a
+snapshot of its state at the start of every port cycle. On
+``o_cop_rollback_valid`` with a distance D it restores the snapshot of D cycles
+earlier, and it can roll back on its own by driving ``i_cop_rollback_valid``.
+It can be busy on the request side and slow on the response side.
+
+On the core side, the channel model does not drive the coprocessor ports, so
+the tests drive ``i_pri_cop_*`` themselves and give the checker the same
+values two cycles later, as the comparator requires. The core-side state of
+each port (requests accepted, responses delivered, a request held) is
+snapshotted every core cycle and restored on a broadcast, as it would be if it
+were in the core's state list. Both agents keep a record of every handshake,
+and a rollback removes the handshakes that it discards, which leaves the
+committed execution of each side.
+
+Running the tests
+-----------------
+
+The tests are in ``dv/tests/test_links.py`` and run on both builds with fixed
+seeds. You run one build with::
+
+    make job JOB=top/large/test_links
+
+Each test prints its progress and its measurements, and the environment's
+cycle budget acts as the watchdog. A full run takes under ten seconds of
+simulation per build.
+
+Checks
+------
+
+Every test ends with the same checks on every port, once all traffic has been
+answered:
+
+- The primary's committed requests are the request stream in order, with no
+  gap and no repeat.
+- The coprocessor's committed requests equal the primary's, in order.
+- The primary's committed responses equal the coprocessor's committed
+  responses, in order.
+- Whenever the primary is presented a response, the checker is presented the
+  same valid and data two cycles later, and the same request ready.
+- The reference model of the environment reports no other mismatch. Its
+  broadcasts caused by link reports are expected by the test instead, and
+  its comparison of response data under a low valid is left to
+  ``test_link_checker_inputs``, so that it is reported once.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``test_link_traffic``
+     - 120 requests per port with random readies on both sides, a busy and
+       slow coprocessor
+     - No broadcast without a fault
+   * - ``test_link_checker_inputs``
+     - 60 requests per port as above
+     - The checker's response data equals the primary's of two cycles
+       earlier in every cycle, whatever the valid
+   * - ``test_link_hub_rollback``
+     - Six state-list flips in the primary with requests in flight to a
+       coprocessor of 6 cycles latency. In Large, a TCM single error followed
+       by a bad restore gives C = 3 and then C = N.
+     - The broadcast the specification gives and no second one. A coprocessor
+       that had taken a voided request is commanded to roll back. The command
+       and the reopening of the link come within 8 port cycles of the
+       broadcast.
+   * - ``test_link_cop_rollback_reach``
+     - The coprocessor rolls back by the full reach (4 port cycles in Large, 2
+       in Small) exactly the reach after a response handshake, so the
+       rollback voids that response
+     - If the primary consumed the response, exactly one hub rollback with C
+       at most N that discards the consumption
+   * - ``test_link_crossing_rollbacks``
+     - A state-list flip, and a coprocessor rollback placed from 3 port cycles
+       before to 3 port cycles after the expected broadcast
+     - The expected broadcast is seen, and the block never escalates
+   * - ``test_link_port_reset``
+     - Reset of port 0 alone for 30 core cycles, with requests outstanding and
+       the primary presenting a request throughout
+     - The hub accepts no request on the port during its reset. Every
+       outstanding request is answered, by a late real response or by one
+       whose data is all ones. The request held at the release is accepted
+       and answered by the freshly reset coprocessor. The other port keeps
+       running.
+   * - ``test_link_core_reset``
+     - Core-domain reset with responses pending in the coprocessors, and a
+       request presented on every port in cycle 0
+     - The port side presents no request after its synchronizer (3 port
+       edges) until cycle 0. Every response pending at the reset is taken
+       and dropped before the first new request. The cycle-0 request is
+       accepted and answered in order.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where it is printed
+   * - A hub rollback voids a request that the coprocessor had already taken
+     - ``test_link_hub_rollback``, ``test_link_cop_rollback_reach``
+   * - A coprocessor rollback voids a response that the primary has consumed
+     - ``test_link_cop_rollback_reach``
+   * - A hub rollback and a coprocessor rollback within 3 port cycles
+     - ``test_link_crossing_rollbacks``
+   * - Outstanding requests answered with all ones
+     - ``test_link_port_reset``
+   * - A request in the first cycle after each reset
+     - ``test_link_port_reset``, ``test_link_core_reset``
+
+Note that in Small the response guard and the crossing take longer than the
+reach of 2 port cycles, so the primary has not consumed the voided response
+when the report arrives, and the second cover point is reached in Large only.
+
+The counterexamples of the link model have no tests yet, because no named
+counterexample has been recorded.
