@@ -1013,3 +1013,84 @@ async def test_selftest(dut):
     running(env)
     await env.finish()
     regs.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_stray_bus_values(dut):
+    """Only a completing write changes a register: idle cycles, reads and write setup phases do not."""
+    env, regs = await start(dut, seed=69, program_ops=450)
+    await env.reset()
+    apb = regs.apb
+    clock = dut.i_clk
+
+    async def present(select, enable, write, address, data, strobe):
+        """Drive the bus for one cycle from its middle, and give o_irq in that cycle."""
+        await FallingEdge(clock)
+        dut.i_apb_psel.value = select
+        dut.i_apb_penable.value = enable
+        dut.i_apb_pwrite.value = write
+        dut.i_apb_paddr.value = address
+        dut.i_apb_pwdata.value = data
+        dut.i_apb_pstrb.value = strobe
+        await ReadOnly()
+        return read_int(dut.o_irq)
+
+    async def release():
+        await present(0, 0, 0, 0, 0, 0)
+        await RisingEdge(clock)
+        await ReadWrite()
+
+    # Set the writable registers away from their reset values and raise o_irq
+    await regs.write(IRQ_ENABLE, IRQ_ROLLBACK)
+    await regs.write(LOG_INDEX, 5)
+    await env.run(30)
+    injection = env.inject("pri", "state")
+    await env.expect(injection)
+    regs.check("rollback for the test state", True, injection.ok)
+    await env.quiet()
+    before = await regs.snapshot()
+    regs.log.info("state: %s", ", ".join(f"{NAMES[a]} {show(v)}" for a, v in before.items()))
+    regs.check("IRQ_STATUS rollback bit set for the test", 1, before[IRQ_STATUS] & 1)
+
+    # Put the complement of each writable register on the bus outside a completing write
+    writable = (CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, IRQ_STATUS, IRQ_ENABLE, LOG_INDEX)
+    irq_levels = []
+    for address in writable:
+        stray = ~before[address] & 0xFFFF_FFFF
+        name = NAMES[address]
+        regs.log.info("%s: idle cycles and a read with 0x%08x on PWDATA", name, stray)
+        for _ in range(2):
+            irq_levels.append(await present(0, 0, 1, address, stray, 0xF))
+        index = apb.issued
+        apb.issued += 1
+        irq_levels.append(await present(1, 0, 0, address, stray, 0))
+        irq_levels.append(await present(1, 1, 0, address, stray, 0))
+        irq_levels.append(await present(0, 0, 1, address, stray, 0xF))
+        await release()
+        transfer = await apb.result(index)
+        regs.check(f"read of {name} with 0x{stray:08x} on PWDATA", before[address], transfer.rdata, transfer.cycle)
+        regs.check(f"PSLVERR of a read of {name} with data on PWDATA", 0, transfer.error, transfer.cycle)
+        await regs.expect(address, before[address], f"{name} after stray bus values")
+    regs.check("o_irq while stray values were on the bus", [1] * len(irq_levels), irq_levels)
+    after = await regs.snapshot()
+    for address, value in before.items():
+        regs.check(f"{NAMES[address]} after stray bus values", value, after[address])
+
+    # A write changes o_irq only after its access phase
+    for enable, old, new in ((0, 1, 0), (IRQ_ROLLBACK, 0, 1)):
+        index = apb.issued
+        apb.issued += 1
+        setup = await present(1, 0, 1, IRQ_ENABLE, enable, 0xF)
+        access = await present(1, 1, 1, IRQ_ENABLE, enable, 0xF)
+        await release()
+        transfer = await apb.result(index)
+        regs.check(f"PSLVERR of a write of {enable} to IRQ_ENABLE", 0, transfer.error, transfer.cycle)
+        regs.check(f"o_irq in the setup and access phases of a write of {enable} to IRQ_ENABLE",
+                   [old, old], [setup, access], transfer.cycle)
+        regs.check(f"o_irq after a write of {enable} to IRQ_ENABLE", new, await regs.pin("o_irq"))
+    await regs.expect(IRQ_ENABLE, IRQ_ROLLBACK)
+    regs.cover("reads and idle cycles with data on the bus, for every writable register",
+               len(irq_levels) == 5 * len(writable))
+    running(env)
+    await env.finish()
+    regs.finish()

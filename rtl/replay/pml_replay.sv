@@ -108,6 +108,7 @@ module pml_replay
   );
 
   assign o_axi_rid = r_out.id;
+
   // Correct the held read data on its way out
   pml_secded_correct #(
       .LANES(LANES)

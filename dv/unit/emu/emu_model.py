@@ -1,0 +1,179 @@
+"""Cycle model of the error management unit."""
+
+from dataclasses import dataclass
+
+GROUP_COUNT = 8
+TREE_COUNT = 2
+CODE_W = 72
+COUNT_W = 16
+COUNT_MAX = (1 << COUNT_W) - 1
+LOG_DEPTH = 8
+LOG_W = 96
+
+# Counter indices, in the order of the COUNT registers
+CMP_STATE, CMP_OUTPUT, TCM_SINGLE, TCM_DOUBLE, LINK, ROLLBACK, ESCALATE, LATENT, SELFTEST = range(9)
+COUNT_NAMES = ["cmp state", "cmp output", "tcm single", "tcm double", "link", "rollback",
+               "escalate", "latent", "selftest"]
+
+# Log entry fields as (low bit, width)
+STAMP = (64, 32)
+TCM_ADDR = (48, 16)
+SYNDROME = (40, 8)
+GROUPS = (32, 8)
+CAUSE = (29, 3)
+ESCALATION = (28, 1)
+DISTANCE = (24, 4)
+REPORT_LINK = (23, 1)
+REPORT_DOUBLE = (22, 1)
+REPORT_TCM = (21, 1)
+REPORT_OUTPUT = (20, 1)
+REPORT_STATE = (19, 1)
+
+
+def field(value, place):
+    low, width = place
+    return (value & ((1 << width) - 1)) << low
+
+
+def field_mask(place):
+    return field(-1, place)
+
+
+@dataclass
+class Inputs:
+    """Every input of one cycle. Fields that carry no meaning are driven zero."""
+
+    rollback: bool = False
+    distance: int = 0
+    escalate: bool = False
+    cause: int = 0
+    cmp_state: bool = False
+    cmp_output: bool = False
+    groups: int = 0
+    tcm: bool = False
+    double: bool = False
+    tcm_addr: int = 0
+    syndrome: int = 0
+    link: bool = False
+    tree_fault: bool = False
+    period: int = 0
+    cmp_done: bool = False
+    cmp_pass: bool = False
+    tcm_done: bool = False
+    tcm_pass: bool = False
+
+
+@dataclass
+class Selftest:
+    """The self-test started in one cycle."""
+
+    kind: str
+    tree: int = 0
+    group: int = 0
+    flip: int = 0
+
+
+class EmuModel:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.cycle = 0
+        self.counts = [0] * len(COUNT_NAMES)
+        self.ring = [None] * LOG_DEPTH
+        self.head = 0
+        self.fill = 0
+        self.evidence = Inputs()
+
+        # Scheduler: cycles since the last test, next kind, walk positions
+        self.waited = 0
+        self.next_tcm = False
+        self.cmp_step = 0
+        self.flip_position = 0
+        self.flip_double = False
+
+    # Self-test of the current cycle
+    def selftest(self, period):
+        if period == 0 or self.waited < period - 1:
+            return None
+        if self.next_tcm:
+            flip = 1 << self.flip_position
+            if self.flip_double:
+                flip |= 1 << (self.flip_position + 1)
+            return Selftest("tcm", flip=flip)
+        tree, group = divmod(self.cmp_step, GROUP_COUNT)
+        return Selftest("cmp", tree=tree, group=group)
+
+    def latent(self, inputs):
+        return inputs.tree_fault or (inputs.cmp_done and not inputs.cmp_pass) \
+            or (inputs.tcm_done and not inputs.tcm_pass)
+
+    def entry(self, inputs):
+        report = self.evidence
+        tcm = report.tcm
+        value = field(self.cycle, STAMP)
+        value |= field(report.tcm_addr if tcm else 0, TCM_ADDR)
+        value |= field(report.syndrome if tcm else 0, SYNDROME)
+        value |= field(report.groups, GROUPS)
+        value |= field(inputs.cause if inputs.escalate else 0, CAUSE)
+        value |= field(int(inputs.escalate), ESCALATION)
+        value |= field(inputs.distance if inputs.rollback else 0, DISTANCE)
+        value |= field(int(report.link), REPORT_LINK)
+        value |= field(int(tcm and report.double), REPORT_DOUBLE)
+        value |= field(int(tcm), REPORT_TCM)
+        value |= field(int(report.cmp_output), REPORT_OUTPUT)
+        value |= field(int(report.cmp_state), REPORT_STATE)
+        return value
+
+    @staticmethod
+    def entry_mask(value):
+        """Bits of an entry that the test compares."""
+        mask = (1 << LOG_W) - 1
+        if not (value >> REPORT_TCM[0]) & 1:
+            mask &= ~(field_mask(TCM_ADDR) | field_mask(SYNDROME))
+        return mask
+
+    def steps(self, inputs):
+        """Counter steps of one cycle. A cycle can end two self-tests or hold
+        two latent faults, and each counts."""
+        cmp_fail = inputs.cmp_done and not inputs.cmp_pass
+        tcm_fail = inputs.tcm_done and not inputs.tcm_pass
+        step = [0] * len(COUNT_NAMES)
+        step[CMP_STATE] = int(inputs.cmp_state)
+        step[CMP_OUTPUT] = int(inputs.cmp_output)
+        step[TCM_SINGLE] = int(inputs.tcm and not inputs.double)
+        step[TCM_DOUBLE] = int(inputs.tcm and inputs.double)
+        step[LINK] = int(inputs.link)
+        step[ROLLBACK] = int(inputs.rollback)
+        step[ESCALATE] = int(inputs.escalate)
+        step[LATENT] = int(inputs.tree_fault or cmp_fail) + int(tcm_fail)
+        step[SELFTEST] = int(inputs.cmp_done) + int(inputs.tcm_done)
+        return step
+
+    def step(self, inputs):
+        # Count and saturate
+        for index, amount in enumerate(self.steps(inputs)):
+            self.counts[index] = min(COUNT_MAX, self.counts[index] + amount)
+
+        # Log every broadcast and escalation
+        if inputs.rollback or inputs.escalate:
+            self.ring[self.head] = self.entry(inputs)
+            self.head = (self.head + 1) % LOG_DEPTH
+            self.fill = min(LOG_DEPTH, self.fill + 1)
+
+        # Advance the scheduler
+        started = self.selftest(inputs.period)
+        if started is None:
+            self.waited = self.waited + 1 if inputs.period else 0
+        else:
+            self.waited = 0
+            if started.kind == "tcm":
+                self.flip_position = (self.flip_position + 1) % (CODE_W - 1)
+                self.flip_double = not self.flip_double
+            else:
+                self.cmp_step = (self.cmp_step + 1) % (GROUP_COUNT * TREE_COUNT)
+            self.next_tcm = not self.next_tcm
+
+        self.evidence = Inputs(**vars(inputs))
+        self.cycle += 1
+        return started
