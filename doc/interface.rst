@@ -734,7 +734,10 @@ traffic. A TCM self-test flips one or two codeword bits in the decoder that is
 not serving. Neither changes what the channels see. A self-test that does not
 see its flip, or a disagreement between the two compare trees in normal
 operation, is a latent fault. It is counted and raises ``IRQ_STATUS`` bit 2,
-and it never causes a rollback.
+and it never causes a rollback. A comparator self-test ends one cycle after it
+starts and a TCM self-test three cycles after. Every counter steps one cycle
+after its event, so a self-test started just before ``SELFTEST_PERIOD`` is
+cleared is still counted up to four cycles later.
 
 Limitations
 -----------

@@ -945,7 +945,9 @@ async def test_selftest(dut):
         last = await regs.transfer(counter)
         span = last.cycle - first.cycle
         runs = last.rdata - first.rdata
-        low, high = (span // period - 1, span // period + 1) if period else (0, 0)
+        # A self-test started just before the period is cleared still ends and
+        # counts, up to four cycles later
+        low, high = (span // period - 1, span // period + 1) if period else (0, 1)
         regs.log.info("%s: SELFTEST_PERIOD %d, %d self-tests in %d cycles", where, period, runs, span)
         regs.within(f"{where}: self-tests in {span} cycles at period {period}", low, high, runs, last.cycle)
 

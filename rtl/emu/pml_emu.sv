@@ -171,8 +171,16 @@ module pml_emu
       + EVENT_W'(tcm_selftest_fail);
   assign count_step[COUNT_SELFTEST] = EVENT_W'(i_cmp_selftest_done) + EVENT_W'(i_tcm_selftest_done);
 
+  // Register the steps so that the TCM decode does not reach the adders
+  logic [COUNT_INDEX_COUNT-1:0][EVENT_W-1:0] count_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) count_step_r <= '0;
+    else count_step_r <= count_step;
+  end
+
   for (genvar index = 0; index < COUNT_INDEX_COUNT; index++) begin : g_count
-    assign count_sum[index] = {1'b0, count_r[index]} + (ERROR_COUNT_W + 1)'(count_step[index]);
+    assign count_sum[index] = {1'b0, count_r[index]} + (ERROR_COUNT_W + 1)'(count_step_r[index]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) count_r[index] <= '0;

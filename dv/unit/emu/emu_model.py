@@ -80,6 +80,7 @@ class EmuModel:
     def reset(self):
         self.cycle = 0
         self.counts = [0] * len(COUNT_NAMES)
+        self.pending = [0] * len(COUNT_NAMES)
         self.ring = [None] * LOG_DEPTH
         self.head = 0
         self.fill = 0
@@ -151,9 +152,10 @@ class EmuModel:
         return step
 
     def step(self, inputs):
-        # Count and saturate
-        for index, amount in enumerate(self.steps(inputs)):
+        # Count and saturate, one cycle after the events
+        for index, amount in enumerate(self.pending):
             self.counts[index] = min(COUNT_MAX, self.counts[index] + amount)
+        self.pending = self.steps(inputs)
 
         # Log every broadcast and escalation
         if inputs.rollback or inputs.escalate:
