@@ -7,7 +7,7 @@ BUILDS := large small
 SEED ?= 1
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
-CI_STEPS := lint test elab mutants formal
+CI_STEPS := lint test elab mutants formal coverage
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -165,8 +165,11 @@ $(BUILD)/formal/sim/%/rc: FORCE
 	@$(RUN_TESTS) job --known $(KNOWN) --set $(call formal_set,$*) --modules test_sva_$(call formal_unit,$*) --name formal/sim/$* $(@D) | sed 's/^test:/formal:/'
 
 # Refuse the targets that are not built yet
-coverage pnr:
+pnr:
 	@echo "$@: not built yet"; exit 1
 
 clean:
 	rm -rf $(BUILD)
+
+# Line and branch coverage under Verilator
+include $(ROOT)/tools/coverage.mk
