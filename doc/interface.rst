@@ -616,9 +616,8 @@ cycles later like every other input.
   accepts and discards the coprocessor's late responses. The link comes up
   again once both sides have left reset and nothing is owed.
 
-The protocol that the transducers implement is specified below.
-
-.. include:: link_protocol.rst
+The messages, the state each side keeps and the rules of the protocol are
+specified in the link protocol document, ``doc/link_protocol.rst``.
 
 Error management and registers
 ------------------------------

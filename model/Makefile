@@ -1,0 +1,66 @@
+# Link protocol models
+
+RUMUR ?= rumur
+CC ?= cc
+CFLAGS ?= -O2 -mcx16
+BUILD ?= $(abspath ../build/model)
+TIME_LIMIT ?= 300
+RUMUR_FLAGS ?= --deadlock-detection off --pack-state off --set-capacity 268435456
+
+MODELS := link_msg link_pipe_small link_pipe_large
+
+# Large build constants for the pipeline model
+LARGE := -e 's/^  WINDOW : .*;/  WINDOW : 8;/' \
+         -e 's/^  REACH : .*;/  REACH : 4;/' \
+         -e 's/^  GUARD : .*;/  GUARD : 1;/' \
+         -e 's/^  PORT_SPAN : .*;/  PORT_SPAN : 8;/' \
+         -e 's/^  SPAN : .*;/  SPAN : 8;/' \
+         -e 's/^  CROSSING : .*;/  CROSSING : false;/'
+
+.PHONY: all run clean
+.SECONDARY:
+
+all: run
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/link_msg.m: link_msg.m | $(BUILD)
+	cp $< $@
+
+$(BUILD)/link_pipe_small.m: link_pipe.m | $(BUILD)
+	cp $< $@
+
+$(BUILD)/link_pipe_large.m: link_pipe.m | $(BUILD)
+	sed $(LARGE) $< > $@
+
+$(BUILD)/%.c: $(BUILD)/%.m
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+$(BUILD)/%.bin: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+# Run every model, then fail if any property failed or a run timed out
+run: $(patsubst %,$(BUILD)/%.bin,$(MODELS))
+	@status=0; \
+	for model in $(MODELS); do \
+	  echo "model: running $$model"; \
+	  start=$$(date +%s); \
+	  timeout $(TIME_LIMIT) $(BUILD)/$$model.bin > $(BUILD)/$$model.log 2>&1; \
+	  rc=$$?; \
+	  end=$$(date +%s); \
+	  states=$$(grep -E '^[[:space:]]+[0-9]+ states,' $(BUILD)/$$model.log | tail -n 1 | awk '{print $$1 " states"}'); \
+	  if [ $$rc -eq 124 ]; then \
+	    echo "model: $$model FAILED, no result within $(TIME_LIMIT) s"; status=1; \
+	  elif [ $$rc -ne 0 ] || ! grep -q 'No error found' $(BUILD)/$$model.log; then \
+	    echo "model: $$model FAILED ($$states)"; \
+	    sed -n '/error trace for the error/,+3p' $(BUILD)/$$model.log; \
+	    status=1; \
+	  else \
+	    echo "model: $$model passed, $$states, $$((end - start)) s"; \
+	  fi; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)
