@@ -123,3 +123,16 @@ when the report arrives, and the second cover point is reached in Large only.
 
 The counterexamples of the link model have no tests yet, because no named
 counterexample has been recorded.
+
+Counterexample cases
+--------------------
+
+Each counterexample that the link protocol models found is a named directed
+test in the link unit test, run in both builds at several phases of the two
+clocks: ``inband_cut_behind_busy_request``,
+``inband_answer_behind_held_responses``, ``replayed_request_ahead_of_cut``,
+``cut_applied_before_entry_visible``, ``open_cuts_unbounded``,
+``small_guard_too_short`` (Small only), ``large_guard_zero`` (Large only),
+``answer_after_coprocessor_rollback_too_late`` and
+``coprocessor_command_depth``. The cases themselves are in
+``dv/tests/cases/link_counterexamples.txt``.

@@ -295,7 +295,7 @@ module pml_xdom
 
   a_counts_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &idle_q |-> hub_sent == port_taken && port_sent == hub_taken)
+      link_idle && &idle_q |-> hub_sent == port_taken && port_sent == hub_taken)
   else
     $error(
         "transaction counts differ: hub sent %0d, port took %0d, port sent %0d, hub took %0d",

@@ -463,3 +463,343 @@ async def safe_state_takes_link_down(dut):
     h.summary("safe_state_takes_link_down")
     assert h.core.delivered > 30, "no traffic after the reset"
     await h.stop()
+
+
+# Directed cases from the link models' counterexamples
+
+from link_cases import (BUILD, WATCHDOG_CYCLES, answer_cycle, arm_late, check_replays,  # noqa: E402
+                        hub_waiting, sent_cycle, start_case, wait_for)
+
+CASE_PHASES = range(0, PORT_PS, 500)
+GUARD_PHASES = range(0, PORT_PS, 250)
+
+
+def case_test(build=None):
+    return cocotb.test(timeout_time=WATCHDOG_CYCLES * CORE_PS, timeout_unit="ps",
+                       skip=build is not None and BUILD not in ("", build))
+
+
+async def case_start(dut, name, phase, depth=1, latency=1):
+    return await start_case(Harness, dut, name, seed_of(name) + phase, phase, depth, latency)
+
+
+async def case_finish(h, name):
+    h.core.taking = True
+    h.cop.stall_until = -1
+    await wait_for(h, lambda: h.core.next_request >= h.core.limit, 400, f"{name}: replays sent")
+    await h.drain()
+    h.check_counts()
+    h.summary(name)
+    check_replays(h, name)
+    await h.stop()
+    await Timer(PORT_PS * 3, unit="ps")
+
+
+def no_request_while_waiting(h, first, last, name):
+    taken = [row["cycle"] for row in h.probe.core
+             if first <= row["cycle"] < last and row["req_valid"] and row["req_ready"]]
+    assert not taken, f"{name}: hub accepted a request in c{taken[0]} before its answer in c{last}"
+
+
+def no_response_while_waiting(h, name):
+    offered = [row["cycle"] for row in h.probe.core if row["waiting"] and row["rsp_valid"]]
+    assert not offered, f"{name}: hub offered a response in c{offered[0]} while waiting"
+
+
+@case_test()
+async def inband_cut_behind_busy_request(dut):
+    """A request cut passes a request that a busy coprocessor cannot take."""
+    name = "inband_cut_behind_busy_request"
+    depth = int(dut.FIFO_DEPTH.value)
+    scenario = 0
+    for phase in CASE_PHASES:
+        h = await case_start(dut, name, phase)
+        r0 = depth - 2
+        r2, r3 = r0 + 2, r0 + 3
+
+        # Fill the response FIFO with held responses up to R1
+        h.core.taking = False
+        h.cop.stall_after = (r2, 20)
+        h.core.limit = r2
+        await wait_for(h, lambda: len(h.cop.sends) >= r2, 400, f"{name}: responses to R0 and R1")
+        await h.core_cycles(8)
+        assert int(dut.rsp_space.value) == 0, f"{name}: response FIFO not full"
+
+        # Send R2 and R3, then roll back over both
+        h.core.limit = r3 + 1
+        await wait_for(h, lambda: sent_cycle(h, r2) is not None, 40, f"{name}: R2 sent")
+        broadcast = sent_cycle(h, r2) + 4
+        h.coord.plan(broadcast, 4)
+        await wait_for(h, lambda: h.core_cycle > broadcast + 1, 10, f"{name}: broadcast")
+        assert sent_cycle(h, r3) is not None and sent_cycle(h, r3) < broadcast, (
+            f"{name}: R3 not sent inside the rollback")
+        await wait_for(h, lambda: not hub_waiting(h), 200, f"{name}: answer to the request cut")
+        answered = h.core_cycle
+        dut._log.info("%s: broadcast c%d, answer applied by c%d, takes %s, commands %s", name,
+                      broadcast, answered, [t[:2] for t in h.cop.takes], h.cop.commands)
+        await h.core_cycles(4)
+        no_response_while_waiting(h, name)
+        await case_finish(h, name)
+
+        # Check the coprocessor's view
+        takes = [index for _, index, _ in h.cop.takes]
+        early = takes.count(r2) == 2
+        scenario += early
+        assert takes.count(r3) == 1, f"{name}: R3 taken {takes.count(r3)} times: {takes}"
+        if early:
+            assert h.cop.commands, f"{name}: no command back over R2"
+        assert [index for _, index in h.core.received] == list(range(r3 + 1)), (
+            f"{name}: responses {h.core.received}")
+    dut._log.info("%s: R2 taken ahead of the cut in %d of %d phases", name, scenario,
+                  len(CASE_PHASES))
+    assert scenario, f"{name}: the coprocessor never took R2 ahead of the cut"
+
+
+@case_test()
+async def inband_answer_behind_held_responses(dut):
+    """Two answers reach the hub while it holds a response to a voided request."""
+    name = "inband_answer_behind_held_responses"
+    window = int(dut.WINDOW.value)
+    scenario = 0
+    for phase in CASE_PHASES:
+        h = await case_start(dut, name, phase)
+        h.core.taking = False
+
+        # Send R0 and R1, roll back over R1, then over both
+        c0 = h.core_cycle
+        first = c0 + 1 + max(1, window // 4)
+        second = c0 + window
+        h.core.limit = 2
+        h.coord.plan(first, first - c0 - 1)
+        h.coord.plan(second, second - c0)
+        await wait_for(h, lambda: h.core_cycle > second + 1, 20, f"{name}: broadcasts")
+        assert sent_cycle(h, 0) == c0 and sent_cycle(h, 1) == c0 + 1, (
+            f"{name}: requests sent in {h.core.sent}, expected c{c0} and c{c0 + 1}")
+        await wait_for(h, lambda: not hub_waiting(h), 200, f"{name}: answers with responses held")
+        answered = h.core_cycle
+        held = [row["rsp_held"] for row in h.probe.core if row["answer_seen"]]
+        scenario += bool(held and held[0])
+        dut._log.info("%s: broadcasts c%d and c%d, answers applied by c%d, response held "
+                      "when the first answer arrived: %s", name, first, second, answered,
+                      bool(held and held[0]))
+        no_request_while_waiting(h, first + 1, answer_cycle(h, second), name)
+        no_response_while_waiting(h, name)
+
+        # Time each cut from its own broadcast to its own answer
+        # The harness times both as one span, so its figure is replaced.
+        drops = [row["cycle"] for previous, row in zip(h.probe.core, h.probe.core[1:])
+                 if row["unanswered"] < previous["unanswered"]]
+        assert len(drops) >= 2 or (len(drops) == 1 and h.probe.core_at(drops[0] - 1)[
+            "unanswered"] == 2), f"{name}: answers applied in {drops}"
+        spans = [(drops[0] - first) * CORE_PS / PORT_PS, (drops[-1] - second) * CORE_PS / PORT_PS]
+        dut._log.info("%s: cut completions %s port cycles", name, [f"{t:.2f}" for t in spans])
+        assert max(spans) <= COMPLETE_LIMIT, f"{name}: cut completions {spans} port cycles"
+        h.completions = []
+        await case_finish(h, name)
+        assert [index for _, index in h.core.received] == [0, 1], (
+            f"{name}: responses {h.core.received}")
+    dut._log.info("%s: a response was held behind the first answer in %d of %d phases", name,
+                  scenario, len(CASE_PHASES))
+    if not scenario:
+        dut._log.warning("%s: no answer arrived while a response was held", name)
+
+
+@case_test()
+async def replayed_request_ahead_of_cut(dut):
+    """The replay presented just after the broadcast waits for the answer."""
+    name = "replayed_request_ahead_of_cut"
+    scenario = 0
+    for phase in CASE_PHASES:
+        h = await case_start(dut, name, phase)
+        c0 = h.core_cycle
+        h.core.limit = 1
+        h.coord.plan(c0 + 1, 1)
+        arm_late(h, "request cut")
+        await wait_for(h, lambda: h.core_cycle > c0 + 3, 10, f"{name}: broadcast")
+        assert sent_cycle(h, 0) == c0, f"{name}: R0 sent in {h.core.sent}, expected c{c0}"
+        await wait_for(h, lambda: not hub_waiting(h), 200, f"{name}: answer to the request cut")
+        answered = answer_cycle(h, c0 + 1)
+        await wait_for(h, lambda: sent_cycle(h, 0, c0) is not None, 40, f"{name}: replay sent")
+        replay = sent_cycle(h, 0, c0)
+        dut._log.info("%s: R0 in c%d, broadcast c%d, answer c%d, replay c%d", name, c0, c0 + 1,
+                      answered, replay)
+        no_request_while_waiting(h, c0 + 2, answered, name)
+        await case_finish(h, name)
+
+        # Check the coprocessor's view
+        takes = [(cycle, index, time) for cycle, index, time in h.cop.takes]
+        assert [index for _, index, _ in takes] in ([0], [0, 0]), f"{name}: takes {takes}"
+        if len(takes) == 2:
+            scenario += 1
+            assert h.cop.commands and h.cop.commands[0][0] < takes[1][0], (
+                f"{name}: replay in p{takes[1][0]} before the command {h.cop.commands}")
+        row = next(row for row in h.probe.port if row["cycle"] == takes[-1][0])
+        assert row["recv_next"] == 0, f"{name}: replayed R0 taken as number {row['recv_next']}"
+    dut._log.info("%s: R0 reached the coprocessor ahead of the cut in %d of %d phases", name,
+                  scenario, len(CASE_PHASES))
+    assert scenario, f"{name}: R0 never reached the coprocessor ahead of the cut"
+
+
+@case_test()
+async def cut_applied_before_entry_visible(dut):
+    """A cut seen before its request waits for the request and voids it."""
+    name = "cut_applied_before_entry_visible"
+    scenario = 0
+    for phase in CASE_PHASES:
+        h = await case_start(dut, name, phase)
+        c0 = h.core_cycle
+        h.core.limit = 1
+        arm_late(h, "request")
+        h.coord.plan(c0 + 1, 1)
+        await wait_for(h, lambda: h.core_cycle > c0 + 3, 10, f"{name}: broadcast")
+        assert sent_cycle(h, 0) == c0, f"{name}: R0 sent in {h.core.sent}, expected c{c0}"
+        await wait_for(h, lambda: not hub_waiting(h), 200, f"{name}: answer to the request cut")
+        await case_finish(h, name)
+
+        # The case holds where the cut was seen no later than R0
+        cut = h.probe.first_port("cut_valid")
+        head = h.probe.first_port("head_visible")
+        takes = [index for _, index, _ in h.cop.takes]
+        if cut["time"] <= head["time"]:
+            scenario += 1
+            assert takes == [0] and not h.cop.commands, (
+                f"{name}: R0 delivered before its cut, takes {takes}, commands {h.cop.commands}")
+            assert cut["apply"] or not cut["cut_visible"], f"{name}: cut applied at p{cut['cycle']}"
+        dut._log.info("%s: cut seen p%d, R0 seen p%d, takes %s, commands %s", name, cut["cycle"],
+                      head["cycle"], takes, h.cop.commands)
+    dut._log.info("%s: the cut was seen first in %d of %d phases", name, scenario,
+                  len(CASE_PHASES))
+    assert scenario, f"{name}: the cut was never seen before R0"
+
+
+@case_test()
+async def open_cuts_unbounded(dut):
+    """Repeated rollbacks while a cut waits add no second open cut."""
+    name = "open_cuts_unbounded"
+    for phase in CASE_PHASES:
+        h = await case_start(dut, name, phase)
+        h.cop.stall_until = h.port_cycle + 80
+        c0 = h.core_cycle
+        h.core.limit = 1
+        for broadcast, distance in ((c0 + 1, 1), (c0 + 4, 2), (c0 + 7, 2)):
+            h.coord.plan(broadcast, distance)
+        await wait_for(h, lambda: h.core_cycle > c0 + 8, 20, f"{name}: broadcasts")
+        assert sent_cycle(h, 0) == c0, f"{name}: R0 sent in {h.core.sent}, expected c{c0}"
+        assert h.coord.broadcast_count == 3, f"{name}: {h.coord.broadcast_count} broadcasts"
+        still = h.probe.core_at(c0 + 7)["waiting"]
+        await wait_for(h, lambda: not hub_waiting(h), 200, f"{name}: answer to the request cut")
+        answered = answer_cycle(h, c0 + 1)
+        rows = [row for row in h.probe.core if row["cycle"] > c0]
+        cuts = sum(row["cut_push"] for row in rows if row["cycle"] < answered)
+        most = max(row["unanswered"] for row in rows)
+        dut._log.info("%s: answer c%d, hub waiting at the third broadcast: %s, cuts written %d, "
+                      "most open cuts %d", name, answered, bool(still), cuts, most)
+        assert still, f"{name}: the answer arrived before the third broadcast"
+        assert cuts == 1 and most == 1, f"{name}: {cuts} cuts written, {most} open at once"
+        no_request_while_waiting(h, c0 + 2, answered, name)
+        await case_finish(h, name)
+
+
+async def guard_case(dut, name, distance):
+    """A response voided by the coprocessor's own rollback, cut resolving late."""
+    window = int(dut.WINDOW.value)
+    reports = []
+    for phase in GUARD_PHASES:
+        h = await case_start(dut, name, phase)
+        h.cop.own_after_send = distance
+        h.core.limit = 1
+        arm_late(h, "response cut")
+        await wait_for(h, lambda: h.cop.own_cycles, 200, f"{name}: coprocessor rollback")
+        send, own = h.cop.sends[0][0], h.cop.own_cycles[0][0]
+        assert own == send + distance, f"{name}: response p{send}, own rollback p{own}"
+        await wait_for(h, lambda: h.core.outstanding == 0 and not hub_waiting(h), 400,
+                       f"{name}: replayed response")
+        dut._log.info("%s: response p%d, rollback of %d in p%d, hub distances %s", name, send,
+                      distance, own, h.coord.distances)
+        reports += h.coord.distances
+        await case_finish(h, name)
+        assert all(c <= window for c in h.coord.distances), (
+            f"{name}: distance {max(h.coord.distances)} above N = {window}")
+    dut._log.info("%s: %d link reports, largest distance %s against N = %d", name,
+                  len(reports), max(reports, default="none"), window)
+    if not reports:
+        dut._log.warning("%s: the hub never consumed the response before its cut", name)
+
+
+@case_test("small")
+async def small_guard_too_short(dut):
+    """Small: a response voided two port cycles after it was sent."""
+    await guard_case(dut, "small_guard_too_short", 2)
+
+
+@case_test("large")
+async def large_guard_zero(dut):
+    """Large: a response voided four port cycles after it was sent."""
+    await guard_case(dut, "large_guard_zero", 4)
+
+
+@case_test()
+async def answer_after_coprocessor_rollback_too_late(dut):
+    """The request cut arrives with a coprocessor rollback, both cut pointers late."""
+    name = "answer_after_coprocessor_rollback_too_late"
+    scenario = 0
+    for phase in CASE_PHASES:
+        h = await case_start(dut, name, phase, latency=8)
+
+        def cut_seen(cycle, h=h):
+            return int(h.dut.req_cut_valid.value) and int(h.dut.u_port.u_end.cut_visible.value)
+
+        h.cop.own_probe = cut_seen
+        c0 = h.core_cycle
+        h.core.limit = 1
+        h.coord.plan(c0 + 1, 1)
+        arm_late(h, "request cut")
+        arm_late(h, "response cut")
+        await wait_for(h, lambda: h.core_cycle > c0 + 3, 10, f"{name}: broadcast")
+        assert sent_cycle(h, 0) == c0, f"{name}: Q sent in {h.core.sent}, expected c{c0}"
+        await wait_for(h, lambda: not hub_waiting(h), 200, f"{name}: answer to the request cut")
+        took = h.completions[:]
+        await case_finish(h, name)
+
+        # The case holds where Q was taken before the rollback's cycles
+        own = h.cop.own_cycles[0][0] if h.cop.own_cycles else None
+        first_take = h.cop.takes[0][0]
+        dut._log.info("%s: Q taken p%d, cut seen with own rollback p%s, commands %s, "
+                      "completion %s port cycles", name, first_take, own, h.cop.commands,
+                      [f"{t:.2f}" for t in took])
+        assert took and max(took) <= COMPLETE_LIMIT, f"{name}: completion {took}"
+        if own is not None and first_take <= own - 2:
+            scenario += 1
+            assert h.cop.commands and h.cop.commands[0][0] == own + 1, (
+                f"{name}: coprocessor rollback p{own}, command {h.cop.commands}, "
+                f"expected in p{own + 1}")
+    dut._log.info("%s: Q taken ahead of the cut in %d of %d phases", name, scenario,
+                  len(CASE_PHASES))
+    assert scenario, f"{name}: Q never reached the coprocessor ahead of the cut"
+
+
+@case_test()
+async def coprocessor_command_depth(dut):
+    """A hub rollback of exactly N over a request the coprocessor took at once."""
+    name = "coprocessor_command_depth"
+    window = int(dut.WINDOW.value)
+    depth = 5 if window == 4 else 8
+    commands = []
+    for phase in CASE_PHASES:
+        h = await case_start(dut, name, phase, latency=8)
+        c0 = h.core_cycle
+        h.core.limit = 1
+        h.coord.plan(c0 + window, window)
+        arm_late(h, "request cut")
+        await wait_for(h, lambda: h.core_cycle > c0 + window + 2, 20, f"{name}: broadcast")
+        assert sent_cycle(h, 0) == c0, f"{name}: Q sent in {h.core.sent}, expected c{c0}"
+        await wait_for(h, lambda: not hub_waiting(h), 200, f"{name}: answer to the request cut")
+        await case_finish(h, name)
+        dut._log.info("%s: Q taken %s, commands %s", name, [t[:2] for t in h.cop.takes],
+                      h.cop.commands)
+        assert len(h.cop.commands) == 1, f"{name}: commands {h.cop.commands}"
+        commands.append(h.cop.commands[0][1])
+    dut._log.info("%s: commanded distances %s against a depth of %d", name, sorted(commands),
+                  depth)
+    assert max(commands) <= depth, (
+        f"{name}: command of {max(commands)} port cycles beyond the depth of {depth}")
