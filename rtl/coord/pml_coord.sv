@@ -338,34 +338,42 @@ module pml_coord
 
 `ifndef SYNTHESIS
   // Assertions
+  a_distance_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rollback_valid |-> o_rollback_distance >= DIST_W'(1)
           && o_rollback_distance <= DIST_W'(WINDOW))
   else $error("broadcast distance outside 1..WINDOW");
 
+  a_checker_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_chk_rollback_valid == (o_rollback_valid && o_rollback_distance >= DIST_W'(2)))
   else $error("checker command does not follow the primary broadcast");
 
+  a_checker_distance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_chk_rollback_valid |-> o_chk_rollback_distance == o_rollback_distance - DIST_W'(2))
   else $error("checker distance is not C - 2");
 
+  a_checker_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rollback_valid |=> o_chk_stall ##1 o_chk_stall)
   else $error("checker not stalled after a broadcast");
 
+  a_safe_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_safe_state |=> o_safe_state)
   else $error("safe state left without reset");
 
+  a_safe_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_safe_state |-> !o_rollback_valid && o_pri_stall && o_chk_stall)
   else $error("broadcast or running channel in the safe state");
 
+  a_safe_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_safe_request |-> o_safe_state ##1 o_safe_request)
   else $error("safe-state request without the safe state or not held");
 
+  a_escalate_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_escalate_valid |-> o_safe_state ##1 !o_escalate_valid)
   else $error("escalation is not a single pulse into the safe state");

@@ -265,6 +265,7 @@ module pml_lockstep
     else out_of_reset_r <= {out_of_reset_r[0], 1'b1};
   end
 
+  a_skew_two_cycles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_reset_r[1] && !$isunknown(
       $past(i_pri_inputs, 2)
   ) |-> o_chk_inputs == $past(
@@ -272,23 +273,28 @@ module pml_lockstep
   ))
   else $error("skew line is not exactly two cycles");
 
+  a_skew_starts_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !out_of_reset_r[1] |-> o_chk_inputs == '0)
   else $error("skew line does not start from zero");
 
+  a_distance_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rollback_valid |-> i_rollback_distance >= DIST_W'(1)
           && i_rollback_distance <= DIST_W'(WINDOW))
   else $error("broadcast distance outside 1..WINDOW");
 
+  a_output_report_compared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report_output |-> $past(
       outputs_compare
   ))
   else $error("output report without a compare");
 
+  a_state_report_compared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report_state |-> state_compare)
   else $error("state report without a compare");
 
+  a_selftest_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_of_reset_r[0] |-> o_selftest_done == $past(
       i_selftest_valid
