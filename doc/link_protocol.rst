@@ -427,7 +427,3 @@ check, but the RTL itself has not been model-checked.
    * - A hub report from a response cut
      - answered at the end of the cut cycle
      - answered after the broadcast that the report causes, two cycles later
-   * - A cut that meets a local rollback
-     - applied in the same cycle
-     - applied in the next cycle, so in one phase of the two clocks a
-       rollback completes in 8.75 port cycles, over the bound of 8

@@ -153,6 +153,7 @@ module pml_xdom_end
   logic [     SEQ_W-1:0] behind;
   logic                  behind_any;
   logic [ LOG_PTR_W-1:0] pending;
+  logic                  void_survives;
   logic                  void_any;
   logic [     SEQ_W-1:0] void_count;
 
@@ -164,6 +165,8 @@ module pml_xdom_end
   logic [   TALLY_W-1:0] find_count;
   logic                  find_ok;
   logic [    DIST_W-1:0] find_age;
+  logic [    DIST_W-1:0] deliver_distance;
+  logic                  trim;
   logic [    RECV_W-1:0] log_data;
   logic                  send_find_ok_unused;
   logic [    DIST_W-1:0] send_find_age_unused;
@@ -213,7 +216,7 @@ module pml_xdom_end
 
   // Apply a cut once every entry written ahead of it is visible
   assign cut_visible = PTR_W'(i_peer_wr_ptr - i_peer_ptr) >= PTR_W'(cut_in.wr_ptr - i_peer_ptr);
-  assign apply = i_up & i_peer_cut_valid & cut_visible & !i_rollback_valid;
+  assign apply = i_up & i_peer_cut_valid & cut_visible;
   assign o_peer_cut_pop = apply;
 
   // Count the consumptions that the cut voids
@@ -221,9 +224,13 @@ module pml_xdom_end
   assign behind = recv_next_r - cut_next;
   assign behind_any = seq_after(recv_next_r, cut_next);
   assign pending = tail_r - head_r;
-  assign void_any = apply & behind_any & (32'(behind) > 32'(pending));
   assign void_count = behind - SEQ_W'(pending);
   assign find_count = (32'(void_count) > WINDOW) ? '1 : TALLY_W'(void_count);
+
+  // A rollback in the cut cycle already undoes the void consumptions of its
+  // own cycles, so only an earlier one needs a rollback of this side.
+  assign void_survives = !i_rollback_valid | !find_ok | (find_age > i_rollback_distance);
+  assign void_any = apply & behind_any & (32'(behind) > 32'(pending)) & void_survives;
 
   // Mark the old entries past the cut, keeping the first surviving ones
   // Surviving old entries hold consecutive numbers from recv_next, so the
@@ -253,6 +260,14 @@ module pml_xdom_end
   assign o_void_valid = void_any;
   assign o_void_ok = find_ok;
   assign o_void_age = find_age;
+
+  // Drop the void consumptions from the monitor
+  // The monitor takes no trim in a rollback cycle, so there the rollback is
+  // stretched back to the earliest void consumption instead. The log head
+  // then comes from the cut, not from the rewind count.
+  assign trim = void_any & !i_rollback_valid;
+  assign deliver_distance = (void_any && find_age > i_rollback_distance) ? find_age
+      : i_rollback_distance;
 
   // Deliver the replay log first, then the stream
   assign deliver_log = i_up & (head_r != tail_r);
@@ -337,12 +352,12 @@ module pml_xdom_end
       .i_rst_n            (i_rst_n),
       .i_event            (deliver),
       .i_rollback_valid   (i_rollback_valid),
-      .i_rollback_distance(i_rollback_distance),
+      .i_rollback_distance(deliver_distance),
       .o_rewind_count     (rewind_deliveries),
       .i_find_count       (find_count),
       .o_find_ok          (find_ok),
       .o_find_age         (find_age),
-      .i_trim_valid       (void_any),
+      .i_trim_valid       (trim),
       .i_trim_age         (find_age),
       .o_empty            (deliver_empty)
   );
@@ -546,6 +561,21 @@ module pml_xdom_end
   a_stream_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stream_valid |-> i_stream_ready)
   else $error("stream entry written into a full FIFO");
+
+  a_rollback_cut_log :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      apply && i_rollback_valid |-> 32'(LOG_PTR_W'(tail_nxt - head_nxt)) <= WINDOW)
+  else $error("cut in a rollback cycle leaves the log head past its tail");
+
+  a_rollback_cut_drops_voids :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      void_any && i_rollback_valid && find_ok |-> rewind_deliveries == find_count)
+  else $error("rollback drops %0d of %0d void consumptions", rewind_deliveries, find_count);
+
+  a_rollback_cut_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer_now && i_rollback_valid && i_cut_ready |-> cut_write)
+  else $error("answer held back by a rollback in its cut cycle");
 `endif
 
 endmodule

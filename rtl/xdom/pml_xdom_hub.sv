@@ -64,8 +64,7 @@ module pml_xdom_hub
   // The port writes the cut for a coprocessor rollback in the cycle of the
   // report, at most REACH port cycles after the response it voids. Each
   // response is held long enough that such a cut, a core cycle of phase
-  // later, is reported within the window, with one cycle to spare for a cut
-  // that waits out a broadcast.
+  // later, is reported within the window, with one cycle to spare.
   localparam int SPREAD = (REACH * PORT_PERIOD_PS) / CORE_PERIOD_PS + 1;
   localparam int GUARD = (SPREAD + 3 > WINDOW) ? SPREAD + 3 - WINDOW : 0;
 
