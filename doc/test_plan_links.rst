@@ -121,9 +121,6 @@ Note that in Small the response guard and the crossing take longer than the
 reach of 2 port cycles, so the primary has not consumed the voided response
 when the report arrives, and the second cover point is reached in Large only.
 
-The counterexamples of the link model have no tests yet, because no named
-counterexample has been recorded.
-
 Counterexample cases
 --------------------
 

@@ -153,7 +153,7 @@ reached.
      - ``test_reset_values``
    * - PSLVERR on unmapped reads and writes and on read-only writes
      - ``test_access_errors``
-   * - State and output rollbacks of both channels logged
+   * - Comparator state and output rollbacks of both channels logged
      - ``test_comparator_rollback``
    * - ``STATUS`` read during a retry
      - ``test_comparator_rollback``
@@ -165,7 +165,7 @@ reached.
      - ``test_escalation``
    * - Clearing write in the escalation event cycle
      - ``test_escalation``
-   * - Safe-state request from the timeout with the egress held
+   * - Safe-state request from a ``SAFE_TIMEOUT``
      - ``test_escalation``
    * - Log written past eight entries, next index wrapped
      - ``test_log_wrap``
@@ -173,6 +173,8 @@ reached.
      - ``test_selftest``
    * - ``SELFTEST_PERIOD`` lowered between two self-tests
      - ``test_selftest``
+   * - Reads and idle cycles with data on the bus, for every writable register
+     - ``test_stray_bus_values``
 
 Limits
 ~~~~~~
@@ -181,8 +183,8 @@ Limits
   at zero. A latent fault needs a broken compare tree or decoder, which
   cannot be made from the ports.
 - Counter saturation at 0xFFFF is not reached within the cycle budget.
-- Link reports are checked only to stay at zero, because the links are not
-  built. Escalation causes other than the retry limit are checked through
+- Link reports are checked only to stay at zero here. The link tests cover
+  them. Escalation causes other than the retry limit are checked through
   ``STATUS`` by the lockstep tests.
 - ``i_apb_pprot`` is held at zero, since the specification gives it no
   meaning.

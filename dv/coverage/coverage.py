@@ -184,6 +184,13 @@ def report_build(build, lines, branches, rules, root, out, limit, problems):
             problems.append(f"{build} {name} {figure:.1f}% under {limit}%")
 
 
+# Compare a printed cover point with the plan's text
+def same_point(printed_point, point):
+    def plain(text):
+        return " ".join(text.replace("``", "").lower().split())
+    return plain(printed_point).startswith(plain(point))
+
+
 # Read the cover point tables of the test plan and the files it includes
 def cover_table(path, seen=None):
     seen = seen if seen is not None else set()
@@ -259,15 +266,18 @@ def report_cover_points(root, folders, builds, out, problems):
         verdicts = []
         for build in builds:
             states = [results.get((test, build)) for test in tests]
-            marks = [state for test in tests for _, state in printed[(test, build)]]
+            # A point is reached when any of its tests reached it. A test may
+            # print the point's text with more detail after it.
+            marks = [state for test in tests for printed_point, state in printed[(test, build)]
+                     if same_point(printed_point, point)]
             if not tests or None in states:
                 verdict = "not run"
-            elif "NOT reached" in marks:
-                verdict = "NOT reached"
             elif any(state not in ("pass", "known") for state in states):
                 verdict = "test failed"
-            elif marks:
+            elif "reached" in marks:
                 verdict = "reached"
+            elif "NOT reached" in marks:
+                verdict = "NOT reached"
             else:
                 verdict = "not reported"
             verdicts.append(f"{build} {verdict}")

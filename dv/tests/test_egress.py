@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from pmltb.cover import cover
 from pmltb.soc import BoundaryBench, FaultScheduler
 
 SEED = 11
@@ -69,6 +70,8 @@ async def egress_sustained(dut):
                   len(egress_cycles) / egress_span)
     bench.log.info("added latency: min %d, max %d cycles", min(latencies), max(latencies))
     bench.log.info("core-side readies low: %s", model.core_ready_low)
+    sustained = len(egress_cycles) == egress_span == beats and set(latencies) == {n}
+    cover(bench.log, "One write beat per cycle for 192 cycles with latency N", sustained and beats == 192)
 
     model.finish()
     model.check_clean()
@@ -154,6 +157,7 @@ async def egress_backpressure_rollbacks(dut):
                   len(model.egress_transfers["ar"]))
     bench.log.info("entries squashed by rollbacks: %s, of them in their cycle h + N: %s", model.squashed,
                    model.gated)
+    cover(bench.log, "AW, W and AR entries squashed by a rollback", all(model.squashed.values()))
     model.finish()
     model.check_clean()
     bench.log.info("faults injected: %d", len(faults.injected))
@@ -193,6 +197,7 @@ async def egress_stalled(dut):
     await bench.run(6 * n + 24)
     for name, (cycle, occupancy) in sorted(fell.items()):
         bench.log.info("core-side %sready fell in cycle %d with %d entries held", name, cycle, occupancy)
+    cover(bench.log, "Core-side ready falls with the egress stalled", "w" in fell)
     assert "w" in fell, "wready never fell with the egress stalled"
 
     bench.soc.stall_egress(False, ("aw", "w"))

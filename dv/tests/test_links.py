@@ -5,6 +5,7 @@ from cocotb.triggers import RisingEdge
 
 from pmltb.cop import ALL_ONES, COP_PERIOD_PS, HubCore, PortSide
 from pmltb.core import read_int
+from pmltb.cover import cover
 from pmltb.env import make_env
 
 REACH = {"large": 4, "small": 2}
@@ -12,6 +13,16 @@ CROSS_LIMIT = 8
 
 # The port side sees a core reset through its own synchronizer
 SYNC_EDGES = 3
+TAKEN_POINT = "A hub rollback voids a request that the coprocessor had already taken"
+FIRST_POINT = "A request in the first cycle after each reset"
+
+
+def watch_requests(bench):
+    """Record the request valid that the primary drove on every port, cycle by cycle."""
+    rows = []
+    bench.hub.watchers.append(lambda t, stall, rb_valid, rb_distance, samples, drive:
+                              rows.append((t, [d["req_valid"] for d in drive])))
+    return rows
 
 
 class Bench:
@@ -324,7 +335,7 @@ async def test_link_hub_rollback(dut):
     bench.hub.total = [bench.hub.state[p]["sent"] for p in range(bench.ports)]
     await bench.drain()
     bench.log.info("cross-domain rollbacks (limit %d port cycles):", CROSS_LIMIT)
-    watch.report()
+    cover(bench.log, TAKEN_POINT, watch.report() > 0)
     for port in range(bench.ports):
         bench.check_port(port)
     bench.finish()
@@ -342,6 +353,7 @@ async def test_link_cop_rollback_reach(dut):
     reach = bench.reach
     link_broadcasts = []
     consumed_rounds = 0
+    voided_rounds = 0
     await bench.run(60)
     for round_index in range(4):
         port = round_index % bench.ports
@@ -361,6 +373,7 @@ async def test_link_cop_rollback_reach(dut):
                      f"yes, in cycle {consumed[0]}" if consumed else "no",
                      ", ".join(f"k={k} C={c}" for k, c in new) or "none")
         consumed_rounds += bool(consumed)
+        voided_rounds += bool(consumed and new)
         if consumed and not new:
             bench.error(f"port {port}: a consumed response was voided and the hub did not roll back")
         for k, c in new:
@@ -373,9 +386,13 @@ async def test_link_cop_rollback_reach(dut):
             bench.error(f"port {port}: {len(new)} hub rollbacks for one coprocessor rollback")
     env.log.info("cover point: %d of 4 coprocessor rollbacks voided a response the primary had consumed",
                  consumed_rounds)
+    # Small's guard outlasts its reach, so only Large can consume a voided response
+    if bench.window == 8:
+        cover(bench.log, "A coprocessor rollback voids a response that the primary has consumed",
+              voided_rounds > 0)
     bench.hub.total = [bench.hub.state[p]["sent"] for p in range(bench.ports)]
     await bench.drain()
-    watch.report()
+    cover(bench.log, TAKEN_POINT, watch.report() > 0)
     for port in range(bench.ports):
         bench.check_port(port)
     bench.finish(link_broadcasts)
@@ -390,6 +407,7 @@ async def test_link_crossing_rollbacks(dut):
     env = bench.env
     watch = CrossWatch(bench)
     allowed = []
+    gaps = []
     await bench.run(60)
     offsets = (-3, -2, -1, 0, 1, 2, 3)
     for round_index, offset in enumerate(offsets):
@@ -406,6 +424,7 @@ async def test_link_crossing_rollbacks(dut):
         now_ps = bench.port.edge_time.get(now_port - 1, 0)
         target = now_port + max(1, round((broadcast_ps - now_ps) / COP_PERIOD_PS)) + offset
         distance = 1 + round_index % bench.reach
+        own_before = len(cop.own)
         cop.roll_back_at(max(target, now_port + 1), distance)
         env.log.info("round %d: hub broadcast expected in cycle %d, port %d own rollback of %d in port cycle %d "
                      "(offset %+d)", round_index, injection.broadcast, port, distance, target, offset)
@@ -415,9 +434,19 @@ async def test_link_crossing_rollbacks(dut):
         if not any(k == injection.broadcast for k, _ in new):
             bench.error(f"round {round_index}: expected broadcast k={injection.broadcast} C=4, seen {new}")
         allowed += [k for k, _ in new if k != injection.broadcast]
+
+        # Measure the hub broadcast against the coprocessor's own rollback, in port cycles
+        rows = [row for row in watch.rows if row["k"] == injection.broadcast]
+        own = cop.own[own_before:]
+        if rows and own:
+            gap = bench.port_cycles(rows[-1]["time"], bench.port.edge_time.get(own[0][0], 0))
+            gaps.append(gap)
+            env.log.info("  own rollback %+.1f port cycles from the hub broadcast", gap)
         if read_int(dut.o_safe_state_req) == 1 or read_int(dut.o_pri_stall) == 1:
             bench.error(f"round {round_index}: the block escalated")
             break
+    cover(bench.log, "A hub rollback and a coprocessor rollback within 3 port cycles",
+          any(abs(gap) <= 3 for gap in gaps))
     bench.hub.total = [bench.hub.state[p]["sent"] for p in range(bench.ports)]
     await bench.drain()
     watch.report()
@@ -449,6 +478,7 @@ async def test_link_port_reset(dut):
     port = 0
     hub = bench.hub
     cop = bench.port.cops[port]
+    requests = watch_requests(bench)
     await bench.run(80)
     await env.run_until(lambda: hub.outstanding(port) >= 3, 200, "requests outstanding")
     outstanding = hub.outstanding(port)
@@ -477,6 +507,8 @@ async def test_link_port_reset(dut):
     first = next(a for a in hub.accepted[port] if a[0] > release_cycle)
     env.log.info("first request after the port reset accepted in cycle %d, %d cycles after the release",
                  first[0], first[0] - release_cycle)
+    presented = [valids[port] for t, valids in requests if t == release_cycle + 1]
+    cover(bench.log, FIRST_POINT, presented[-1:] == [1])
 
     # Check the answers of the outstanding requests
     hub.total = [hub.state[p]["sent"] for p in range(bench.ports)]
@@ -505,6 +537,7 @@ async def test_link_port_reset(dut):
         bench.error(f"port {port}: {outstanding} request(s) outstanding at the reset, {late} answered and "
                     f"{ones} given the all-ones response")
     env.log.info("port %d: %d of the answered requests never reached the coprocessor", port, len(lost))
+    cover(bench.log, "Outstanding requests answered with all ones", ones > 0)
 
     # After the reset the coprocessor starts from a clear state
     bench.check_port(port, hub_accepted=hub.accepted[port][answered:], hub_delivered=hub.delivered[port][answered:],
@@ -525,6 +558,7 @@ async def test_link_core_reset(dut):
     env = bench.env
     hub = bench.hub
     watch = LinkDownWatch(bench)
+    requests = watch_requests(bench)
     await bench.run(80)
     await env.run_until(lambda: all(c.pending() >= 2 for c in bench.port.cops), 200, "responses pending")
     pending = [c.pending() for c in bench.port.cops]
@@ -534,6 +568,7 @@ async def test_link_core_reset(dut):
     for p in range(bench.ports):
         hub.base[p] += 1 << 16
     start_ps = bench.port.edge_time[bench.port.cycle - 1]
+    before_reset = len(requests)
     await env.reset(cycles=16)
     release_ps = bench.port.edge_time[bench.port.cycle - 1]
     env.log.info("cycle 0 reached, presenting a request on every port")
@@ -558,6 +593,8 @@ async def test_link_core_reset(dut):
                         "the first request after the reset")
     for p in range(bench.ports):
         env.log.info("port %d: first request after the reset accepted in cycle %d", p, hub.accepted[p][0][0])
+    cycle0 = [valids for t, valids in requests[before_reset:] if t == 0]
+    cover(bench.log, FIRST_POINT, bool(cycle0) and all(cycle0[0]))
     await bench.run(200)
     hub.total = [hub.state[p]["sent"] for p in range(bench.ports)]
     await bench.drain()

@@ -2,12 +2,14 @@
 
 import cocotb
 
+from pmltb.cover import cover
 from pmltb.env import Injection, make_env
 
 STATUS = 0x014
 CAUSE_DISTANCE = 1
 CAUSE_RETRY = 2
 CAUSE_BEFORE_RESET = 4
+ESCALATION_POINT = "Escalation by distance, by retry limit and by a target before cycle 0"
 
 
 def check_injections(env, title, injections):
@@ -35,6 +37,7 @@ async def expect_escalation(env, cycle, cause, what):
     assert error == 0, f"{what}: STATUS read answered with PSLVERR"
     assert status & 1, f"{what}: STATUS safe-state bit low"
     assert (status >> 8) & 7 == cause, f"{what}: escalation cause {(status >> 8) & 7}, expected {cause}"
+    return stalled and status & 1 and (status >> 8) & 7
 
 
 @cocotb.test()
@@ -43,6 +46,7 @@ async def test_second_error_during_replay(dut):
     env = await make_env(dut, seed=21, program_ops=1000, budget=5000)
     env.soc.set_backpressure(0.1)
     injections = []
+    replays = {}
     for first, second, delay in ((("pri", "output", "rf_write"), ("pri", "output", "rf_write"), 1),
                                  (("pri", "output", "axi"), ("chk", "state", None), 3),
                                  (("chk", "output", "tcm"), ("pri", "state", None), 2)):
@@ -55,8 +59,14 @@ async def test_second_error_during_replay(dut):
         env.log.info("second error in cycle %d, %d cycles into the replay", two.cycle, two.cycle - one.broadcast - 1)
         injections.append(await env.expect(two))
 
+        # Count a second error that was reported during the replay and rolled back
+        in_replay = one.seen and one.broadcast < two.cycle <= one.broadcast + one.distance
+        same = (first[1], first[2]) == (second[1], second[2])
+        replays[same] = replays.get(same, False) or bool(in_replay and two.seen)
+
     await env.finish(check=False)
     bad = check_injections(env, "first and second errors", injections)
+    cover(env.log, "Second error in a replay, same group and other group", replays.get(True) and replays.get(False))
     env.check()
     assert not bad, bad
 
@@ -86,6 +96,9 @@ async def test_two_reports_in_one_cycle(dut):
 
     await env.finish(check=False)
     bad = check_injections(env, "pairs of reports in one cycle", injections)
+    pairs = (injections[0:2], injections[2:4])
+    shared = [a.broadcast == b.broadcast and a.ok and b.ok for a, b in pairs]
+    cover(env.log, "Two reports in one cycle", all(shared))
     env.check()
     assert not bad, bad
 
@@ -98,7 +111,7 @@ async def test_errors_after_reset(dut):
 
     # State of cycle 0 wrong in the primary: the report names cycle -1
     await env.reset(during=lambda edge: edge == 3 and env.pri.inject_state_flip(bit))
-    await expect_escalation(env, 3, CAUSE_BEFORE_RESET, "primary state flip in cycle 0")
+    causes = [await expect_escalation(env, 3, CAUSE_BEFORE_RESET, "primary state flip in cycle 0")]
 
     # Errors whose report names cycle 0: a rollback to cycle 0
     injections = []
@@ -121,12 +134,13 @@ async def test_errors_after_reset(dut):
 
     # State of cycle 0 wrong in the checker: also names cycle -1
     await env.reset(during=lambda edge: edge == 3 and env.chk.inject_state_flip(bit))
-    await expect_escalation(env, 3, CAUSE_BEFORE_RESET, "checker state flip in its first cycle")
+    causes.append(await expect_escalation(env, 3, CAUSE_BEFORE_RESET, "checker state flip in its first cycle"))
 
     # A clean run after all that
     await env.reset()
     await env.finish(check=False)
     bad = check_injections(env, "errors right after reset", injections)
+    cover(env.log, ESCALATION_POINT, causes == [CAUSE_BEFORE_RESET] * 2)
     env.check()
     assert not bad, bad
 
@@ -136,6 +150,7 @@ async def test_restored_state_mismatch(dut):
     """A restored state that differs between the channels names the cycle before the snapshot and escalates."""
     env = await make_env(dut, seed=24, program_ops=600, budget=4000)
     n = env.params["WINDOW"]
+    causes = []
     for channel in ("pri", "chk"):
         await env.quiet()
         await env.run(env.rng.randint(5, 20))
@@ -146,9 +161,10 @@ async def test_restored_state_mismatch(dut):
         env.log.info("%s restore flipped in broadcast cycle %d; the mismatch names cycle %d, C = %d > N = %d",
                      channel, k, k - 5, 9, n)
         assert injection.ok, injection.row()
-        await expect_escalation(env, k + 4, CAUSE_DISTANCE, f"{channel} restore mismatch")
+        causes.append(await expect_escalation(env, k + 4, CAUSE_DISTANCE, f"{channel} restore mismatch"))
         env.check()
         await env.reset()
+    cover(env.log, ESCALATION_POINT, causes == [CAUSE_DISTANCE] * 2)
 
     await env.finish()
 
@@ -160,6 +176,8 @@ async def test_retry_limit(dut):
     env = await make_env(dut, seed=25, program_ops=400, budget=3000,
                          script={point - 1: {"kind": "nop"}, point: {"kind": "alu"}})
     limit = env.params["RETRY_LIMIT"]
+    causes = []
+    retries = []
     for channel in ("pri", "chk"):
         core = env.pri if channel == "pri" else env.chk
         core.inject_persistent(point, env.rng.randrange(env.params["XLEN"]))
@@ -172,9 +190,12 @@ async def test_retry_limit(dut):
         env.log.info("%s: wrong value at pc %d first in cycle %d; broadcasts %s; escalation expected from %d",
                      channel, point, first, seen, escalation)
         assert seen == expected, f"expected {expected}, seen {seen}"
-        await expect_escalation(env, escalation, CAUSE_RETRY, f"{channel} repeating fault")
+        retries.append(len(seen))
+        causes.append(await expect_escalation(env, escalation, CAUSE_RETRY, f"{channel} repeating fault"))
         env.check()
         await env.reset()
+    cover(env.log, ESCALATION_POINT, causes == [CAUSE_RETRY] * 2)
+    cover(env.log, "Retry count reaching the limit", retries == [limit + 1] * 2)
     await env.finish()
 
 

@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from pmltb.cover import cover
 from pmltb.soc import BoundaryBench, FaultScheduler
 
 SEED = 21
@@ -104,6 +105,13 @@ async def replay_full_log_rollback_n(dut):
     assert seen == expected, f"broadcasts {seen}, expected {expected}"
     assert len(delivered[0].deliveries) >= 2, "the beat of cycle d was not presented again"
     bench.log.info("write beats squashed in their cycle h + N: %d", model.gated["w"])
+    cover(bench.log, "Write beat squashed in its cycle h + N by a rollback of N", model.gated["w"] > 0 and (k, n) in seen)
+    full = [cycle for cycle, occupancy in log.occupancy_at_ready_low if occupancy == log.peak_occupancy]
+    cover(bench.log, "SoC-side R ready low with the log full", bool(full))
+
+    # The beat of cycle d leaves the window in k = d + N, the cycle that rolls back to it
+    rewound = k == d + n and (k, n) in seen and len(delivered[0].deliveries) >= 2
+    cover(bench.log, "Delivery rewound in the cycle it would have been freed", rewound)
     assert model.gated["w"] > 0, "no write beat was squashed in its cycle h + N"
     check_exactly_once(bench)
 
@@ -147,6 +155,7 @@ async def replay_exactly_once(dut):
     await bench.run(2 * n + 4)
     bench.log.info("faults: %d, broadcasts: %d, log entries presented again: %s", len(faults.injected),
                    len(model.broadcast_list), model.rewound)
+    cover(bench.log, "R, B and interrupt deliveries presented again after a rollback", all(model.rewound.values()))
     model.finish()
     model.check_clean()
     check_exactly_once(bench)

@@ -5,6 +5,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from pmltb.env import make_env
 from pmltb.core import read_int
+from pmltb.cover import cover
 
 ID = 0x000
 ID_VALUE = 0x504D4C01
@@ -70,6 +71,7 @@ async def test_reset_mid_traffic(dut):
     await env.run_until(burst_open, 2000, "an egress write burst in progress")
     env.log.info("reset in cycle %d with an egress write burst open", env.cycle)
     irqs = len(env.soc.irq_sent)
+    reached = {"burst": burst_open()}
     await env.reset(cycles=5, during=watch)
     check_cycle0(env, watch)
 
@@ -78,6 +80,7 @@ async def test_reset_mid_traffic(dut):
     injection = env.inject("pri", "output", "rf_write")
     await env.wait_cycle(injection.broadcast + 2)
     env.log.info("reset in cycle %d, two cycles into the replay of broadcast %s", env.cycle, env.broadcasts)
+    reached["replay"] = any(k == injection.broadcast for k, _ in env.broadcasts)
     await env.reset(cycles=3, during=watch)
     check_cycle0(env, watch)
 
@@ -85,10 +88,12 @@ async def test_reset_mid_traffic(dut):
     await env.run(40)
     await env.run_until(uncommitted_write, 2000, "a core-side AW handshake")
     env.log.info("reset in cycle %d with an AW handshaked %d cycles before its window closes", env.cycle, n)
+    reached["uncommitted"] = uncommitted_write()
     await env.reset(cycles=4, during=watch)
     check_cycle0(env, watch)
 
     env.log.info("%d reset edges sampled, %d interrupts sent before the first reset", watch.edges, irqs)
+    cover(env.log, "Reset with an open egress burst, in a replay, with uncommitted writes", all(reached.values()))
     await env.finish(check=False)
     for error in watch.errors:
         env.log.error("%s", error)
@@ -127,6 +132,7 @@ async def test_access_in_first_cycle(dut):
             "ar_pending": 1, "ar_id": 2, "ar_offset": 9, "ar_len": 0, "ar_attr": model._attr(0), "r_left": 1}
     env.set_core_option("boot", boot)
     problems = []
+    taken = set()
 
     for first in ("alu", "csr_cfg", "tcm"):
         env.set_script({0: {"kind": first, "dest0": 3, "dest1": 4 if env.params["ISSUE"] > 1 else None}})
@@ -156,6 +162,19 @@ async def test_access_in_first_cycle(dut):
                 problems.append(f"{first}: o_pri_axi_{name} low in cycle 0")
         if view.csr_wr_ready != 1:
             problems.append(f"{first}: o_pri_csr_wr_ready low in cycle 0")
+
+        # Note each port that took its access in cycle 0
+        taken.update(name for name, value in ready.items() if value == 1)
+        if first == "alu" and any(valid for valid, _, _ in view.rf_writes):
+            taken.add("register")
+        if first == "csr_cfg" and view.csr_write[0] and view.csr_wr_ready == 1:
+            taken.add("control register")
+        if first == "tcm" and seen.get("tcm") == 1:
+            taken.add("tcm")
+        if seen.get("irq"):
+            taken.add("irq")
+        if seen.get("apb") == (1, ID_VALUE, 0):
+            taken.add("apb")
         if first == "tcm" and seen.get("tcm") != 1:
             problems.append("o_tcm_req low for a request in cycle 0")
         if not seen.get("irq"):
@@ -167,6 +186,9 @@ async def test_access_in_first_cycle(dut):
         await env.finish(check=False)
         env.check()
 
+    ports = {"awready", "wready", "arready", "register", "control register", "tcm", "irq", "apb"}
+    env.log.info("ports that took an access in cycle 0: %s", ", ".join(sorted(taken)))
+    cover(env.log, "Access on each port in cycle 0", ports <= taken)
     for problem in problems:
         env.log.error("%s", problem)
     assert not problems, problems

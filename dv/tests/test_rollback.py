@@ -2,6 +2,7 @@
 
 import cocotb
 
+from pmltb.cover import cover
 from pmltb.env import make_env
 
 OUTPUT_GROUPS = ("rf_write", "csr_write", "axi", "tcm", "irq", "cop", "read_addr")
@@ -40,6 +41,9 @@ async def test_flips_under_traffic(dut):
 
     await env.finish(check=False)
     report(env, "measured rollback per group (the specification gives C = 4 for every group)", injections)
+    wanted = {(channel, group) for channel in ("pri", "chk") for group in ("state",) + OUTPUT_GROUPS}
+    rolled = {(i.channel, i.group if i.kind == "output" else "state") for i in injections if i.seen}
+    cover(env.log, "Rollback from each comparator group, in each channel", wanted <= rolled)
     for line in env.ref.invariant_summary():
         env.log.info("  %s", line)
     env.check()
@@ -82,6 +86,8 @@ async def test_rollback_of_exactly_n(dut):
         assert env.ref.safe_from == tcm[0] + 4, f"escalation expected in cycle {tcm[0] + 3}"
         await env.run(8)
         env.check()
+    distances = {c for _, c in env.broadcasts}
+    cover(env.log, "Rollback of C = 3 (TCM) and of C = N", 3 in distances and n in distances)
     assert not failed(injections), failed(injections)
 
 
@@ -99,6 +105,15 @@ async def test_register_written_twice(dut):
         script[p + 3] = {"kind": "nop"}
     env = await make_env(dut, seed=13, program_ops=700, budget=4000, script=script, profile="traffic")
 
+    # Count the writes to x7 in every cycle of the primary
+    x7_writes = {}
+
+    def count_writes(cycle, sample):
+        for seen, view in list(env.ref.tracks["pri"].views.items()):
+            if seen not in x7_writes and view is not None:
+                x7_writes[seen] = sum(1 for valid, addr, _ in view.rf_writes if valid and addr == 7)
+    env.at_cycle_end(count_writes)
+
     # Roll back to the first write, between the two writes, and after both
     injections = []
     for p, target in zip(points, (0, 1, 2)):
@@ -111,6 +126,16 @@ async def test_register_written_twice(dut):
 
     await env.finish(check=False)
     report(env, "rollbacks across two writes of x7", injections)
+    window = env.params["WINDOW"]
+    written = sorted(cycle for cycle, count in x7_writes.items() if count)
+    twice = any(b - a < window for a, b in zip(written, written[1:]))
+    both_ports = any(count >= 2 for count in x7_writes.values())
+    env.log.info("x7 written in %d cycles, by both ports in %d", len(written),
+                 sum(1 for count in x7_writes.values() if count >= 2))
+
+    # Small has one write port, so only the two writes within the window apply there
+    reached = twice and len(env.ref.rollbacks) >= len(points) and (both_ports or env.params["ISSUE"] < 2)
+    cover(env.log, "Register written twice in the window, by two ports in one cycle", reached)
     summary = env.ref.invariant_summary()
     for line in summary:
         env.log.info("  %s", line)

@@ -5,9 +5,11 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from pmltb.cover import cover
 from pmltb.soc import BoundaryBench
 
 SEED = 41
+REQUEST_POINT = "Safe-state request after the egress goes idle, and after the timeout"
 
 
 def build_of(dut):
@@ -69,6 +71,7 @@ async def safe_state_write_burst(dut):
                    after[-1][1][2] if after else -1, all(p[0] == 0 and p[1] == 0 for _, p in after[1:]))
     bench.log.info("egress idle in cycle %s, o_safe_state_req in cycle %s", model.safe_idle_cycle,
                    model.safe_request_cycle)
+    cover(bench.log, "Zero-strobe completion of a begun burst in the safe state", any(p[1] == 0 for _, p in after))
     model.finish()
     model.check_clean()
     sent = len(model.egress_transfers["aw"])
@@ -103,6 +106,8 @@ async def safe_state_read_burst(dut):
     await bench.run(10)
     bench.log.info("R beats in at the end: %d, egress idle in cycle %s, o_safe_state_req in cycle %s",
                    len(model.egress_transfers["r"]), model.safe_idle_cycle, model.safe_request_cycle)
+    cover(bench.log, REQUEST_POINT, model.safe_idle_cycle is not None and beats_before == 0
+          and model.safe_request_cycle >= model.safe_idle_cycle)
     model.finish()
     model.check_clean()
     assert beats_before == 0, "the read burst ended before the escalation"
@@ -131,6 +136,7 @@ async def safe_state_timeout(dut):
     await bench.run_until(lambda: model.safe_request_cycle is not None, timeout + 50, "o_safe_state_req")
     bench.log.info("o_safe_state_req in cycle %d, %d cycles after escalation", model.safe_request_cycle,
                    model.safe_request_cycle - escalation)
+    cover(bench.log, REQUEST_POINT, timeout <= model.safe_request_cycle - escalation <= timeout + 2)
     await bench.run(10)
     model.finish()
     model.check_clean()
@@ -184,6 +190,10 @@ async def reset_with_uncommitted_writes(dut):
     aw_cycles = [cycle for cycle, _ in model.egress_transfers["aw"]]
     bench.log.info("first AW on the egress after reset in cycle %s", aw_cycles[:1])
     bench.log.info("write beats out before reset %d, after reset %d", out_before, len(model.egress_transfers["w"]))
+
+    # Count the beats that left before the first write of the new run could
+    late = [cycle for cycle, _ in model.egress_transfers["w"][out_before:] if cycle < n]
+    cover(bench.log, "Uncommitted writes dropped by a core reset", bool(uncommitted) and not late)
     model.finish(drained=False)
     model.check_clean()
 

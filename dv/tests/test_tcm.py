@@ -2,6 +2,7 @@
 
 import cocotb
 
+from pmltb.cover import cover
 from pmltb.refmodel_boundary import secded_encode
 from pmltb.soc import TCM_BASE, BoundaryBench
 
@@ -75,6 +76,9 @@ async def flip_case(dut, bits):
     later = [cycle for cycle, item in seen.items() if item["req"] == (1, a) and cycle > k + 2]
     last = seen[later[-1] + 1]["pri"] if later else None
     bench.log.info("read of 0x%x after the write: %s", a, (hex(last[0]), last[1]) if last else None)
+    logged = model.tcm_reports and model.tcm_reports[0][1:] == (q, status, a)
+    cover(bench.log, "Single, double and check-bit TCM errors, each with C = 3",
+          bool(logged) and model.broadcast_list == [(k, 3)])
 
     model.finish()
     model.check_clean()
@@ -135,6 +139,8 @@ async def tcm_rollback_between_request_and_data(dut):
     bench.log.info("broadcasts (cycle, C): %s", model.broadcast_list)
     bench.log.info("data in cycle %d: 0x%x, in cycle %d after the broadcast: 0x%x (original word 0x%x)",
                    q + 1, seen[q + 1]["pri"][0], k + 1, seen[k + 1]["pri"][0], original)
+    cover(bench.log, "Word of cycle k - C presented in k + 1",
+          model.broadcast_list == [(k, 4)] and seen[k + 1]["pri"] == (original, 0))
     model.finish()
     model.check_clean()
     assert model.broadcast_list == [(k, 4)], f"broadcasts {model.broadcast_list}, expected [({k}, 4)]"
@@ -179,6 +185,8 @@ async def tcm_entry_expiry(dut):
     bench.log.info("broadcasts (cycle, C): %s", model.broadcast_list)
     bench.log.info("reads of 0x%x after the broadcast (data cycle, word): %s", a,
                    [(cycle, hex(word[0]), word[1]) for cycle, word in reads])
+    expired = bool(reads) and reads[0][0] == k + n + 2 and reads[0][1] == (backdoor, 0)
+    cover(bench.log, "Correction entry expired without a replayed read", expired and model.broadcast_list == [(k, 3)])
     model.finish()
     model.check_clean()
     assert model.broadcast_list == [(k, 3)], f"broadcasts {model.broadcast_list}, expected [({k}, 3)]"

@@ -5,12 +5,14 @@ import os
 import cocotb
 
 from pmltb.core import mix_profile, mix_write_rate
+from pmltb.cover import cover
 from pmltb.env import make_env
 
 # The default run plays the test plan's mix this many times faster; PML_LONG=1 plays it as given
 SPEEDUP = 20
 SHORT_CYCLES = 4000
 LONG_CYCLES = 200_000
+REFUSED_POINT = "Control-register write refused by the throttle, and in a broadcast cycle"
 
 
 @cocotb.test()
@@ -46,6 +48,7 @@ async def test_no_error_free_stalls(dut):
                  speedup, 100 * at_mix, 1000 * mix_write_rate())
     env.log.info("%s build: stall cycles %s, broadcasts %d, core-side AXI ready low %s", env.build,
                  ref.stall_cycles, len(env.broadcasts), ready_low)
+    cover(env.log, REFUSED_POINT, ref.throttle["pri"] > 0)
     env.check()
     assert not env.broadcasts, f"rollbacks without errors: {env.broadcasts}"
     assert ref.stall_cycles == {"pri": 0, "chk": 2}, f"stalls without errors: {ref.stall_cycles}"
@@ -63,6 +66,7 @@ async def test_csr_write_in_broadcast_cycle(dut):
                        p: {"kind": "csr_trap"}})
     env = await make_env(dut, seed=42, program_ops=600, budget=4000, script=script)
     offered = []
+    refused = []
     for p in points:
         await env.quiet()
         await env.wait_pc(env.pri, p - 3)
@@ -71,8 +75,10 @@ async def test_csr_write_in_broadcast_cycle(dut):
         k = injection.broadcast
         view = env.ref.tracks["pri"].views.get(k)
         offered.append(bool(view and view.csr_write[0]))
+        refused.append(bool(offered[-1] and not view.csr_wr_ready))
         env.log.info("trap entry at pc %d, broadcast in cycle %d with C = %s, write offered in it: %s", p, k,
                      injection.seen, offered[-1])
         assert injection.ok, injection.row()
+    cover(env.log, REFUSED_POINT, any(refused))
     await env.finish()
     assert any(offered), "no control-register write landed in a broadcast cycle"
