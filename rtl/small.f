@@ -3,6 +3,8 @@ common/pml_ram_ar.sv
 common/pml_sync.sv
 common/pml_reset_sync.sv
 common/pml_async_fifo.sv
+common/pml_ecc_enc.sv
+common/pml_ecc_dec.sv
 chan/pml_irf.sv
 chan/pml_csr.sv
 chan/pml_shadow.sv

@@ -208,4 +208,26 @@ package pml_pkg;
     return check;
   endfunction
 
+  // Extended Hamming code over a held field of any width
+  // Data bit i sits at the i-th Hamming position that is not a power of two,
+  // and the top check bit is the parity of the whole stored word.
+  function automatic int ecc_check_w(input int width);
+    int hamming;
+    hamming = 0;
+    for (int r = 11; r >= 1; r--) begin
+      if ((1 << r) >= width + r + 1) hamming = r;
+    end
+    return hamming + 1;
+  endfunction
+
+  function automatic int unsigned ecc_position(input int unsigned bit_index);
+    int unsigned position;
+    position = 2;
+    for (int unsigned count = 0; count <= bit_index; count++) begin
+      position++;
+      if ((position & (position - 1)) == 0) position++;
+    end
+    return position;
+  endfunction
+
 endpackage
