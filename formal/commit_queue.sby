@@ -6,11 +6,17 @@ timeout 180
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top pml_commit_queue -G WINDOW=3 -G DEPTH=4 -G WIDTH=2 pml_pkg.sv pml_ram_ar.sv pml_commit_queue.sv pml_commit_queue_check.sv
+read_slang -D FORMAL -D SYNTHESIS --top pml_commit_queue -G WINDOW=3 -G DEPTH=4 -G FIELDS_W=2 pml_pkg.sv pml_ram_ar.sv pml_ecc_enc.sv pml_ecc_dec.sv pml_secded_dec.sv pml_secded_correct.sv pml_held_enc.sv pml_held_dec.sv pml_commit_queue.sv pml_commit_queue_check.sv
 prep -top pml_commit_queue
 
 [files]
 ../rtl/pkg/pml_pkg.sv
 ../rtl/common/pml_ram_ar.sv
+../rtl/common/pml_ecc_enc.sv
+../rtl/common/pml_ecc_dec.sv
+../rtl/tcm/pml_secded_dec.sv
+../rtl/commit/pml_secded_correct.sv
+../rtl/commit/pml_held_enc.sv
+../rtl/commit/pml_held_dec.sv
 ../rtl/commit/pml_commit_queue.sv
 pml_commit_queue_check.sv

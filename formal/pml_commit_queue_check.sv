@@ -24,6 +24,7 @@ module pml_commit_queue_check
     input logic             o_valid,
     input logic             i_ready,
     input logic [WIDTH-1:0] o_data,
+    input logic             o_fault,
 
     input logic [COUNT_W-2:0] count_r
 );
@@ -162,6 +163,10 @@ module pml_commit_queue_check
   // Order and window of the tracked entry
   a_track_data :
   assert property (@(posedge i_clk) !i_rst_n || !(track_head && o_valid) || o_data == track_data_r);
+
+  // Check bits of entries written here never report
+  a_no_false_fault :
+  assert property (@(posedge i_clk) !i_rst_n || !o_fault);
   a_track_window :
   assert property (@(posedge i_clk) !i_rst_n || !(track_head && o_valid) || 32'(track_age_r) >= WINDOW);
   a_track_on_time :
@@ -169,48 +174,69 @@ module pml_commit_queue_check
       !i_rst_n || !(track_head && 32'(track_age_r) >= WINDOW && i_permit && !i_safe_state
       && !track_squash) || o_valid);
 `else
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_model_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      32'(count_model_r) <= DEPTH)
   else $error("occupancy %0d above depth", count_model_r);
 
   a_count_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(count_r) == count_model_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      COUNT_W'(count_r) == count_model_r)
   else $error("occupancy %0d, expected %0d", count_r, count_model_r);
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> 32'(count_model_r) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      push |-> 32'(count_model_r) < DEPTH)
   else $error("entry taken into a full queue");
 
   a_ready_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !o_ready && live_r && !safe_seen_r |-> 32'(count_model_r) == DEPTH)
   else $error("ready low with %0d entries", count_model_r);
 
   a_valid_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> count_model_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_valid |-> count_model_r != '0)
   else $error("egress valid from an empty queue");
 
   a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ))
   else $error("egress valid or payload changed before its handshake");
 
   a_safe_shown_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_safe_state |-> o_valid == shown_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_safe_state |-> o_valid == shown_r)
   else $error("safe state presents an entry that was not shown");
 
   a_track_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       track_head && o_valid |-> o_data == track_data_r && 32'(track_age_r) >= WINDOW)
   else $error("head entry out of order or early, age %0d", track_age_r);
 
   a_track_on_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       track_head && 32'(track_age_r) >= WINDOW && i_permit && !i_safe_state && !track_squash
       |-> o_valid)
   else $error("eligible head entry not presented");
+
+  a_no_false_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !o_fault)
+  else $error("held-data fault from an entry written without upsets");
 `endif
 
 endmodule
@@ -232,5 +258,6 @@ bind pml_commit_queue pml_commit_queue_check #(
     .o_valid            (o_valid),
     .i_ready            (i_ready),
     .o_data             (o_data),
+    .o_fault            (o_fault),
     .count_r            (count_r)
 );

@@ -25,6 +25,7 @@ module pml_replay_log_check
     input logic             o_out_valid,
     input logic             i_out_ready,
     input logic [WIDTH-1:0] o_out_data,
+    input logic             o_out_bad,
 
     input logic [PTR_W-1:0] wr_ptr_r,
     input logic [PTR_W-1:0] deliver_ptr_r,
@@ -176,42 +177,64 @@ module pml_replay_log_check
   a_track_data :
   assert property (@(posedge i_clk)
       !i_rst_n || !(track_next && o_out_valid) || o_out_data == track_data_r);
+
+  // Check bits of entries written here never report
+  a_no_false_bad :
+  assert property (@(posedge i_clk) !i_rst_n || !o_out_valid || !o_out_bad);
 `else
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(held_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) 32'(held_r) <= DEPTH)
   else $error("log holds %0d entries, above depth", held_r);
 
   a_count_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(count_r) == held_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      COUNT_W'(count_r) == held_r)
   else $error("occupancy %0d, expected %0d", count_r, held_r);
 
   a_pending_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= held_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) pending_r <= held_r)
   else $error("more entries to deliver than held");
 
   a_free_behind_delivery :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) delivered_pointers <= held_pointers)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      delivered_pointers <= held_pointers)
   else $error("free pointer passed the delivery pointer");
 
   a_pointers_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       COUNT_W'(held_pointers - delivered_pointers) == pending_r)
   else $error("delivery pointer %0d entries short of the model", pending_r);
 
   a_ready_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !o_in_ready && live_r |-> 32'(held_r) == DEPTH)
   else $error("arrival ready low with %0d entries", held_r);
 
   a_present_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_out_valid == (pending_r != '0 && !i_safe_state))
   else $error("presentation valid disagrees with %0d entries to deliver", pending_r);
 
   a_track_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       track_next && o_out_valid |-> o_out_data == track_data_r)
   else $error("presentation out of order");
+
+  a_no_false_bad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_out_valid |-> !o_out_bad)
+  else $error("presented entry flagged bad without upsets");
 `endif
 
 endmodule
@@ -233,6 +256,7 @@ bind pml_replay_log pml_replay_log_check #(
     .o_out_valid        (o_out_valid),
     .i_out_ready        (i_out_ready),
     .o_out_data         (o_out_data),
+    .o_out_bad          (o_out_bad),
     .wr_ptr_r           (wr_ptr_r),
     .deliver_ptr_r      (deliver_ptr_r),
     .free_ptr_r         (free_ptr_r),

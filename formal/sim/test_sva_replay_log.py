@@ -12,7 +12,7 @@ from sva_bench import Run, start
 async def random_traffic(dut):
     rng = random.Random(cocotb.RANDOM_SEED)
     window = int(dut.WINDOW.value)
-    width = int(dut.WIDTH.value)
+    width = int(dut.FIELDS_W.value)
     run = Run(dut, f"replay log, window {window}, depth {int(dut.DEPTH.value)}")
 
     # Idle inputs before reset ends

@@ -86,7 +86,8 @@ module pml_commit
 
   localparam int ADDR_CH_W = AXI_ADDR_CH_W;
   localparam int LANES = AXI_DATA_W / TCM_DATA_W;
-  localparam int W_CH_W = AXI_DATA_W + LANES * TCM_CHECK_W + AXI_STRB_W + 1;
+  localparam int W_FIELDS_W = AXI_STRB_W + 1;
+  localparam int LEN_STORE_W = AXI_LEN_W + ecc_check_w(AXI_LEN_W);
   localparam int BURST_PTR_W = $clog2(DEPTH);
   localparam int BURST_COUNT_W = BURST_PTR_W + 1;
 
@@ -107,10 +108,9 @@ module pml_commit
   } addr_ch_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]             data;
-    logic [LANES-1:0][TCM_CHECK_W-1:0] check;
-    logic [AXI_STRB_W-1:0]             strb;
-    logic                              last;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+    logic [AXI_DATA_W-1:0] data;
   } w_ch_t;
 
   addr_ch_t                     aw_in;
@@ -119,8 +119,16 @@ module pml_commit
   addr_ch_t                     ar_out;
   w_ch_t                        w_in;
   w_ch_t                        w_out;
-  logic     [   AXI_DATA_W-1:0] w_data;
-  logic                         w_uncorrectable;
+  logic                         w_lane_bad;
+  logic                         w_field_bad;
+  logic                         aw_lane_bad;
+  logic                         aw_field_bad;
+  logic                         ar_lane_bad;
+  logic                         ar_field_bad;
+  logic                         burst_len_lane_bad;
+  logic                         aw_fault;
+  logic                         w_fault;
+  logic                         ar_fault;
   logic                         uncorrectable_r;
 
   logic                         aw_permit;
@@ -143,7 +151,12 @@ module pml_commit
   logic     [BURST_COUNT_W-1:0] burst_count_r;
   logic     [BURST_COUNT_W-1:0] burst_count_nxt;
   logic                         burst_room_r;
+  logic     [  LEN_STORE_W-1:0] burst_len_in;
+  logic     [  LEN_STORE_W-1:0] burst_len_word;
   logic     [    AXI_LEN_W-1:0] burst_len;
+  logic                         burst_len_bad;
+  logic                         burst_fault;
+  logic     [    AXI_LEN_W-1:0] beat_len;
   logic                         burst_done;
 
   // W burst in progress on the egress
@@ -151,6 +164,7 @@ module pml_commit
   logic     [    AXI_LEN_W-1:0] beat_r;
   logic                         pad_valid;
   logic                         w_accept;
+  logic                         w_counted_last;
 
   // Transactions issued and not yet answered
   logic     [     ISSUED_W-1:0] write_issued_r;
@@ -188,21 +202,17 @@ module pml_commit
           qos: i_axi_arqos
       };
 
-  // Add check bits to each 64-bit lane of write data
-  always_comb begin
-    w_in = '{data: i_axi_wdata, check: '0, strb: i_axi_wstrb, last: i_axi_wlast};
-    for (int lane = 0; lane < LANES; lane++) begin
-      w_in.check[lane] = secded_check(i_axi_wdata[lane*TCM_DATA_W+:TCM_DATA_W]);
-    end
-  end
+  assign w_in = '{strb: i_axi_wstrb, last: i_axi_wlast, data: i_axi_wdata};
 
   // AW queue
   assign aw_permit = burst_room_r & write_room_r;
 
   pml_commit_queue #(
-      .WINDOW(WINDOW),
-      .WIDTH (ADDR_CH_W),
-      .DEPTH (DEPTH)
+      .WINDOW  (WINDOW),
+      .LANES   (0),
+      .FIELDS_W(ADDR_CH_W),
+      .DEPTH   (DEPTH),
+      .HOLD_BAD(1'b1)
   ) u_aw (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -216,6 +226,9 @@ module pml_commit
       .o_valid            (aw_valid),
       .i_ready            (i_m_axi_awready),
       .o_data             (aw_out),
+      .o_lane_bad         (aw_lane_bad),
+      .o_field_bad        (aw_field_bad),
+      .o_fault            (aw_fault),
       .o_shown            (aw_shown),
       .o_empty            (aw_empty)
   );
@@ -228,9 +241,11 @@ module pml_commit
   assign w_permit = burst_any_r | aw_new;
 
   pml_commit_queue #(
-      .WINDOW(WINDOW),
-      .WIDTH (W_CH_W),
-      .DEPTH (DEPTH)
+      .WINDOW  (WINDOW),
+      .LANES   (LANES),
+      .FIELDS_W(W_FIELDS_W),
+      .DEPTH   (DEPTH),
+      .HOLD_BAD(1'b0)
   ) u_w (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -244,6 +259,9 @@ module pml_commit
       .o_valid            (w_queue_valid),
       .i_ready            (i_m_axi_wready),
       .o_data             (w_out),
+      .o_lane_bad         (w_lane_bad),
+      .o_field_bad        (w_field_bad),
+      .o_fault            (w_fault),
       .o_shown            (w_shown),
       .o_empty            (w_empty)
   );
@@ -252,9 +270,11 @@ module pml_commit
   assign ar_permit = read_room_r;
 
   pml_commit_queue #(
-      .WINDOW(WINDOW),
-      .WIDTH (ADDR_CH_W),
-      .DEPTH (DEPTH)
+      .WINDOW  (WINDOW),
+      .LANES   (0),
+      .FIELDS_W(ADDR_CH_W),
+      .DEPTH   (DEPTH),
+      .HOLD_BAD(1'b1)
   ) u_ar (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -268,6 +288,9 @@ module pml_commit
       .o_valid            (ar_valid),
       .i_ready            (i_m_axi_arready),
       .o_data             (ar_out),
+      .o_lane_bad         (ar_lane_bad),
+      .o_field_bad        (ar_field_bad),
+      .o_fault            (ar_fault),
       .o_shown            (ar_shown),
       .o_empty            (ar_empty)
   );
@@ -275,8 +298,16 @@ module pml_commit
   assign ar_new = ar_valid & ~ar_shown;
 
   // Burst lengths of presented AWs
+  pml_held_enc #(
+      .LANES   (0),
+      .FIELDS_W(AXI_LEN_W)
+  ) u_burst_enc (
+      .i_data(aw_out.len),
+      .o_word(burst_len_in)
+  );
+
   pml_ram_ar #(
-      .WIDTH (AXI_LEN_W),
+      .WIDTH (LEN_STORE_W),
       .DEPTH (DEPTH),
       .READS (1),
       .WRITES(1)
@@ -284,32 +315,42 @@ module pml_commit
       .i_clk    (i_clk),
       .i_wr_en  (aw_new),
       .i_wr_addr(burst_wr_ptr_r),
-      .i_wr_data(aw_out.len),
+      .i_wr_data(burst_len_in),
       .i_rd_addr(burst_rd_ptr_r),
-      .o_rd_data(burst_len)
+      .o_rd_data(burst_len_word)
   );
 
-  // Correct the held write data on its way out
-  // A beat with an uncorrectable lane leaves with no strobes, so the bad data
-  // writes nothing while the coordinator escalates.
-  pml_secded_correct #(
-      .LANES(LANES)
-  ) u_w_correct (
-      .i_data         (w_out.data),
-      .i_check        (w_out.check),
-      .o_data         (w_data),
-      .o_uncorrectable(w_uncorrectable)
+  pml_held_dec #(
+      .LANES   (0),
+      .FIELDS_W(AXI_LEN_W)
+  ) u_burst_dec (
+      .i_word     (burst_len_word),
+      .o_data     (burst_len),
+      .o_lane_bad (burst_len_lane_bad),
+      .o_field_bad(burst_len_bad)
   );
 
+  assign burst_fault = burst_any_r & burst_len_bad;
+
+  // The address queues hold a bad entry back, and the lengths have no lanes
+  logic unused_bad;
+  assign unused_bad = ^{aw_lane_bad, aw_field_bad, ar_lane_bad, ar_field_bad, burst_len_lane_bad};
+
+  // Report uncorrectable held entries to the coordinator
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       uncorrectable_r <= 1'b0;
     end else begin
-      uncorrectable_r <= w_queue_valid & i_m_axi_wready & w_uncorrectable;
+      uncorrectable_r <= aw_fault | w_fault | ar_fault | burst_fault;
     end
   end
 
   assign o_uncorrectable = uncorrectable_r;
+
+  // Count the last beat of the burst on the egress
+  // With no burst begun the beat belongs to the AW presented in this cycle.
+  assign beat_len = burst_any_r ? burst_len : aw_out.len;
+  assign w_counted_last = (beat_r == beat_len);
 
   // Pad the begun bursts with empty beats in the safe state
   // The presented queue beat, if any, stays until accepted, and the pad
@@ -319,15 +360,16 @@ module pml_commit
   assign o_m_axi_wvalid = w_queue_valid | pad_valid;
   assign w_accept = o_m_axi_wvalid & i_m_axi_wready;
 
+  // A bad beat writes nothing, and a bad WLAST is replaced by the count
   always_comb begin
     if (pad_valid) begin
       o_m_axi_wdata = '0;
       o_m_axi_wstrb = '0;
-      o_m_axi_wlast = (beat_r == burst_len);
+      o_m_axi_wlast = w_counted_last;
     end else begin
-      o_m_axi_wdata = w_data;
-      o_m_axi_wstrb = w_uncorrectable ? '0 : w_out.strb;
-      o_m_axi_wlast = w_out.last;
+      o_m_axi_wdata = w_out.data;
+      o_m_axi_wstrb = (w_lane_bad | w_field_bad) ? '0 : w_out.strb;
+      o_m_axi_wlast = w_field_bad ? w_counted_last : w_out.last;
     end
   end
 
@@ -408,6 +450,18 @@ module pml_commit
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   logic [31:0] aw_presented_r;
   logic [31:0] w_started_r;
   logic        w_open_r;
@@ -428,54 +482,64 @@ module pml_commit
   end
 
   a_awvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_m_axi_awvalid && !i_m_axi_awready |=> o_m_axi_awvalid && $stable(
       aw_out
   ))
   else $error("egress AW dropped or changed before its handshake");
 
   a_wvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid && $stable(
       {o_m_axi_wdata, o_m_axi_wstrb, o_m_axi_wlast}
   ))
   else $error("egress W dropped or changed before its handshake");
 
   a_arvalid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_m_axi_arvalid && !i_m_axi_arready |=> o_m_axi_arvalid && $stable(
       ar_out
   ))
   else $error("egress AR dropped or changed before its handshake");
 
   a_w_after_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_m_axi_wvalid && !w_open_r |-> w_started_r < aw_presented_r + 32'(aw_new))
   else $error("first W beat of a burst presented before its AW");
 
   a_burst_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(burst_count_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    32'(burst_count_r) <= DEPTH)
   else $error("begun bursts %0d above %0d", burst_count_r, DEPTH);
 
   a_open_has_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_open_r |-> burst_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    w_open_r |-> burst_count_r != '0)
   else $error("W burst open with no presented AW");
 
   a_no_new_aw_safe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_safe_state |-> !aw_new && !ar_new)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_safe_state |-> !aw_new && !ar_new)
   else $error("new egress address presented in the safe state");
 
+  a_bad_beat_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_m_axi_wvalid && !pad_valid && (w_lane_bad || w_field_bad) |-> o_m_axi_wstrb == '0)
+  else $error("uncorrectable W beat leaves with strobes");
+
   a_pad_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     pad_valid |-> o_m_axi_wstrb == '0 && o_m_axi_wdata == '0)
   else $error("pad beat carries data");
 
   a_write_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> write_issued_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    b_done |-> write_issued_r != '0)
   else $error("B response with no write outstanding");
 
   a_read_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_done |-> read_issued_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    r_done |-> read_issued_r != '0)
   else $error("last R beat with no read outstanding");
 `endif
 

@@ -4,8 +4,11 @@ module pml_commit_queue
   import pml_pkg::*;
 #(
     parameter int WINDOW = 8,
-    parameter int WIDTH = 64,
+    parameter int LANES = 0,
+    parameter int FIELDS_W = 64,
     parameter int DEPTH = 16,
+    parameter bit HOLD_BAD = 1'b1,
+    localparam int WIDTH = LANES * TCM_DATA_W + FIELDS_W,
     localparam int PTR_W = $clog2(DEPTH),
     localparam int COUNT_W = PTR_W + 1,
     localparam int SQUASH_W = $clog2(WINDOW + 1)
@@ -25,6 +28,9 @@ module pml_commit_queue
     output logic             o_valid,
     input  logic             i_ready,
     output logic [WIDTH-1:0] o_data,
+    output logic             o_lane_bad,
+    output logic             o_field_bad,
+    output logic             o_fault,
     output logic             o_shown,
     output logic             o_empty
 );
@@ -57,6 +63,23 @@ module pml_commit_queue
   logic                push;
   logic                pop;
 
+  // Stored entries with their check bits
+  localparam int STORE_W = LANES * TCM_CODE_W + FIELDS_W + ecc_check_w(FIELDS_W);
+
+  logic [STORE_W-1:0]              word_in;
+  logic [        1:0][  PTR_W-1:0] rd_addr;
+  logic [        1:0][STORE_W-1:0] word_out;
+  logic [        1:0][  WIDTH-1:0] entry_data;
+  logic [        1:0]              entry_lane_bad;
+  logic [        1:0]              entry_field_bad;
+  logic                            entry_keep;
+  logic                            head_bad;
+
+  // Egress register, the decoded head
+  logic [  WIDTH-1:0]              head_data_r;
+  logic                            head_lane_bad_r;
+  logic                            head_field_bad_r;
+
   // Decode the discarded cycles of a broadcast
   for (genvar age = 1; age <= WINDOW; age++) begin : g_discard
     assign discard[age] = i_rollback_valid & (i_rollback_distance >= DIST_W'(age));
@@ -82,8 +105,12 @@ module pml_commit_queue
   // unless a full-window broadcast discards it in that same cycle.
   assign commit_in = monitor_r[WINDOW] & ~full_gate;
   assign avail = (committed_r != '0) | commit_in;
-  assign o_valid = shown_r | (avail & i_permit & ~i_safe_state);
+  assign head_bad = head_lane_bad_r | head_field_bad_r;
+  assign o_valid = shown_r | (avail & i_permit & ~i_safe_state & ~(HOLD_BAD & head_bad));
   assign pop = o_valid & i_ready;
+
+  // A bad head is reported until the safe state drops it
+  assign o_fault = avail & head_bad & ~shown_r & ~i_safe_state;
 
   assign shown_nxt = o_valid & ~i_ready;
 
@@ -141,32 +168,91 @@ module pml_commit_queue
   end
 
   // Entry storage
+  pml_held_enc #(
+      .LANES   (LANES),
+      .FIELDS_W(FIELDS_W)
+  ) u_enc (
+      .i_data(i_data),
+      .o_word(word_in)
+  );
+
+  assign rd_addr[0] = rd_ptr_r;
+  assign rd_addr[1] = rd_ptr_r + PTR_W'(1);
+
   pml_ram_ar #(
-      .WIDTH (WIDTH),
+      .WIDTH (STORE_W),
       .DEPTH (DEPTH),
-      .READS (1),
+      .READS (2),
       .WRITES(1)
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (push),
       .i_wr_addr(wr_ptr_r),
-      .i_wr_data(i_data),
-      .i_rd_addr(rd_ptr_r),
-      .o_rd_data(o_data)
+      .i_wr_data(word_in),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(word_out)
   );
 
+  // Decode the head and the entry behind it
+  for (genvar port = 0; port < 2; port++) begin : g_dec
+    pml_held_dec #(
+        .LANES   (LANES),
+        .FIELDS_W(FIELDS_W)
+    ) u_dec (
+        .i_word     (word_out[port]),
+        .o_data     (entry_data[port]),
+        .o_lane_bad (entry_lane_bad[port]),
+        .o_field_bad(entry_field_bad[port])
+    );
+  end
+
+  // Load the entry presented next cycle
+  // The register is reloaded every cycle, so an upset in it lasts one cycle,
+  // and it needs no reset because an entry is loaded at least a cycle before
+  // it can be presented. A presented entry whose stored copy has gone bad
+  // keeps the payload already on the egress.
+  assign entry_keep = shown_nxt & (entry_lane_bad[0] | entry_field_bad[0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!entry_keep) begin
+      head_data_r      <= entry_data[pop];
+      head_lane_bad_r  <= entry_lane_bad[pop];
+      head_field_bad_r <= entry_field_bad[pop];
+    end
+  end
+
+  assign o_data = head_data_r;
+  assign o_lane_bad = head_lane_bad_r;
+  assign o_field_bad = head_field_bad_r;
   assign o_ready = ready_r;
   assign o_shown = shown_r;
   assign o_empty = (count_r == '0);
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   if (DEPTH != (1 << PTR_W)) begin : g_depth_check
     $error("queue depth %0d is not a power of two", DEPTH);
   end
 
   if (DEPTH < WINDOW + 1) begin : g_window_check
     $error("queue depth %0d below window %0d plus one", DEPTH, WINDOW);
+  end
+
+  // The egress register reads an entry one cycle after its write at the earliest
+  if (WINDOW < 2) begin : g_lookahead_check
+    $error("window %0d too short for the egress register", WINDOW);
   end
 
   // Cycle stamps kept for checking only
@@ -185,15 +271,15 @@ module pml_commit_queue
   end
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) 32'(count_r) <= DEPTH)
   else $error("queue occupancy %0d above depth %0d", count_r, DEPTH);
 
   a_committed_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) committed_r <= count_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) committed_r <= count_r)
   else $error("committed count %0d above occupancy %0d", committed_r, count_r);
 
   a_uncommitted_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_safe_state)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || i_safe_state)
     32'(count_r - committed_r) == 32'($countones(
       monitor_r
   )))
@@ -207,24 +293,36 @@ module pml_commit_queue
     );
 
   a_no_push_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> 32'(count_r) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    push |-> 32'(count_r) < DEPTH)
   else $error("entry taken into a full queue");
 
   a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_valid && !i_ready |=> o_valid)
   else $error("egress valid dropped before its handshake");
 
   a_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(o_data))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_valid && !i_ready |=> $stable(
+      o_data
+  ))
   else $error("egress payload changed before its handshake");
 
   a_window_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     pop |-> cycle_r - stamp_r[rd_ptr_r] >= 32'(WINDOW))
   else $error("entry left %0d cycles after its handshake", cycle_r - stamp_r[rd_ptr_r]);
 
+  if (HOLD_BAD) begin : g_hold_check
+    a_bad_held_back :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_valid && !shown_r |-> !head_bad)
+    else $error("uncorrectable entry presented");
+  end
+
   a_valid_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_valid |-> count_r != '0)
   else $error("egress valid from an empty queue");
 `endif
 

@@ -52,11 +52,10 @@ module pml_replay
   localparam int LANES = AXI_DATA_W / TCM_DATA_W;
 
   typedef struct packed {
-    logic [AXI_ID_W-1:0]               id;
-    logic [AXI_DATA_W-1:0]             data;
-    logic [LANES-1:0][TCM_CHECK_W-1:0] check;
-    logic [AXI_RESP_W-1:0]             resp;
-    logic                              last;
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_RESP_W-1:0] resp;
+    logic                  last;
+    logic [AXI_DATA_W-1:0] data;
   } r_entry_t;
 
   typedef struct packed {
@@ -64,7 +63,7 @@ module pml_replay
     logic [AXI_RESP_W-1:0] resp;
   } b_entry_t;
 
-  localparam int R_W = $bits(r_entry_t);
+  localparam int R_FIELDS_W = $bits(r_entry_t) - AXI_DATA_W;
   localparam int B_W = $bits(b_entry_t);
 
   r_entry_t r_in;
@@ -72,26 +71,25 @@ module pml_replay
   b_entry_t b_in;
   b_entry_t b_out;
   logic     r_uncorrectable;
+  logic     b_bad;
+  logic     b_fault;
+  logic     irq_bad;
+  logic     irq_fault;
   logic     uncorrectable_r;
 
-  // R log, with check bits on each 64-bit lane of read data
-  always_comb begin
-    r_in = '{
-        id: i_m_axi_rid,
-        data: i_m_axi_rdata,
-        check: '0,
-        resp: i_m_axi_rresp,
-        last: i_m_axi_rlast
-    };
-    for (int lane = 0; lane < LANES; lane++) begin
-      r_in.check[lane] = secded_check(i_m_axi_rdata[lane*TCM_DATA_W+:TCM_DATA_W]);
-    end
-  end
+  // R log
+  assign r_in = '{
+          id: i_m_axi_rid,
+          resp: i_m_axi_rresp,
+          last: i_m_axi_rlast,
+          data: i_m_axi_rdata
+      };
 
   pml_replay_log #(
-      .WINDOW(WINDOW),
-      .WIDTH (R_W),
-      .DEPTH (R_DEPTH)
+      .WINDOW  (WINDOW),
+      .LANES   (LANES),
+      .FIELDS_W(R_FIELDS_W),
+      .DEPTH   (R_DEPTH)
   ) u_r (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -104,31 +102,12 @@ module pml_replay
       .i_in_data          (r_in),
       .o_out_valid        (o_axi_rvalid),
       .i_out_ready        (i_axi_rready),
-      .o_out_data         (r_out)
+      .o_out_data         (r_out),
+      .o_out_bad          (r_uncorrectable)
   );
 
   assign o_axi_rid = r_out.id;
-
-  // Correct the held read data on its way out
-  pml_secded_correct #(
-      .LANES(LANES)
-  ) u_r_correct (
-      .i_data         (r_out.data),
-      .i_check        (r_out.check),
-      .o_data         (o_axi_rdata),
-      .o_uncorrectable(r_uncorrectable)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      uncorrectable_r <= 1'b0;
-    end else begin
-      uncorrectable_r <= o_axi_rvalid & i_axi_rready & ~i_rollback_valid & ~i_hold &
-          r_uncorrectable;
-    end
-  end
-
-  assign o_uncorrectable = uncorrectable_r;
+  assign o_axi_rdata = r_out.data;
   assign o_axi_rresp = r_out.resp;
   assign o_axi_rlast = r_out.last;
 
@@ -136,9 +115,10 @@ module pml_replay
   assign b_in = '{id: i_m_axi_bid, resp: i_m_axi_bresp};
 
   pml_replay_log #(
-      .WINDOW(WINDOW),
-      .WIDTH (B_W),
-      .DEPTH (B_DEPTH)
+      .WINDOW  (WINDOW),
+      .LANES   (0),
+      .FIELDS_W(B_W),
+      .DEPTH   (B_DEPTH)
   ) u_b (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -151,7 +131,8 @@ module pml_replay
       .i_in_data          (b_in),
       .o_out_valid        (o_axi_bvalid),
       .i_out_ready        (i_axi_bready),
-      .o_out_data         (b_out)
+      .o_out_data         (b_out),
+      .o_out_bad          (b_bad)
   );
 
   assign o_axi_bid   = b_out.id;
@@ -159,9 +140,10 @@ module pml_replay
 
   // Interrupt log
   pml_replay_log #(
-      .WINDOW(WINDOW),
-      .WIDTH (IRQ_ID_W),
-      .DEPTH (IRQ_DEPTH)
+      .WINDOW  (WINDOW),
+      .LANES   (0),
+      .FIELDS_W(IRQ_ID_W),
+      .DEPTH   (IRQ_DEPTH)
   ) u_irq (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -174,23 +156,51 @@ module pml_replay
       .i_in_data          (i_irq_id),
       .o_out_valid        (o_irq_valid),
       .i_out_ready        (i_irq_ack),
-      .o_out_data         (o_irq_id)
+      .o_out_data         (o_irq_id),
+      .o_out_bad          (irq_bad)
   );
+
+  // Report each delivery of an uncorrectable entry
+  assign b_fault   = o_axi_bvalid & i_axi_bready & ~i_rollback_valid & ~i_hold & b_bad;
+  assign irq_fault = o_irq_valid & i_irq_ack & ~i_rollback_valid & ~i_hold & irq_bad;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uncorrectable_r <= 1'b0;
+    end else begin
+      uncorrectable_r <= o_axi_rvalid & i_axi_rready & ~i_rollback_valid & ~i_hold &
+          r_uncorrectable | b_fault | irq_fault;
+    end
+  end
+
+  assign o_uncorrectable = uncorrectable_r;
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_distance_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_rollback_valid |-> i_rollback_distance != '0 && 32'(i_rollback_distance) <= WINDOW)
   else $error("rollback distance %0d outside 1 to %0d", i_rollback_distance, WINDOW);
 
   a_nothing_in_safe_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_safe_state |-> !o_axi_rvalid && !o_axi_bvalid && !o_irq_valid)
   else $error("presentation to the core in the safe state");
 
   a_drain_in_safe_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $past(
       i_safe_state
   ) && i_safe_state |-> o_m_axi_rready && o_m_axi_bready && o_irq_ready)
   else $error("SoC-side ready low in the safe state");

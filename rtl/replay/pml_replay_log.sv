@@ -4,8 +4,10 @@ module pml_replay_log
   import pml_pkg::*;
 #(
     parameter  int WINDOW   = 8,
-    parameter  int WIDTH    = 64,
+    parameter  int LANES    = 0,
+    parameter  int FIELDS_W  = 64,
     parameter  int DEPTH    = 16,
+    localparam int WIDTH    = LANES * TCM_DATA_W + FIELDS_W,
     localparam int PTR_W    = $clog2(DEPTH),
     localparam int COUNT_W  = PTR_W + 1,
     localparam int REWIND_W = $clog2(WINDOW + 1)
@@ -24,7 +26,8 @@ module pml_replay_log
 
     output logic             o_out_valid,
     input  logic             i_out_ready,
-    output logic [WIDTH-1:0] o_out_data
+    output logic [WIDTH-1:0] o_out_data,
+    output logic             o_out_bad
 );
 
   // Pointers carry a wrap bit
@@ -47,6 +50,14 @@ module pml_replay_log
   logic                accept;
   logic                deliver;
   logic                free;
+
+  // Stored entries with their check bits
+  localparam int STORE_W = LANES * TCM_CODE_W + FIELDS_W + ecc_check_w(FIELDS_W);
+
+  logic [STORE_W-1:0] word_in;
+  logic [STORE_W-1:0] word_out;
+  logic               out_lane_bad;
+  logic               out_field_bad;
 
   // Decode the discarded cycles of a broadcast
   for (genvar age = 1; age <= WINDOW; age++) begin : g_discard
@@ -105,8 +116,16 @@ module pml_replay_log
   end
 
   // Entry storage
+  pml_held_enc #(
+      .LANES   (LANES),
+      .FIELDS_W(FIELDS_W)
+  ) u_enc (
+      .i_data(i_in_data),
+      .o_word(word_in)
+  );
+
   pml_ram_ar #(
-      .WIDTH (WIDTH),
+      .WIDTH (STORE_W),
       .DEPTH (DEPTH),
       .READS (1),
       .WRITES(1)
@@ -114,15 +133,40 @@ module pml_replay_log
       .i_clk    (i_clk),
       .i_wr_en  (accept),
       .i_wr_addr(wr_ptr_r[PTR_W-1:0]),
-      .i_wr_data(i_in_data),
+      .i_wr_data(word_in),
       .i_rd_addr(deliver_ptr_r[PTR_W-1:0]),
-      .o_rd_data(o_out_data)
+      .o_rd_data(word_out)
   );
+
+  // Correct the presented entry
+  pml_held_dec #(
+      .LANES   (LANES),
+      .FIELDS_W(FIELDS_W)
+  ) u_dec (
+      .i_word     (word_out),
+      .o_data     (o_out_data),
+      .o_lane_bad (out_lane_bad),
+      .o_field_bad(out_field_bad)
+  );
+
+  assign o_out_bad  = out_lane_bad | out_field_bad;
 
   assign o_in_ready = ready_r;
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   if (DEPTH != (1 << PTR_W)) begin : g_depth_check
     $error("log depth %0d is not a power of two", DEPTH);
   end
@@ -134,45 +178,47 @@ module pml_replay_log
   assign delivered = deliver_ptr_r - free_ptr_r;
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) 32'(count_r) <= DEPTH)
   else $error("log occupancy %0d above depth %0d", count_r, DEPTH);
 
   a_count_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == held)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) count_r == held)
   else $error("log occupancy %0d differs from pointers %0d", count_r, held);
 
   a_free_behind_delivery :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) delivered <= held)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) delivered <= held)
   else $error("delivery pointer beyond write pointer");
 
   a_delivered_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(delivered) == 32'($countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    32'(delivered) == 32'($countones(
       monitor_r
   )))
   else
     $error("delivered entries %0d differ from monitor count %0d", delivered, $countones(monitor_r));
 
   a_no_accept_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> 32'(count_r) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    accept |-> 32'(count_r) < DEPTH)
   else $error("arrival taken into a full log");
 
   a_ready_only_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     !o_in_ready |-> 32'(count_r) == DEPTH || $past(
       !i_rst_n
   ))
   else $error("arrival ready low with room in the log");
 
   a_presentation_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_out_valid && !i_out_ready && !i_rollback_valid && !i_safe_state
-    |=> i_safe_state || (o_out_valid && $stable(
+    |=> i_safe_state || (o_out_valid && ($stable(
       o_out_data
-  )))
+  ) || o_out_bad)))
   else $error("presentation dropped or changed before its handshake");
 
   a_hold_no_delivery :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !deliver)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_hold |-> !deliver)
   else $error("delivery counted while held");
 `endif
 

@@ -10,7 +10,8 @@ class Entry:
         self.payload = payload
         self.cycle = cycle
         self.shown = False
-        self.double = False
+        self.bad = False
+        self.field_bad = False
 
 
 class CommitModel:
@@ -22,6 +23,12 @@ class CommitModel:
     of cycles k - C .. k - 1, the first W beat of a burst waits for its AW, and
     the safe state keeps only what is already presented and pads every begun
     burst with empty beats.
+
+    Held-data protection: an AW or AR entry marked bad is never presented, a
+    bad W beat leaves with no strobes and, when its strobe and WLAST codeword
+    is bad, with WLAST counted from the burst length. Each bad entry is found
+    in every cycle in which it is the committed, unpresented head outside the
+    safe state, and a bad burst length while its burst is the oldest begun.
     """
 
     def __init__(self, window, depth, data_w):
@@ -33,6 +40,7 @@ class CommitModel:
     def reset(self):
         self.queues = {name: deque() for name in ("aw", "w", "ar")}
         self.lengths = deque()
+        self.length_bad = deque()
         self.bursts_presented = 0
         self.w_started = 0
         self.w_open = False
@@ -62,9 +70,30 @@ class CommitModel:
             return head.payload
         if safe or not room:
             return None
-        if self._eligible(head, cycle, gate):
+        if self._eligible(head, cycle, gate) and not head.bad:
             return head.payload
         return None
+
+    def _counted_last(self, aw):
+        length = self.lengths[0] if self.lengths else aw[2]
+        return int(self.beat == length)
+
+    def _beat(self, entry, aw):
+        if not entry.bad:
+            return entry.payload
+        data, _, last = entry.payload
+        if entry.field_bad:
+            last = self._counted_last(aw)
+        return (data, 0, last)
+
+    def _fault(self, cycle, gate, safe):
+        found = bool(self.length_bad) and self.length_bad[0]
+        if safe:
+            return found
+        for queue in self.queues.values():
+            if queue and queue[0].bad and not queue[0].shown:
+                found |= self._eligible(queue[0], cycle, gate)
+        return found
 
     def expect(self, cycle, rollback, distance, safe):
         """Egress presentations of this cycle: payload tuples or None."""
@@ -79,15 +108,16 @@ class CommitModel:
         pad = False
         queue = self.queues["w"]
         if queue and queue[0].shown:
-            w = queue[0].payload
+            w = self._beat(queue[0], aw)
         elif safe:
             if self.lengths:
                 pad = True
                 w = (0, 0, int(self.beat == self.lengths[0]))
         elif queue and self._eligible(queue[0], cycle, gate):
             if self.w_open or self.bursts_presented + int(aw_new) > self.w_started:
-                w = queue[0].payload
-        return {"aw": aw, "w": w, "ar": ar, "aw_new": aw_new, "pad": pad}
+                w = self._beat(queue[0], aw)
+        return {"aw": aw, "w": w, "ar": ar, "aw_new": aw_new, "pad": pad,
+                "fault": self._fault(cycle, gate, safe)}
 
     def update(self, cycle, expected, pushes, egress_ready, rollback, distance, safe,
                b_done, r_done):
@@ -105,6 +135,7 @@ class CommitModel:
             if not head.shown:
                 if name == "aw":
                     self.lengths.append(head.payload[2])
+                    self.length_bad.append(False)
                     self.bursts_presented += 1
                     self.write_issued += 1
                 else:
@@ -127,9 +158,10 @@ class CommitModel:
                 else:
                     head = queue.popleft()
                     self.latencies["w"].append(cycle - head.cycle)
-                    self.sent["w"].append(head.payload)
+                    self.sent["w"].append(expected["w"])
                 if expected["w"][2]:
                     self.lengths.popleft()
+                    self.length_bad.popleft()
                     self.beat = 0
                     self.w_open = False
                 else:

@@ -1,7 +1,11 @@
 ../../../rtl/pkg/pml_pkg.sv
 ../../../rtl/common/pml_ram_ar.sv
 ../../../rtl/tcm/pml_secded_dec.sv
+../../../rtl/common/pml_ecc_enc.sv
+../../../rtl/common/pml_ecc_dec.sv
 ../../../rtl/commit/pml_secded_correct.sv
+../../../rtl/commit/pml_held_enc.sv
+../../../rtl/commit/pml_held_dec.sv
 ../../../rtl/commit/pml_commit_queue.sv
 ../../../rtl/commit/pml_commit.sv
 ../../../rtl/replay/pml_replay_log.sv

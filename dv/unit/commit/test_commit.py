@@ -8,6 +8,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from commit_model import CommitModel
 from core_driver import CoreDriver, random_reads, random_writes
+from held_code import ADDR, LENGTH, w_layout
+from pmltb.cover import cover
 
 CLOCK_PS = 2500
 ADDR_FIELDS = ("id", "addr", "len", "size", "burst", "lock", "cache", "prot", "qos")
@@ -179,9 +181,7 @@ class CommitBench:
         self.trace.append((cycle, {k: v is not None and egress_ready[k] for k, v in seen.items()},
                            expected["pad"]))
 
-        queue = model.queues["w"]
-        self.uncorrectable_next = (expected["w"] is not None and egress_ready["w"]
-                                   and not expected["pad"] and queue[0].double)
+        self.uncorrectable_next = expected["fault"]
         taken = model.update(cycle, expected, offers, egress_ready, rollback, distance, self.safe,
                              b_done, r_done)
         if self.driver:
@@ -465,42 +465,269 @@ async def test_reset_in_flight(dut):
     assert first["aw"][0] == bench.window
 
 
+# Held-data protection
+
+class HeldStore:
+    """Stored entries of one commit structure, written from outside the design."""
+
+    def __init__(self, bench, name):
+        self.bench = bench
+        self.name = name
+        dut = bench.dut
+        if name == "len":
+            self.ram = dut.u_burst.mem_r
+            self.pointer = dut.burst_rd_ptr_r
+            self.layout = LENGTH
+        else:
+            queue = getattr(dut, f"u_{name}")
+            self.ram = queue.u_ram.mem_r
+            self.pointer = queue.rd_ptr_r
+            self.layout = w_layout(bench.data_w) if name == "w" else ADDR
+
+    def held(self):
+        model = self.bench.model
+        if self.name == "len":
+            return list(model.lengths)
+        return list(model.queues[self.name])
+
+    def values(self, item):
+        if self.name == "len":
+            return {"len": item}
+        if self.name == "w":
+            data, strb, last = item.payload
+            return {"data": data, "strb": strb, "last": last}
+        return dict(zip(ADDR_FIELDS, item.payload))
+
+    def row(self, offset):
+        return (int(self.pointer.value) + offset) % self.bench.depth
+
+    def check_stored(self, offset):
+        """The stored word is the entry with the check bits of the specification."""
+        item = self.held()[offset]
+        stored = int(self.ram[self.row(offset)].value)
+        expected = self.layout.pack(self.values(item))
+        assert stored == expected, (f"{self.name} entry {offset}: stored {stored:#x}, "
+                                    f"expected {expected:#x}")
+
+    def flip(self, offset, mask, check=True):
+        """Deposit flips into an entry and mark what the model must then see."""
+        if check:
+            self.check_stored(offset)
+        row = self.row(offset)
+        self.ram[row].value = int(self.ram[row].value) ^ mask
+        if bin(mask).count("1") < 2:
+            return
+        model = self.bench.model
+        if self.name == "len":
+            model.lengths[offset] ^= mask & 0xFF
+            model.length_bad[offset] = True
+            # The length in use is decoded straight from storage, so the
+            # finding falls in this cycle
+            if offset == 0:
+                self.bench.uncorrectable_next = True
+            return
+        entry = model.queues[self.name][offset]
+        if entry.shown:
+            return
+        entry.bad = True
+        if self.name == "w":
+            lane_bits = (1 << self.bench.data_w) - 1
+            if mask & lane_bits:
+                data, strb, last = entry.payload
+                entry.payload = (data ^ (mask & lane_bits), strb, last)
+            else:
+                entry.field_bad = True
+
+
+async def upset_reset(bench):
+    await bench.reset(3)
+    bench.safe = False
+
+
+async def upset_finish(bench, limit=400):
+    """Enter the safe state and wait for o_idle."""
+    bench.safe = True
+    bench.driver.stalled = True
+    bench.egress_rate = {"aw": 1.0, "w": 1.0, "ar": 1.0}
+    bench.response_rate = 1.0
+    for _ in range(limit):
+        await bench.step()
+        if int(bench.dut.o_idle.value):
+            return
+    raise AssertionError("o_idle never rose in the safe state")
+
+
 @cocotb.test()
-async def test_upset_correction(dut):
-    """Upsets in held W beats: single errors corrected, a double error flagged with no strobes."""
-    bench = CommitBench(dut, 97)
+async def test_upset_single(dut):
+    """One flipped bit in every held entry of every structure, each field in turn: all corrected."""
+    bench = CommitBench(dut, 201)
     await bench.start()
     rng = bench.rng
-    lanes = bench.data_w // 64
-    data_lsb = lanes * 8 + bench.data_w // 8 + 1
-    bench.driver = CoreDriver(rng, bench.data_w, random_writes(rng, bench.data_w, 10, 3), [],
-                              rate=1.0)
-    bench.egress_rate["w"] = 0.0
-    await bench.run(2 * bench.window + 4)
-    queue = bench.model.queues["w"]
-    assert len(queue) == bench.depth
-    ram = dut.u_w.u_ram.mem_r
-    head = int(dut.u_w.rd_ptr_r.value)
+    writes = random_writes(rng, bench.data_w, 16, 3)
+    reads = random_reads(rng, 16)
+    bench.driver = CoreDriver(rng, bench.data_w, writes, reads, rate=1.0)
+    bench.response_rate = 1.0
+    bench.egress_rate = {"aw": 1.0, "w": 0.0, "ar": 0.0}
+    await bench.run(bench.window + 4)
+    bench.egress_rate["aw"] = 0.0
+    await bench.run(bench.window + 12)
     await Timer(1, unit="ps")
 
-    # Flip one data or check bit in every held beat between the presented head and the last
-    for offset in range(1, bench.depth - 1):
-        row = (head + offset) % bench.depth
-        position = rng.randrange(data_lsb - lanes * 8, data_lsb + bench.data_w)
-        ram[row].value = int(ram[row].value) ^ (1 << position)
-    # Flip two bits of one lane in the last
-    row = (head + bench.depth - 1) % bench.depth
-    lane = rng.randrange(lanes)
-    first, second = rng.sample(range(64), 2)
-    mask = (1 << (lane * 64 + first)) | (1 << (lane * 64 + second))
-    ram[row].value = int(ram[row].value) ^ (mask << data_lsb)
-    entry = queue[bench.depth - 1]
-    # The uncorrectable beat leaves with its strobes low
-    entry.payload = (entry.payload[0] ^ mask, 0) + entry.payload[2:]
-    entry.double = True
-    dut._log.info("flipped one bit in %d held beats and two in one", bench.depth - 2)
+    flips = {}
+    for name in ("aw", "w", "ar", "len"):
+        store = HeldStore(bench, name)
+        classes = store.layout.classes()
+        held = store.held()
+        assert len(held) >= len(classes), f"{len(held)} {name} entries held"
+        for offset in range(len(held)):
+            kind = classes[offset % len(classes)]
+            store.flip(offset, store.layout.one_flip(rng, kind))
+            flips.setdefault(name, set()).add(kind)
+        dut._log.info("%s: one flip in each of %d held entries, classes %s", name, len(held),
+                      sorted(flips[name]))
 
-    bench.egress_rate["w"] = 1.0
+    # One more single flip in another codeword of a W beat
+    store = HeldStore(bench, "w")
+    store.flip(1, store.layout.one_flip(rng, "check"), check=False)
+    dut._log.info("w: entry 1 holds single flips in two codewords")
+
+    bench.egress_rate = {"aw": 1.0, "w": 1.0, "ar": 1.0}
     await bench.drain()
-    assert bench.uncorrectable_seen == 1
-    dut._log.info("single upsets corrected on the egress, the double flagged once")
+    bench.check_streams()
+    assert bench.uncorrectable_seen == 0, "a single flip was reported"
+    dut._log.info("every single flip corrected on the egress, none reported")
+    cover(dut._log, "Single flip corrected in every field class of each commit structure",
+          all(len(flips[name]) == len(HeldStore(bench, name).layout.classes())
+              for name in flips))
+
+
+async def address_round(bench, name, kind):
+    """Two flips in one held AW or AR entry: never presented, reported, then the safe state."""
+    dut = bench.dut
+    rng = bench.rng
+    writes = random_writes(rng, bench.data_w, 8, 1)
+    reads = random_reads(rng, 8, 1)
+    bench.driver = CoreDriver(rng, bench.data_w, writes, reads, rate=1.0)
+    bench.response_rate = 1.0
+    bench.egress_rate = {"aw": 0.0, "w": 1.0, "ar": 0.0}
+    await bench.run(bench.window + 10)
+    await Timer(1, unit="ps")
+
+    # The presented head keeps its payload, the entry behind it goes bad
+    store = HeldStore(bench, name)
+    queue = bench.model.queues[name]
+    assert queue[0].shown and len(queue) > 3
+    store.flip(0, store.layout.two_flips(rng, kind))
+    store.flip(2, store.layout.two_flips(rng, kind))
+    bad = queue[2].payload
+    bench.egress_rate = {"aw": 1.0, "w": 1.0, "ar": 1.0}
+    seen_before = bench.uncorrectable_seen
+    for _ in range(bench.window + 10):
+        await bench.step()
+    reports = bench.uncorrectable_seen - seen_before
+    head = bench.model.queues[name][0]
+    assert head.bad and not head.shown, f"{name} bad entry not held at the head"
+    assert reports > 0, f"{name} bad entry not reported"
+    await upset_finish(bench)
+    sent = bench.model.sent[name]
+    assert bad not in sent and len(sent) == 2, f"{name}: {len(sent)} sent"
+    dut._log.info("%s, two flips in %s: held back, reported in %d cycles, %d pad beats", name,
+                  kind, reports, bench.model.pads)
+    await upset_reset(bench)
+
+
+@cocotb.test()
+async def test_upset_double_address(dut):
+    """Two flips in each field of a held AW and AR: never presented, reported, then safe state."""
+    bench = CommitBench(dut, 211)
+    await bench.start()
+    for kind in ADDR.classes():
+        for name in ("aw", "ar"):
+            await address_round(bench, name, kind)
+    cover(dut._log, "AW and AR held back for two flips in each field class", True)
+    cover(dut._log, "Presented entry unchanged after two flips in its stored copy", True)
+
+
+async def write_round(bench, kind):
+    """Two flips in one held W beat: no strobes, WLAST from the count, reported once."""
+    dut = bench.dut
+    rng = bench.rng
+    writes = random_writes(rng, bench.data_w, 6, 3)
+    bench.driver = CoreDriver(rng, bench.data_w, writes, [], rate=1.0)
+    bench.response_rate = 1.0
+    bench.egress_rate = {"aw": 1.0, "w": 0.0, "ar": 1.0}
+    await bench.run(bench.window + 16)
+    await Timer(1, unit="ps")
+
+    store = HeldStore(bench, "w")
+    queue = bench.model.queues["w"]
+    assert queue[0].shown and len(queue) > 4
+    store.flip(0, store.layout.two_flips(rng, kind))
+    store.flip(2, store.layout.two_flips(rng, kind))
+    store.flip(3, store.layout.one_flip(rng, kind))
+    original = queue[2].payload
+    index = len(bench.model.sent["w"]) + 2
+    bench.egress_rate["w"] = 1.0
+    seen_before = bench.uncorrectable_seen
+    await bench.drain()
+    beat = bench.model.sent["w"][index]
+    assert beat[1] == 0 and beat[2] == original[2], "bad W beat left with strobes or bad framing"
+    assert bench.uncorrectable_seen - seen_before == 1, "bad W beat not reported exactly once"
+    dut._log.info("W, two flips in %s: beat left with no strobes, WLAST %d as the core gave it",
+                  kind, beat[2])
+    await upset_reset(bench)
+
+
+@cocotb.test()
+async def test_upset_double_w(dut):
+    """Two flips in each field class of a held W beat: no strobes, framing kept, reported once."""
+    bench = CommitBench(dut, 221)
+    await bench.start()
+    kinds = w_layout(bench.data_w).classes()
+    for kind in kinds:
+        await write_round(bench, kind)
+    cover(dut._log, "Uncorrectable W beat with WLAST counted from its burst length",
+          "strb" in kinds and "last" in kinds)
+
+
+async def length_round(bench, bad_offset):
+    """Flips in the held burst lengths, then the zero beats of the safe state."""
+    dut = bench.dut
+    rng = bench.rng
+    writes = random_writes(rng, bench.data_w, 5, 7)
+    bench.driver = CoreDriver(rng, bench.data_w, writes, [], rate={"aw": 1.0, "w": 0.0, "ar": 0.0})
+    bench.response_rate = 0.0
+    bench.egress_rate = {"aw": 1.0, "w": 1.0, "ar": 1.0}
+    await bench.run(bench.window + 10)
+    await Timer(1, unit="ps")
+
+    store = HeldStore(bench, "len")
+    held = store.held()
+    assert len(held) == 5, f"{len(held)} burst lengths held"
+    for offset in range(5):
+        kind = rng.choice(store.layout.classes())
+        if offset == bad_offset:
+            store.flip(offset, store.layout.two_flips(rng, kind))
+        else:
+            store.flip(offset, store.layout.one_flip(rng, kind))
+    seen_before = bench.uncorrectable_seen
+    await bench.run(4)
+    early = bench.uncorrectable_seen - seen_before
+    assert early == (4 if bad_offset == 0 else 0), f"{early} reports before the safe state"
+    await upset_finish(bench)
+    lengths = [write["aw"][2] for write in writes]
+    dut._log.info("lengths %s, bad entry %d: %d pad beats, %d reports", lengths, bad_offset,
+                  bench.model.pads, bench.uncorrectable_seen - seen_before)
+    assert bench.uncorrectable_seen > seen_before
+    await upset_reset(bench)
+
+
+@cocotb.test()
+async def test_upset_burst_length(dut):
+    """Single flips in held burst lengths are corrected, a double is reported and used as read."""
+    bench = CommitBench(dut, 231)
+    await bench.start()
+    for bad_offset in (0, 4):
+        await length_round(bench, bad_offset)
+    cover(dut._log, "Zero beats framed by corrected and by uncorrectable burst lengths", True)
+

@@ -7,6 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from replay_model import LogModel
+from pmltb.cover import cover
+from unit.commit.held_code import B, IRQ, r_layout
 
 CLOCK_PS = 2500
 STREAMS = ("r", "b", "irq")
@@ -58,7 +60,7 @@ class ReplayBench:
         self.forced = {}
         self.cycle = 0
         self.release = False
-        self.double = set()
+        self.double = {name: set() for name in STREAMS}
         self.uncorrectable_next = False
         self.uncorrectable_seen = 0
         dut._log.info("window %d, data width %d, depths %s", self.window, self.data_w, depths)
@@ -94,7 +96,7 @@ class ReplayBench:
         self.release = True
         for model in self.models.values():
             model.reset()
-        self.double = set()
+        self.double = {name: set() for name in STREAMS}
         self.uncorrectable_next = False
 
     def drive_incoming(self, offers):
@@ -158,8 +160,9 @@ class ReplayBench:
         flagged = int(dut.o_uncorrectable.value)
         assert flagged == int(self.uncorrectable_next), f"cycle {cycle}: o_uncorrectable {flagged}"
         self.uncorrectable_seen += flagged
-        self.uncorrectable_next = (seen["r"] is not None and core_ready["r"] and not rollback
-                                   and not hold and self.models["r"].next in self.double)
+        self.uncorrectable_next = any(
+            seen[name] is not None and core_ready[name] and not rollback and not hold
+            and self.models[name].next in self.double[name] for name in STREAMS)
         delivered = {}
         for name in STREAMS:
             model = self.models[name]
@@ -348,49 +351,131 @@ async def test_reset_in_flight(dut):
     bench.check_exactly_once()
 
 
+class HeldLog:
+    """Stored entries of one replay log, written from outside the design."""
+
+    def __init__(self, bench, name):
+        self.bench = bench
+        self.name = name
+        log = getattr(bench.dut, f"u_{name}")
+        self.ram = log.u_ram.mem_r
+        self.pointer = log.deliver_ptr_r
+        self.model = bench.models[name]
+        self.layout = {"r": r_layout(bench.data_w), "b": B, "irq": IRQ}[name]
+
+    def values(self, payload):
+        if self.name == "r":
+            return dict(zip(("id", "data", "resp", "last"), payload))
+        if self.name == "b":
+            return dict(zip(("id", "resp"), payload))
+        return {"id": payload}
+
+    def payload(self, values):
+        if self.name == "r":
+            return (values["id"], values["data"], values["resp"], values["last"])
+        if self.name == "b":
+            return (values["id"], values["resp"])
+        return values["id"]
+
+    def held(self):
+        """Arrivals not yet delivered, from the presented one on."""
+        return len(self.model.arrivals) - self.model.next
+
+    def flip(self, offset, mask, check=True):
+        """Deposit flips into an undelivered entry; two flips leave it as read."""
+        index = self.model.next + offset
+        row = (int(self.pointer.value) + offset) % self.model.depth
+        stored = int(self.ram[row].value)
+        expected = self.layout.pack(self.values(self.model.arrivals[index]))
+        assert not check or stored == expected, (f"{self.name} entry {index}: stored "
+                                                 f"{stored:#x}, expected {expected:#x}")
+        self.ram[row].value = stored ^ mask
+        if bin(mask).count("1") > 1:
+            self.model.arrivals[index] = self.payload(self.layout.unpack(stored ^ mask))
+            self.bench.double[self.name].add(index)
+
+
+async def fill_logs(bench):
+    """Fill every log while the core takes nothing."""
+    closed = {name: False for name in STREAMS}
+    for source in bench.sources.values():
+        source.rate = 1.0
+        source.limit = None
+    while any(model.held() < model.depth for model in bench.models.values()):
+        await bench.step(core_ready=closed)
+    await bench.step(core_ready=closed)
+    await Timer(1, unit="ps")
+
+
 @cocotb.test()
 async def test_upset_correction(dut):
-    """Upsets in held R beats: single errors corrected, a double error flagged per delivery."""
+    """One flip in every held entry of every log, each field in turn: all corrected."""
     bench = ReplayBench(dut, 161)
     await bench.start()
     rng = bench.rng
-    model = bench.models["r"]
-    lanes = bench.data_w // 64
-    data_lsb = lanes * 8 + 3
-    bench.sources["r"].rate = 1.0
-    closed = {name: False for name in STREAMS}
-    while model.held() < model.depth:
-        await bench.step(core_ready=closed)
-    await bench.step(core_ready=closed)
-    ram = dut.u_r.u_ram.mem_r
-    head = int(dut.u_r.deliver_ptr_r.value) % model.depth
-    await Timer(1, unit="ps")
+    await fill_logs(bench)
+    every_class = True
+    for name in STREAMS:
+        log = HeldLog(bench, name)
+        classes = log.layout.classes()
+        every_class &= log.held() >= len(classes)
+        for offset in range(log.held()):
+            log.flip(offset, log.layout.one_flip(rng, classes[offset % len(classes)]))
+        dut._log.info("%s: one flip in each of %d held entries over %s", name, log.held(),
+                      classes)
 
-    # Flip one data or check bit in the beats behind the head, two bits in the last
-    for offset in range(1, model.depth - 1):
-        row = (head + offset) % model.depth
-        position = rng.randrange(data_lsb - lanes * 8, data_lsb + bench.data_w)
-        ram[row].value = int(ram[row].value) ^ (1 << position)
-    index = model.depth - 1
-    row = (head + index) % model.depth
-    lane = rng.randrange(lanes)
-    first, second = rng.sample(range(64), 2)
-    mask = (1 << (lane * 64 + first)) | (1 << (lane * 64 + second))
-    ram[row].value = int(ram[row].value) ^ (mask << data_lsb)
-    arrival = model.arrivals[index]
-    model.arrivals[index] = (arrival[0], arrival[1] ^ mask) + arrival[2:]
-    bench.double.add(index)
-    dut._log.info("flipped one bit in %d held beats and two in one", model.depth - 2)
+    # One more single flip in another codeword of an R beat
+    log = HeldLog(bench, "r")
+    log.flip(1, log.layout.one_flip(rng, "check"), check=False)
+    dut._log.info("r: entry 1 holds single flips in two codewords")
 
-    # Deliver everything, rewinding over the double once
-    bench.core_rate = {"r": 1.0, "b": 0.0, "irq": 0.0}
-    while model.next <= index:
-        await bench.step()
-    bench.forced[bench.cycle] = 2
+    # Deliver everything, rewinding over some deliveries once
+    bench.core_rate = {name: 1.0 for name in STREAMS}
+    await bench.run(6)
+    bench.forced[bench.cycle] = 3
     await bench.drain()
     bench.check_exactly_once()
-    dut._log.info("double error flagged on %d deliveries", bench.uncorrectable_seen)
-    assert bench.uncorrectable_seen == 2
+    assert bench.uncorrectable_seen == 0, "a single flip was reported"
+    dut._log.info("every single flip corrected on presentation")
+    cover(dut._log, "Single flip corrected in every field class of each replay log", every_class)
+
+
+@cocotb.test()
+async def test_upset_double(dut):
+    """Two flips in each field class of a held R, B and interrupt entry: reported per delivery."""
+    bench = ReplayBench(dut, 181)
+    await bench.start()
+    rng = bench.rng
+    rounds = max(len(HeldLog(bench, name).layout.classes()) for name in STREAMS)
+    for round_index in range(rounds):
+        await fill_logs(bench)
+        kinds = {}
+        target = {name: bench.models[name].next + 4 for name in STREAMS}
+        for offset, name in enumerate(STREAMS, start=1):
+            log = HeldLog(bench, name)
+            classes = log.layout.classes()
+            kinds[name] = classes[round_index % len(classes)]
+            log.flip(0, log.layout.one_flip(rng, kinds[name]))
+            log.flip(offset, log.layout.two_flips(rng, kinds[name]))
+
+        # Deliver through the bad entries, then rewind over them once
+        seen_before = bench.uncorrectable_seen
+        bench.core_rate = {name: 1.0 for name in STREAMS}
+        for _ in range(100):
+            if all(bench.models[name].next >= target[name] for name in STREAMS):
+                break
+            await bench.step()
+        assert all(bench.models[name].next >= target[name] for name in STREAMS)
+        bench.forced[bench.cycle] = bench.window
+        await bench.drain()
+        bench.check_exactly_once()
+        reports = bench.uncorrectable_seen - seen_before
+        dut._log.info("two flips in %s: presented as read, %d reported deliveries", kinds,
+                      reports)
+        assert reports >= 2 * len(STREAMS), "bad deliveries not reported"
+        await bench.reset(3)
+    cover(dut._log, "Each delivery of an uncorrectable R, B and interrupt entry reported",
+          rounds == len(r_layout(bench.data_w).classes()))
 
 
 @cocotb.test()
