@@ -5,21 +5,24 @@ module pml_coord_check
 #(
     parameter int WINDOW = 8,
     localparam int TIMEOUT_W = 16,
-    localparam int ELAPSED_W = TIMEOUT_W + 1
+    localparam int ELAPSED_W = TIMEOUT_W + 1,
+    localparam int COUNTED_W = $clog2(WINDOW + 2)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     input logic [TIMEOUT_W-1:0] i_safe_timeout,
     input logic                 i_egress_idle,
+    input logic                 i_link_wait,
 
-    input logic              o_rollback_valid,
-    input logic [DIST_W-1:0] o_rollback_distance,
-    input logic              o_chk_rollback_valid,
-    input logic              o_pri_stall,
-    input logic              o_chk_stall,
-    input logic              o_safe_state,
-    input logic              o_safe_request,
+    input logic               o_rollback_valid,
+    input logic [ DIST_W-1:0] o_rollback_distance,
+    input logic               o_chk_rollback_valid,
+    input logic               o_pri_stall,
+    input logic               o_chk_stall,
+    input logic               o_safe_state,
+    input logic               o_safe_request,
+    input logic [RETRY_W-1:0] o_retry_count,
 
     input logic [TIMEOUT_W-1:0] safe_elapsed_r
 );
@@ -32,6 +35,11 @@ module pml_coord_check
   logic [ELAPSED_W-1:0] elapsed_r;
   logic [ELAPSED_W-1:0] bound;
   logic [ELAPSED_W-1:0] timer;
+  logic [COUNTED_W-1:0] counted_r;
+  logic                 window_open;
+  logic                 open_r;
+  logic [  RETRY_W-1:0] count_r;
+  logic                 live_r;
 
   // Remember the last broadcasts and the time in the safe state
   always_ff @(posedge i_clk) begin
@@ -47,6 +55,22 @@ module pml_coord_check
       safe_r      <= o_safe_state;
       safe_idle_r <= o_safe_state & i_egress_idle;
       if (o_safe_state && elapsed_r != '1) elapsed_r <= elapsed_r + ELAPSED_W'(1);
+    end
+  end
+
+  // Count the cycles without a link wait since the last broadcast
+  assign window_open = o_rollback_valid || counted_r < COUNTED_W'(WINDOW + 1);
+
+  always_ff @(posedge i_clk) begin
+    open_r  <= window_open;
+    count_r <= o_retry_count;
+    if (!i_rst_n) begin
+      counted_r <= COUNTED_W'(WINDOW + 1);
+      live_r    <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+      if (o_rollback_valid) counted_r <= COUNTED_W'(!i_link_wait);
+      else if (!i_link_wait && counted_r < COUNTED_W'(WINDOW + 1)) counted_r <= counted_r + 1'b1;
     end
   end
 
@@ -86,44 +110,83 @@ module pml_coord_check
   a_timer_match :
   assert property (@(posedge i_clk) !i_rst_n || ELAPSED_W'(safe_elapsed_r) == (o_safe_state ? timer : 1)
       && (o_safe_state || elapsed_r == '0));
+  a_retry_step :
+  assert property (@(posedge i_clk) !i_rst_n || !live_r || !o_rollback_valid
+      || o_retry_count == (open_r ? count_r + 1'b1 : '0));
+  a_retry_held :
+  assert property (@(posedge i_clk) !i_rst_n || !live_r || o_rollback_valid
+      || o_retry_count == (open_r ? count_r : '0));
 `else
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_distance_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_rollback_valid |-> o_rollback_distance >= 1 && 32'(o_rollback_distance) <= WINDOW)
   else $error("broadcast distance %0d outside 1 to %0d", o_rollback_distance, WINDOW);
 
   a_safe_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_safe_state |-> !o_rollback_valid && !o_chk_rollback_valid && o_pri_stall && o_chk_stall)
   else $error("broadcast or running channel in the safe state");
 
   a_safe_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_safe_state |=> o_safe_state)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_safe_state |=> o_safe_state)
   else $error("safe state left without reset");
 
   a_checker_stall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_rollback_valid |=> o_chk_stall ##1 o_chk_stall)
   else $error("checker not stalled for two cycles after a broadcast");
 
   a_request_in_safe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_safe_request |-> o_safe_state)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_safe_request |-> o_safe_state)
   else $error("safe-state request outside the safe state");
 
   a_request_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_safe_state && i_egress_idle |=> o_safe_request)
   else $error("no safe-state request one cycle after an idle egress");
 
   a_request_by_timeout :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_safe_state && elapsed_r >= bound |-> o_safe_request)
   else $error("no safe-state request %0d cycles after escalation", elapsed_r);
 
   a_timer_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       ELAPSED_W'(safe_elapsed_r) == (o_safe_state ? timer : 1) && (o_safe_state || elapsed_r == '0))
   else $error("escalation timer %0d, expected %0d", safe_elapsed_r, timer);
+
+  a_retry_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      live_r && o_rollback_valid |-> o_retry_count == (open_r ? count_r + 1'b1 : '0))
+  else
+    $error(
+        "retry count %0d after a broadcast, expected %0d",
+        o_retry_count,
+        open_r ? count_r + 1'b1 : '0
+    );
+
+  a_retry_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      live_r && !o_rollback_valid |-> o_retry_count == (open_r ? count_r : '0))
+  else
+    $error(
+        "retry count %0d without a broadcast, expected %0d", o_retry_count, open_r ? count_r : '0
+    );
 `endif
 
 endmodule
@@ -135,6 +198,7 @@ bind pml_coord pml_coord_check #(
     .i_rst_n             (i_rst_n),
     .i_safe_timeout      (i_safe_timeout),
     .i_egress_idle       (i_egress_idle),
+    .i_link_wait         (i_link_wait),
     .o_rollback_valid    (o_rollback_valid),
     .o_rollback_distance (o_rollback_distance),
     .o_chk_rollback_valid(o_chk_rollback_valid),
@@ -142,5 +206,6 @@ bind pml_coord pml_coord_check #(
     .o_chk_stall         (o_chk_stall),
     .o_safe_state        (o_safe_state),
     .o_safe_request      (o_safe_request),
+    .o_retry_count       (o_retry_count),
     .safe_elapsed_r      (safe_elapsed_r)
 );

@@ -17,13 +17,15 @@ async def random_reports(dut):
 
     # Idle inputs before reset ends
     for port in ("i_cmp_state_valid", "i_cmp_output_valid", "i_tcm_valid", "i_tcm_age",
-                 "i_link_valid", "i_link_age", "i_overflow", "i_data_fault", "i_egress_idle"):
+                 "i_link_valid", "i_link_age", "i_overflow", "i_data_fault", "i_egress_idle",
+                 "i_link_wait"):
         getattr(dut, port).value = 0
     dut.i_retry_limit.value = 2
     dut.i_safe_timeout.value = rng.randrange(24)
     await start(dut)
 
     reset_left = 0
+    wait_left = 0
     async for cycle in run.cycles():
         # Reset some time after each escalation, with a new time-out
         if reset_left:
@@ -38,6 +40,15 @@ async def random_reports(dut):
             continue
         if int(dut.o_rollback_valid.value):
             run.count("broadcasts")
+            if int(dut.o_retry_count.value):
+                run.count("retries")
+            # Hold the window for a link that answers slowly
+            if rng.random() < 0.5:
+                wait_left = rng.randint(1, 3 * window)
+        dut.i_link_wait.value = int(wait_left > 0 or rng.random() < 0.01)
+        wait_left = max(wait_left - 1, 0)
+        if rng.random() < 0.002:
+            dut.i_retry_limit.value = rng.choice((0, 1, 2, 3, 15))
         if int(dut.o_escalate_valid.value):
             run.count("escalations")
 

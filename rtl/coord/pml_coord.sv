@@ -21,6 +21,9 @@ module pml_coord
     input logic                             i_overflow,
     input logic                             i_data_fault,
 
+    // Links awaiting the answer to a hub cut
+    input logic i_link_wait,
+
     // Policy and egress status
     input logic [  RETRY_W-1:0] i_retry_limit,
     input logic [TIMEOUT_W-1:0] i_safe_timeout,
@@ -273,6 +276,8 @@ module pml_coord
   end
 
   // Count cycles since reset and since the last broadcast
+  // The gap stands still while a link awaits the answer to a hub cut, because
+  // the replay of a repeating fault waits for that answer too.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cycle_r <= '0;
@@ -280,7 +285,7 @@ module pml_coord
     end else begin
       if (cycle_r != AGE_W'(AGE_MAX)) cycle_r <= cycle_r + AGE_W'(1);
       if (rollback_nxt) gap_r <= '0;
-      else if (gap_r != GAP_W'(GAP_MAX)) gap_r <= gap_r + GAP_W'(1);
+      else if (!i_link_wait && gap_r != GAP_W'(GAP_MAX)) gap_r <= gap_r + GAP_W'(1);
     end
   end
 
@@ -337,46 +342,67 @@ module pml_coord
   assign o_retry_count = retry_count_r;
 
 `ifndef SYNTHESIS
-  // Assertions
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_distance_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_rollback_valid |-> o_rollback_distance >= DIST_W'(1)
           && o_rollback_distance <= DIST_W'(WINDOW))
   else $error("broadcast distance outside 1..WINDOW");
 
   a_checker_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_chk_rollback_valid == (o_rollback_valid && o_rollback_distance >= DIST_W'(2)))
   else $error("checker command does not follow the primary broadcast");
 
   a_checker_distance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_chk_rollback_valid |-> o_chk_rollback_distance == o_rollback_distance - DIST_W'(2))
   else $error("checker distance is not C - 2");
 
   a_checker_stalled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_rollback_valid |=> o_chk_stall ##1 o_chk_stall)
   else $error("checker not stalled after a broadcast");
 
   a_safe_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_safe_state |=> o_safe_state)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_safe_state |=> o_safe_state)
   else $error("safe state left without reset");
 
   a_safe_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_safe_state |-> !o_rollback_valid && o_pri_stall && o_chk_stall)
   else $error("broadcast or running channel in the safe state");
 
   a_safe_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_safe_request |-> o_safe_state ##1 o_safe_request)
   else $error("safe-state request without the safe state or not held");
 
   a_escalate_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_escalate_valid |-> o_safe_state ##1 !o_escalate_valid)
   else $error("escalation is not a single pulse into the safe state");
+
+  a_window_paused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_link_wait && !rollback_nxt |=> gap_r == $past(
+      gap_r
+  ))
+  else $error("retry window advanced while a link awaits an answer");
 `endif
 
 endmodule

@@ -54,19 +54,41 @@ module pml_cmp_tree
 
   assign o_mismatch[GRP_STATE] = g_state_level[STATE_LEVELS].node[0];
 
+  // Flag differing output bits
+  logic [ RFW_W-1:0] rf_write_diff;
+  logic [CSRW_W-1:0] csr_write_diff;
+  logic [ AXI_W-1:0] axi_diff;
+  logic [ TCM_W-1:0] tcm_diff;
+  logic [ IRQ_W-1:0] irq_diff;
+  logic [ COP_W-1:0] cop_diff;
+  logic [  RA_W-1:0] read_addr_diff;
+
+  assign rf_write_diff = i_pri_rf_write ^ i_chk_rf_write;
+  assign csr_write_diff = i_pri_csr_write ^ i_chk_csr_write;
+  assign axi_diff = i_pri_axi ^ i_chk_axi;
+  assign tcm_diff = i_pri_tcm ^ i_chk_tcm;
+  assign irq_diff = i_pri_irq ^ i_chk_irq;
+  assign cop_diff = i_pri_cop ^ i_chk_cop;
+  assign read_addr_diff = i_pri_read_addr ^ i_chk_read_addr;
+
   // Reduce the output groups
-  assign o_mismatch[GRP_RF_WRITE] = |(i_pri_rf_write ^ i_chk_rf_write);
-  assign o_mismatch[GRP_CSR_WRITE] = |(i_pri_csr_write ^ i_chk_csr_write);
-  assign o_mismatch[GRP_AXI] = |(i_pri_axi ^ i_chk_axi);
-  assign o_mismatch[GRP_TCM] = |(i_pri_tcm ^ i_chk_tcm);
-  assign o_mismatch[GRP_IRQ] = |(i_pri_irq ^ i_chk_irq);
-  assign o_mismatch[GRP_COP] = |(i_pri_cop ^ i_chk_cop);
-  assign o_mismatch[GRP_READ_ADDR] = |(i_pri_read_addr ^ i_chk_read_addr);
+  assign o_mismatch[GRP_RF_WRITE] = |rf_write_diff;
+  assign o_mismatch[GRP_CSR_WRITE] = |csr_write_diff;
+  assign o_mismatch[GRP_AXI] = |axi_diff;
+  assign o_mismatch[GRP_TCM] = |tcm_diff;
+  assign o_mismatch[GRP_IRQ] = |irq_diff;
+  assign o_mismatch[GRP_COP] = |cop_diff;
+  assign o_mismatch[GRP_READ_ADDR] = |read_addr_diff;
 
 `ifndef SYNTHESIS
-  // Assertions
+  // Check the state tree against a plain compare
+  // A fault-injection testbench clears plain_check_on before it plants a stuck
+  // leaf, because the tree and the plain compare then differ on purpose.
+  logic plain_check_on;
+  initial plain_check_on = 1'b1;
+
   always_comb begin
-    if (!$isunknown({i_pri_state, i_chk_state})) begin
+    if (plain_check_on && !$isunknown({i_pri_state, i_chk_state})) begin
       assert final (o_mismatch[GRP_STATE] == (i_pri_state != i_chk_state))
       else $error("state tree disagrees with a plain compare");
     end

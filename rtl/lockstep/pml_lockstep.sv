@@ -59,7 +59,26 @@ module pml_lockstep
     output logic                   o_selftest_pass
 );
 
+  function automatic int widest(input int widths[GROUP_COUNT]);
+    int result = 1;
+    for (int g = 0; g < GROUP_COUNT; g++) begin
+      if (widths[g] > result) result = widths[g];
+    end
+    return result;
+  endfunction
+
   localparam int TREES = 2;
+  localparam int GROUP_WIDTHS[GROUP_COUNT] = '{
+      STATE_W,
+      RFW_W,
+      CSRW_W,
+      AXI_W,
+      TCM_W,
+      IRQ_W,
+      COP_W,
+      RA_W
+  };
+  localparam int BIT_W = $clog2(widest(GROUP_WIDTHS));
 
   typedef struct packed {
     logic [RFW_W-1:0]  rf_write;
@@ -89,10 +108,14 @@ module pml_lockstep
   logic                                        state_compare;
   logic                                        outputs_compare;
 
+  logic     [GROUP_COUNT-1:0][      BIT_W-1:0] flip_bit_r;
+  logic     [GROUP_COUNT-1:0][      TREES-1:0] flip_tested_r;
+  logic     [    STATE_W-1:0]                  state_onehot;
+  outputs_t                                    output_onehot;
   logic     [      TREES-1:0][GROUP_COUNT-1:0] flip;
-  logic     [      TREES-1:0][    STATE_W-1:0] tree_chk_state;
+  logic     [      TREES-1:0][    STATE_W-1:0] tree_pri_state;
   outputs_t [      TREES-1:0]                  output_flip;
-  outputs_t [      TREES-1:0]                  tree_chk_outputs;
+  outputs_t [      TREES-1:0]                  tree_pri_outputs;
   logic     [      TREES-1:0][GROUP_COUNT-1:0] mismatch;
   logic                                        use_second_tree;
   logic     [GROUP_COUNT-1:0]                  report_mismatch;
@@ -167,24 +190,66 @@ module pml_lockstep
   assign state_compare = state_valid_d2_r && i_chk_valid;
   assign outputs_compare = outputs_valid_d2_r && i_chk_valid && !late_discard;
 
-  // Flip bit 0 of one checker operand in one tree
+  // Walk the flipped bit of each group
+  // A group moves to its next bit once the current one has been tested in
+  // both trees, whatever order the tests come in.
+  for (genvar g = 0; g < GROUP_COUNT; g++) begin : g_walk
+    logic [TREES-1:0] tested;
+
+    always_comb begin
+      tested = flip_tested_r[g];
+      tested[i_selftest_tree] = 1'b1;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        flip_bit_r[g] <= '0;
+        flip_tested_r[g] <= '0;
+      end else if (i_selftest_valid && i_selftest_group == group_e'(g)) begin
+        if (&tested) begin
+          flip_tested_r[g] <= '0;
+          if (flip_bit_r[g] == BIT_W'(GROUP_WIDTHS[g] - 1)) flip_bit_r[g] <= '0;
+          else flip_bit_r[g] <= flip_bit_r[g] + BIT_W'(1);
+        end else begin
+          flip_tested_r[g] <= tested;
+        end
+      end
+    end
+  end
+
+  // Decode the flipped bits from registered state
+  assign state_onehot = STATE_W'(1) << flip_bit_r[GRP_STATE];
+  assign output_onehot = '{
+          rf_write: RFW_W'(1) << flip_bit_r[GRP_RF_WRITE],
+          csr_write: CSRW_W'(1) << flip_bit_r[GRP_CSR_WRITE],
+          axi: AXI_W'(1) << flip_bit_r[GRP_AXI],
+          tcm: TCM_W'(1) << flip_bit_r[GRP_TCM],
+          irq: IRQ_W'(1) << flip_bit_r[GRP_IRQ],
+          cop: COP_W'(1) << flip_bit_r[GRP_COP],
+          read_addr: RA_W'(1) << flip_bit_r[GRP_READ_ADDR]
+      };
+
+  // Select the tree and group under test
   always_comb begin
     flip = '0;
     if (i_selftest_valid) flip[i_selftest_tree][i_selftest_group] = 1'b1;
   end
 
+  // The flip goes into the registered primary operand, because the checker
+  // operand arrives late from its port and must keep a single XOR before the
+  // reduction.
   for (genvar t = 0; t < TREES; t++) begin : g_tree
-    assign tree_chk_state[t] = i_chk_state ^ STATE_W'(flip[t][GRP_STATE]);
+    assign tree_pri_state[t] = pri_state_d2_r ^ (state_onehot & {STATE_W{flip[t][GRP_STATE]}});
     assign output_flip[t] = '{
-            rf_write: RFW_W'(flip[t][GRP_RF_WRITE]),
-            csr_write: CSRW_W'(flip[t][GRP_CSR_WRITE]),
-            axi: AXI_W'(flip[t][GRP_AXI]),
-            tcm: TCM_W'(flip[t][GRP_TCM]),
-            irq: IRQ_W'(flip[t][GRP_IRQ]),
-            cop: COP_W'(flip[t][GRP_COP]),
-            read_addr: RA_W'(flip[t][GRP_READ_ADDR])
+            rf_write: output_onehot.rf_write & {RFW_W{flip[t][GRP_RF_WRITE]}},
+            csr_write: output_onehot.csr_write & {CSRW_W{flip[t][GRP_CSR_WRITE]}},
+            axi: output_onehot.axi & {AXI_W{flip[t][GRP_AXI]}},
+            tcm: output_onehot.tcm & {TCM_W{flip[t][GRP_TCM]}},
+            irq: output_onehot.irq & {IRQ_W{flip[t][GRP_IRQ]}},
+            cop: output_onehot.cop & {COP_W{flip[t][GRP_COP]}},
+            read_addr: output_onehot.read_addr & {RA_W{flip[t][GRP_READ_ADDR]}}
         };
-    assign tree_chk_outputs[t] = chk_outputs ^ output_flip[t];
+    assign tree_pri_outputs[t] = pri_outputs_d2_r ^ output_flip[t];
 
     pml_cmp_tree #(
         .STATE_W(STATE_W),
@@ -196,22 +261,22 @@ module pml_lockstep
         .COP_W  (COP_W),
         .RA_W   (RA_W)
     ) u_cmp_tree (
-        .i_pri_state    (pri_state_d2_r),
-        .i_chk_state    (tree_chk_state[t]),
-        .i_pri_rf_write (pri_outputs_d2_r.rf_write),
-        .i_chk_rf_write (tree_chk_outputs[t].rf_write),
-        .i_pri_csr_write(pri_outputs_d2_r.csr_write),
-        .i_chk_csr_write(tree_chk_outputs[t].csr_write),
-        .i_pri_axi      (pri_outputs_d2_r.axi),
-        .i_chk_axi      (tree_chk_outputs[t].axi),
-        .i_pri_tcm      (pri_outputs_d2_r.tcm),
-        .i_chk_tcm      (tree_chk_outputs[t].tcm),
-        .i_pri_irq      (pri_outputs_d2_r.irq),
-        .i_chk_irq      (tree_chk_outputs[t].irq),
-        .i_pri_cop      (pri_outputs_d2_r.cop),
-        .i_chk_cop      (tree_chk_outputs[t].cop),
-        .i_pri_read_addr(pri_outputs_d2_r.read_addr),
-        .i_chk_read_addr(tree_chk_outputs[t].read_addr),
+        .i_pri_state    (tree_pri_state[t]),
+        .i_chk_state    (i_chk_state),
+        .i_pri_rf_write (tree_pri_outputs[t].rf_write),
+        .i_chk_rf_write (chk_outputs.rf_write),
+        .i_pri_csr_write(tree_pri_outputs[t].csr_write),
+        .i_chk_csr_write(chk_outputs.csr_write),
+        .i_pri_axi      (tree_pri_outputs[t].axi),
+        .i_chk_axi      (chk_outputs.axi),
+        .i_pri_tcm      (tree_pri_outputs[t].tcm),
+        .i_chk_tcm      (chk_outputs.tcm),
+        .i_pri_irq      (tree_pri_outputs[t].irq),
+        .i_chk_irq      (chk_outputs.irq),
+        .i_pri_cop      (tree_pri_outputs[t].cop),
+        .i_chk_cop      (chk_outputs.cop),
+        .i_pri_read_addr(tree_pri_outputs[t].read_addr),
+        .i_chk_read_addr(chk_outputs.read_addr),
         .o_mismatch     (mismatch[t])
     );
   end
@@ -257,7 +322,21 @@ module pml_lockstep
   assign o_selftest_pass = selftest_pass_r;
 
 `ifndef SYNTHESIS
-  // Assertions
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   logic [1:0] out_of_reset_r;
 
   always_ff @(posedge i_clk) begin
@@ -266,7 +345,7 @@ module pml_lockstep
   end
 
   a_skew_two_cycles :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_reset_r[1] && !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) out_of_reset_r[1] && !$isunknown(
       $past(i_pri_inputs, 2)
   ) |-> o_chk_inputs == $past(
       i_pri_inputs, 2
@@ -274,32 +353,47 @@ module pml_lockstep
   else $error("skew line is not exactly two cycles");
 
   a_skew_starts_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !out_of_reset_r[1] |-> o_chk_inputs == '0)
   else $error("skew line does not start from zero");
 
   a_distance_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_rollback_valid |-> i_rollback_distance >= DIST_W'(1)
           && i_rollback_distance <= DIST_W'(WINDOW))
   else $error("broadcast distance outside 1..WINDOW");
 
   a_output_report_compared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report_output |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_report_output |-> $past(
       outputs_compare
   ))
   else $error("output report without a compare");
 
   a_state_report_compared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report_state |-> state_compare)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_report_state |-> state_compare)
   else $error("state report without a compare");
 
   a_selftest_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       out_of_reset_r[0] |-> o_selftest_done == $past(
       i_selftest_valid
   ))
   else $error("self-test result out of step");
+
+  a_one_flip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $countones(
+      tree_pri_state ^ {TREES{pri_state_d2_r}}
+  ) + $countones(
+      tree_pri_outputs ^ {TREES{pri_outputs_d2_r}}
+  ) == (i_selftest_valid ? 1 : 0))
+  else $error("self-test flips other than one bit");
+
+  for (genvar g = 0; g < GROUP_COUNT; g++) begin : g_walk_check
+    a_bit_in_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        32'(flip_bit_r[g]) < GROUP_WIDTHS[g])
+    else $error("flipped bit %0d outside group %0d", flip_bit_r[g], g);
+  end
 `endif
 
 endmodule

@@ -31,6 +31,7 @@ class Reports:
     links: list = field(default_factory=list)  # (valid, age) a port
     overflow: bool = False
     data_fault: bool = False
+    link_wait: bool = False
 
 
 class CoordModel:
@@ -44,6 +45,7 @@ class CoordModel:
         self.cycle = 0
         self.broadcasts = {}  # cycle -> C
         self.discarded = set()
+        self.waits = set()  # cycles in which a link awaited a cut's answer
         self.retry_count = 0
         self.safe = False
         self.escalated_at = None
@@ -71,6 +73,16 @@ class CoordModel:
             "o_escalate_cause": self.escalate_cause,
             "o_retry_count": self.retry_count,
         }
+
+    def _counted(self, first, last):
+        """Cycles first .. last without a link wait, stopping at N + 1."""
+        count = 0
+        c = first
+        while c <= last and count <= self.window:
+            if c not in self.waits:
+                count += 1
+            c += 1
+        return count
 
     def _discarded_now(self, x):
         """Discarded as far as the map reaches, current broadcast included."""
@@ -136,7 +148,8 @@ class CoordModel:
             cause = ESC_OVERFLOW
 
         last = max(self.broadcasts) if self.broadcasts else None
-        retry = last is not None and (r + 1) - last <= window + 1
+        window_open = last is not None and self._counted(last, r - 1) < window + 1
+        retry = window_open
         if kept and cause == ESC_NONE and retry and self.retry_count + 1 > retry_limit:
             cause = ESC_RETRY
 
@@ -155,8 +168,10 @@ class CoordModel:
             self.broadcasts[r + 1] = r + 1 - oldest
             self.retry_count = self.retry_count + 1 if retry else 0
             self.log.append(("rollback", r + 1, r + 1 - oldest))
-        elif last is None or r - last >= window + 1:
+        elif not window_open:
             self.retry_count = 0
+        if rep.link_wait:
+            self.waits.add(r)
 
         self.escalate_pulse = escalate
         if escalate:

@@ -22,6 +22,8 @@ SEED = 20260
 AGE_W = 5
 DEFAULT_LIMIT = 2
 DEFAULT_TIMEOUT = 1024
+WAIT_PLACEMENT_POINT = ("Last retry and cleared count for every placement of a link wait "
+                        "around the retry window")
 
 
 class Harness:
@@ -59,6 +61,7 @@ class Harness:
         dut.i_link_age.value = ages
         dut.i_overflow.value = int(rep.overflow)
         dut.i_data_fault.value = int(rep.data_fault)
+        dut.i_link_wait.value = int(rep.link_wait)
         dut.i_retry_limit.value = self.limit
         dut.i_safe_timeout.value = self.timeout
         dut.i_egress_idle.value = int(self.idle)
@@ -365,6 +368,154 @@ async def retry_limit(dut):
         assert events[:3] == [("rollback", 0), ("rollback", 1), ("rollback", 2)], events
         assert events[3] == ("escalate", ESC_RETRY), events
     dut._log.info("five-cycle pattern: %s", events)
+
+
+async def waited_reports(h, period, wait, count, rep_fn):
+    """Report every period cycles, with a link wait in the wait cycles after each broadcast."""
+    events = []
+    wait_left = 0
+    for _ in range(count):
+        for step in range(period):
+            rep = rep_fn() if step == 0 else Reports()
+            rep.link_wait = wait_left > 0
+            wait_left = max(wait_left - 1, 0)
+            seen = await h.cycle(rep)
+            if seen["o_rollback_valid"]:
+                events.append(("rollback", seen["o_retry_count"], h.now - 1))
+                wait_left = wait
+            if seen["o_escalate_valid"]:
+                events.append(("escalate", seen["o_escalate_cause"], h.now - 1))
+    return events
+
+
+@cocotb.test()
+async def retry_window_paused(dut):
+    """Cycles in which a link awaits a cut's answer do not count toward the retry window."""
+    h = await setup(dut)
+    n = h.window
+    for limit in (0, 1, 2, 3):
+        h.limit = limit
+        for wait in (1, 3, 9):
+            # A fault that re-reports N + 1 + wait cycles after each broadcast stays a retry
+            await h.reset()
+            await h.run_to(40)
+            events = await waited_reports(h, n + 1 + wait, wait, limit + 3, lambda: Reports(output=True))
+            rollbacks = [e[1] for e in events if e[0] == "rollback"]
+            assert rollbacks == list(range(limit + 1)), (wait, events)
+            assert events[limit + 1][:2] == ("escalate", ESC_RETRY), (wait, events)
+
+            # One cycle later each time, the count clears
+            await h.reset()
+            await h.run_to(40)
+            events = await waited_reports(h, n + 2 + wait, wait, limit + 4, lambda: Reports(output=True))
+            assert all(e[:2] == ("rollback", 0) for e in events), (wait, events)
+        dut._log.info("limit %d: waits of 1, 3 and 9 cycles keep the retry window open", limit)
+
+    # The Small-build case: a state upset that re-reports five cycles after the answer
+    h.limit = DEFAULT_LIMIT
+    await h.reset()
+    await h.run_to(40)
+    events = await waited_reports(h, 5 + 8, 8, 6, lambda: Reports(state=True))
+    assert [e[:2] for e in events[:4]] == [("rollback", 0), ("rollback", 1), ("rollback", 2),
+                                           ("escalate", ESC_RETRY)], events
+    dut._log.info("repeating state fault behind an 8-cycle answer escalates: %s", events[:4])
+
+
+def counted_cycles(first, last, waits):
+    """Cycles first to last in which no link waited."""
+    return sum(1 for c in range(first, last + 1) if c not in waits)
+
+
+@cocotb.test()
+async def retry_window_edges(dut):
+    """Last retry and the cycle the count clears, for every wait placement."""
+    h = await setup(dut)
+    n = h.window
+    h.limit = 15
+    checked = 0
+    for start in range(0, 4):
+        for length in range(0, 6):
+            for gap in range(n - 1, n + length + 3):
+                # Two broadcasts make the count 1, then a wait of length from k + 1 + start
+                await h.reset(1)
+                await h.run_to(40)
+                await h.cycle(Reports(tcm=True, tcm_age=0))
+                await h.cycle()
+                await h.cycle(Reports(tcm=True, tcm_age=0))
+                k = h.now
+                waits = set(range(k + 1 + start, k + 1 + start + length))
+                zero_seen = None
+                while h.now < k + gap:
+                    rep = Reports(link_wait=h.now in waits)
+                    if h.now == k + gap - 1:
+                        rep.tcm = True
+                    seen = await h.cycle(rep)
+                    if seen["o_retry_count"] == 0 and zero_seen is None:
+                        zero_seen = h.now - 1
+                seen = await h.cycle()
+                assert seen["o_rollback_valid"] == 1
+
+                # Count the cycles k to r - 1 that had no wait, as the specification does
+                want = 2 if counted_cycles(k, k + gap - 2, waits) < n + 1 else 0
+                assert seen["o_retry_count"] == want, (start, length, gap, seen)
+                r_clear = k
+                while counted_cycles(k, r_clear - 1, waits) < n + 1:
+                    r_clear += 1
+                want_zero = r_clear + 1 if r_clear < k + gap - 1 else None
+                assert zero_seen == want_zero, (start, length, gap, zero_seen, want_zero)
+                checked += 1
+    dut._log.info("%d wait placements checked", checked)
+    dut._log.info("cover: %s: reached", WAIT_PLACEMENT_POINT)
+
+
+@cocotb.test()
+async def retry_window_idle_waits(dut):
+    """Waits with no broadcast pending and in the safe state change nothing."""
+    h = await setup(dut)
+    await h.run_to(40)
+    for _ in range(30):
+        seen = await h.cycle(Reports(link_wait=True))
+        assert seen["o_retry_count"] == 0
+    await h.cycle(Reports(output=True, link_wait=True))
+    seen = await h.cycle(Reports(link_wait=True))
+    assert seen["o_rollback_valid"] == 1 and seen["o_retry_count"] == 0
+    await h.cycle(Reports(overflow=True))
+    for _ in range(20):
+        seen = await h.cycle(Reports(link_wait=True, output=True))
+        assert seen["o_rollback_valid"] == 0 and seen["o_safe_state"] == 1
+    dut._log.info("waits outside a retry window checked")
+
+
+@cocotb.test()
+async def random_traffic_waits(dut):
+    """Seeded random reports with link waits after broadcasts, against the model."""
+    h = await setup(dut)
+    rng = random.Random(SEED + 7 * h.window)
+    rollbacks = retries = escalations = 0
+    wait_left = 0
+    for _ in range(5000):
+        if h.model.safe and rng.random() < 0.05:
+            await h.reset(rng.randint(1, 3))
+            h.limit = rng.choice([1, 2, 2, 3])
+            continue
+        p = 0.06 if rng.random() < 0.5 else 0.01
+        rep = Reports(
+            state=rng.random() < p,
+            output=rng.random() < p,
+            tcm=rng.random() < p,
+            tcm_age=2,
+            link_wait=wait_left > 0 or rng.random() < 0.02,
+        )
+        wait_left = max(wait_left - 1, 0)
+        seen = await h.cycle(rep)
+        if seen["o_rollback_valid"]:
+            rollbacks += 1
+            retries += int(seen["o_retry_count"] > 0)
+            if rng.random() < 0.6:
+                wait_left = rng.randint(1, 12)
+        escalations += seen["o_escalate_valid"]
+    dut._log.info("%d rollbacks, %d retries, %d escalations", rollbacks, retries, escalations)
+    assert rollbacks > 50 and retries > 10 and escalations > 2
 
 
 @cocotb.test()

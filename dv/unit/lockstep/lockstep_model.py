@@ -59,10 +59,31 @@ class Cycle:
 
 
 class LockstepModel:
-    def __init__(self):
+    """Both compare trees, the walking self-test bit and optional stuck leaves."""
+
+    TREES = 2
+
+    def __init__(self, widths=None):
         self.hist = []
+        self.widths = widths
+        self.stuck = {}  # (tree, group, bit) -> value of a stuck XOR leaf
+        self._reset_walk()
+
+    def _reset_walk(self):
+        self.walk_bit = {g: 0 for g in GROUPS}
+        self.walk_tested = {g: set() for g in GROUPS}
 
     def push(self, cyc):
+        # Record the bits a self-test in this cycle flips, then step the walk
+        cyc.walk = dict(self.walk_bit)
+        if not cyc.rst_n:
+            self._reset_walk()
+        elif cyc.st_valid:
+            g = GROUPS[cyc.st_group]
+            self.walk_tested[g].add(cyc.st_tree)
+            if len(self.walk_tested[g]) == self.TREES:
+                self.walk_tested[g] = set()
+                self.walk_bit[g] = (self.walk_bit[g] + 1) % self.widths[g]
         self.hist.append(cyc)
 
     def _at(self, c):
@@ -76,6 +97,21 @@ class LockstepModel:
                 return True
         return False
 
+    def _mismatch(self, x, tree, group):
+        """Combinational mismatch of one tree and group in cycle x."""
+        cyc = self._at(x)
+        diff = self._at(x - 2).pri[group] ^ cyc.chk[group]
+        if cyc.st_valid and cyc.st_tree == tree and GROUPS[cyc.st_group] == group:
+            diff ^= 1 << cyc.walk[group]
+        for (t, g, bit), value in self.stuck.items():
+            if t == tree and g == group:
+                diff = diff | (1 << bit) if value else diff & ~(1 << bit)
+        return diff != 0
+
+    def _report_tree(self, x):
+        cyc = self._at(x)
+        return 1 if cyc.st_valid and cyc.st_tree == 0 else 0
+
     def expected(self):
         """Outputs in the newest cycle, or None while reset decides them."""
         c = len(self.hist) - 1
@@ -88,11 +124,10 @@ class LockstepModel:
         # Skew line
         out["o_chk_inputs"] = 0 if in_reset[1] or in_reset[2] else self._at(c - 2).pri_inputs
 
-        # State group, compared this cycle
-        t = c - 2
-        pri_t = self._at(t)
+        # State group, compared this cycle by the tree without a flip
+        pri_t = self._at(c - 2)
         state = (not in_reset[1] and not in_reset[2] and pri_t.pri_valid and now.chk_valid
-                 and pri_t.pri["state"] != now.chk["state"])
+                 and self._mismatch(c, self._report_tree(c), "state"))
         groups = [int(bool(state))]
 
         # Output groups, compared last cycle
@@ -100,19 +135,25 @@ class LockstepModel:
         pri_p = self._at(c - 3)
         ok = (not any(in_reset[1:]) and pri_p.pri_valid and prev.chk_valid
               and not self._discarded(c - 3, c - 1))
+        tree = self._report_tree(c - 1)
         for g in OUTPUT_GROUPS:
-            groups.append(int(bool(ok and pri_p.pri[g] != prev.chk[g])))
+            groups.append(int(bool(ok and self._mismatch(c - 1, tree, g))))
         out["o_report_state"] = groups[0]
         out["o_report_groups"] = sum(v << i for i, v in enumerate(groups))
         out["o_report_output"] = int(any(groups[1:]))
 
-        # Self-test of last cycle, from the flipped tree
+        # Self-test and tree disagreement of last cycle
         tested = prev.st_valid and not in_reset[1]
         out["o_selftest_done"] = int(tested)
-        passed = 0
-        if tested:
-            g = GROUPS[prev.st_group]
-            passed = int(pri_p.pri[g] != prev.chk[g] ^ 1)
-        out["o_selftest_pass"] = passed
+        out["o_selftest_pass"] = 0
         out["o_tree_fault"] = 0
+        if not in_reset[1] and c >= 3:
+            if tested:
+                g = GROUPS[prev.st_group]
+                out["o_selftest_pass"] = int(self._mismatch(c - 1, prev.st_tree, g))
+            for g in GROUPS:
+                if tested and g == GROUPS[prev.st_group]:
+                    continue
+                if self._mismatch(c - 1, 0, g) != self._mismatch(c - 1, 1, g):
+                    out["o_tree_fault"] = 1
         return out

@@ -17,6 +17,8 @@ from lockstep_model import (
 )
 
 SEED = 7321
+WALK_POINT = ("Comparator self-test flip walked past bit 0 of a group, with the two trees "
+              "tested in random order")
 
 class Harness:
     """Drives one cycle at a time, keeps the checker two cycles behind by default."""
@@ -29,8 +31,9 @@ class Harness:
         self.widths = group_widths(self.build)
         self.skew_w = skew_width(self.build)
         self.window = self.build["WINDOW"]
-        self.model = LockstepModel()
+        self.model = LockstepModel(self.widths)
         self.checked = 0
+        self.plant = None
 
     def check_parameters(self):
         dut = self.dut
@@ -83,6 +86,9 @@ class Harness:
         await FallingEdge(self.dut.i_clk)
         self._drive(c)
         self.model.push(c)
+        if self.plant:
+            await Timer(1, unit="ns")
+            self.plant()
         await Timer(1, unit="ns")
         want = self.model.expected()
         if want is None:
@@ -260,12 +266,12 @@ async def tree_fault(dut):
     tree = dut.g_tree[1].u_cmp_tree
     for group in GROUPS:
         # Force the operand of one tree for a cycle
-        operand = getattr(tree, f"i_chk_{group}")
+        operand = getattr(tree, f"i_pri_{group}")
         c = h.next_cycle()
         await FallingEdge(dut.i_clk)
         h._drive(c)
         h.model.push(c)
-        operand.value = Force(c.chk[group] ^ 1)
+        operand.value = Force(h.model.hist[-3].pri[group] ^ 1)
         c = h.next_cycle()
         await FallingEdge(dut.i_clk)
         operand.value = Release()
@@ -278,6 +284,109 @@ async def tree_fault(dut):
     dut._log.info("tree fault raised for every group")
     for _ in range(4):
         await h.cycle()
+
+
+def sweep_order():
+    """Comparator self-tests in the scheduler's order: groups of tree 0, then of tree 1."""
+    while True:
+        for tree in (0, 1):
+            for index in range(len(GROUPS)):
+                yield tree, index
+
+
+async def sweep_until_fail(h, limit):
+    """Run self-tests on clean traffic until one fails; return its count and test."""
+    order = sweep_order()
+    last = None
+    for count in range(1, limit + 2):
+        tree, index = next(order)
+        seen = await h.cycle(h.next_cycle(st_valid=1, st_tree=tree, st_group=index))
+        assert seen["o_report_groups"] == 0 and seen["o_tree_fault"] == 0
+        if last is not None and seen["o_selftest_pass"] == 0:
+            return count - 1, last
+        last = (tree, index)
+        if count % 4096 == 0:
+            h.dut._log.info("%d of %d self-tests passed", count, limit)
+    return None, None
+
+
+async def stuck_leaf_found(dut, tree, group, bit, leaves):
+    """Hold one XOR leaf of one tree at 0 and sweep until a self-test fails."""
+    h = await setup(dut, SEED + 2)
+    await h.reset()
+    for _ in range(6):
+        await h.cycle()
+    sweep = 2 * len(GROUPS) * max(h.widths.values())
+    dut._log.info("leaf %s bit %d of tree %d held at 0, sweep of %d self-tests", group, bit, tree,
+                  sweep)
+
+    # Force the whole leaf vector every cycle from the tree's own operands, with
+    # the one leaf cleared, because the simulator does not force a single bit of
+    # a vector
+    operands = dut.g_tree[tree].u_cmp_tree
+    pri = getattr(operands, f"i_pri_{group}")
+    chk = getattr(operands, f"i_chk_{group}")
+
+    def plant():
+        leaves.value = Force((int(pri.value) ^ int(chk.value)) & ~(1 << bit))
+
+    checker = dut.g_tree[tree].u_cmp_tree.plain_check_on
+    checker.value = Force(0)
+    h.model.stuck[(tree, group, bit)] = 0
+    h.plant = plant
+    try:
+        count, failed = await sweep_until_fail(h, sweep)
+    finally:
+        h.plant = None
+        leaves.value = Release()
+        checker.value = Release()
+        h.model.stuck.clear()
+    assert count is not None, f"stuck leaf not found in {sweep} self-tests"
+    assert failed == (tree, GROUPS.index(group)), failed
+    dut._log.info("stuck leaf reported by self-test %d of the sweep", count)
+    for _ in range(4):
+        await h.cycle()
+    return count
+
+
+# Verilator cannot force a net of an inlined submodule through VPI, so the
+# stuck-leaf tests run on the event-driven simulator only.
+@cocotb.test(skip=cocotb.SIM_NAME.lower().startswith("verilator"))
+async def stuck_state_leaf(dut):
+    """A stuck-at-0 XOR leaf deep in the state tree is reported within one sweep."""
+    state_w = int(dut.STATE_W.value)
+    bit = 700 if state_w > 700 else state_w - 37
+    leaves = dut.g_tree[0].u_cmp_tree.g_state_level[0].node
+    count = await stuck_leaf_found(dut, 0, "state", bit, leaves)
+    assert count == 2 * len(GROUPS) * bit + 1, count
+
+
+@cocotb.test(skip=cocotb.SIM_NAME.lower().startswith("verilator"))
+async def stuck_output_leaf(dut):
+    """A stuck-at-0 XOR leaf of an output group is reported within one sweep."""
+    bit = 150
+    leaves = dut.g_tree[1].u_cmp_tree.axi_diff
+    count = await stuck_leaf_found(dut, 1, "axi", bit, leaves)
+    assert count == 2 * len(GROUPS) * bit + len(GROUPS) + GROUPS.index("axi") + 1, count
+
+
+@cocotb.test()
+async def selftest_walk_order(dut):
+    """Tests in any order move a group's bit only after both trees tested it."""
+    h = await setup(dut, SEED + 3)
+    await h.reset()
+    for _ in range(6):
+        await h.cycle()
+    rng = h.rng
+    for _ in range(1500):
+        kw = {}
+        if rng.random() < 0.6:
+            kw.update(st_valid=1, st_tree=rng.randint(0, 1), st_group=rng.choice((0, 4, 5, 7)))
+        await h.cycle(h.next_cycle(**kw))
+    walked = {g: h.model.walk_bit[g] for g in ("state", "tcm", "irq", "read_addr")}
+    dut._log.info("bits reached after random-order tests: %s", walked)
+    assert walked["state"] > 20 and walked["irq"] == 0
+    dut._log.info("cover: %s: reached", WALK_POINT)
 
 
 @cocotb.test()
