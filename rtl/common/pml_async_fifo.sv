@@ -22,23 +22,26 @@ module pml_async_fifo #(
     output logic             o_rd_valid,
     input  logic             i_rd_pop,
     output logic [WIDTH-1:0] o_rd_data,
+    output logic [WIDTH-1:0] o_rd_next_data,
     output logic [PTR_W-1:0] o_rd_ptr,
     output logic [PTR_W-1:0] o_rd_wr_ptr
 );
 
-  logic [PTR_W-1:0] wr_bin_r;
-  logic [PTR_W-1:0] wr_bin_nxt;
-  logic [PTR_W-1:0] wr_gray_r;
-  logic [PTR_W-1:0] rd_gray_sync;
-  logic [PTR_W-1:0] rd_bin_seen;
-  logic             push;
+  logic [PTR_W-1:0]             wr_bin_r;
+  logic [PTR_W-1:0]             wr_bin_nxt;
+  logic [PTR_W-1:0]             wr_gray_r;
+  logic [PTR_W-1:0]             rd_gray_sync;
+  logic [PTR_W-1:0]             rd_bin_seen;
+  logic                         push;
 
-  logic [PTR_W-1:0] rd_bin_r;
-  logic [PTR_W-1:0] rd_bin_nxt;
-  logic [PTR_W-1:0] rd_gray_r;
-  logic [PTR_W-1:0] wr_gray_sync;
-  logic [PTR_W-1:0] wr_bin_seen;
-  logic             pop;
+  logic [PTR_W-1:0]             rd_bin_r;
+  logic [PTR_W-1:0]             rd_bin_nxt;
+  logic [PTR_W-1:0]             rd_gray_r;
+  logic [PTR_W-1:0]             wr_gray_sync;
+  logic [PTR_W-1:0]             wr_bin_seen;
+  logic                         pop;
+  logic [      1:0][ADDR_W-1:0] rd_addr;
+  logic [      1:0][ WIDTH-1:0] rd_data;
 
   // Convert Gray to binary
   function automatic logic [PTR_W-1:0] gray_to_bin(input logic [PTR_W-1:0] gray);
@@ -68,20 +71,26 @@ module pml_async_fifo #(
     end
   end
 
-  // Storage, read combinationally at the read pointer
+  // Storage, read combinationally at the head and the entry behind it
+  assign rd_addr[0] = rd_bin_r[ADDR_W-1:0];
+  assign rd_addr[1] = rd_bin_r[ADDR_W-1:0] + ADDR_W'(1);
+
   pml_ram_ar #(
       .WIDTH (WIDTH),
       .DEPTH (DEPTH),
-      .READS (1),
+      .READS (2),
       .WRITES(1)
   ) u_ram (
       .i_clk    (i_wr_clk),
       .i_wr_en  (push),
       .i_wr_addr(wr_bin_r[ADDR_W-1:0]),
       .i_wr_data(i_wr_data),
-      .i_rd_addr(rd_bin_r[ADDR_W-1:0]),
-      .o_rd_data(o_rd_data)
+      .i_rd_addr(rd_addr),
+      .o_rd_data(rd_data)
   );
+
+  assign o_rd_data      = rd_data[0];
+  assign o_rd_next_data = rd_data[1];
 
   // Pass each Gray pointer to the other side
   pml_sync #(

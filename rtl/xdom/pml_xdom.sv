@@ -3,20 +3,23 @@
 module pml_xdom
   import pml_pkg::*;
 #(
-    parameter  int WINDOW         = 8,
-    parameter  int REACH          = 4,
-    parameter  int PORT_WINDOW    = 8,
-    parameter  int FIFO_DEPTH     = 8,
-    parameter  int CUT_DEPTH      = 2,
-    parameter  int CORE_PERIOD_PS = 2500,
-    parameter  int PORT_PERIOD_PS = 4000,
-    localparam int SEQ_W          = 6,
-    localparam int EPOCH_W        = 2,
-    localparam int PTR_W          = $clog2(FIFO_DEPTH) + 1,
-    localparam int REQ_ENTRY_W    = SEQ_W + EPOCH_W + COP_REQ_W,
-    localparam int RSP_ENTRY_W    = SEQ_W + EPOCH_W + COP_RSP_W,
-    localparam int CUT_W          = SEQ_W + EPOCH_W + PTR_W + 3,
-    localparam int CUT_PTR_W      = $clog2(CUT_DEPTH) + 1
+    parameter int WINDOW = 8,
+    parameter int REACH = 4,
+    parameter int PORT_WINDOW = 8,
+    parameter int FIFO_DEPTH = 8,
+    parameter int CUT_DEPTH = 2,
+    parameter int CORE_PERIOD_PS = 2500,
+    parameter int PORT_PERIOD_PS = 4000,
+    localparam int SEQ_W = 6,
+    localparam int EPOCH_W = 2,
+    localparam int PTR_W = $clog2(FIFO_DEPTH) + 1,
+    localparam int HEAD_W = SEQ_W + EPOCH_W,
+    localparam int HEAD_CHECK_W = ecc_check_w(HEAD_W),
+    localparam int REQ_ENTRY_W = HEAD_CHECK_W + HEAD_W + ecc_check_w(COP_REQ_W) + COP_REQ_W,
+    localparam int RSP_ENTRY_W = HEAD_CHECK_W + HEAD_W + ecc_check_w(COP_RSP_W) + COP_RSP_W,
+    localparam int CUT_W = SEQ_W + EPOCH_W + PTR_W + 3,
+    localparam int CUT_ENTRY_W = ecc_check_w(CUT_W) + CUT_W,
+    localparam int CUT_PTR_W = $clog2(CUT_DEPTH) + 1
 ) (
     // Core domain
     input  logic                 i_clk,
@@ -34,6 +37,8 @@ module pml_xdom
     output logic                 o_report_valid,
     output logic [    AGE_W-1:0] o_report_age,
     output logic                 o_link_up,
+    output logic                 o_data_fault,
+    output logic                 o_cut_wait,
 
     // Port domain
     input  logic                 i_port_clk,
@@ -57,6 +62,7 @@ module pml_xdom
   logic                   port_ready;
   logic                   port_live;
   logic                   port_clear_n;
+  logic                   port_fault;
 
   // Request stream, core to port
   logic                   req_push;
@@ -81,20 +87,24 @@ module pml_xdom
   // Cuts in each direction
   logic                   req_cut_push;
   logic                   req_cut_space;
-  logic [      CUT_W-1:0] req_cut_in;
+  logic [CUT_ENTRY_W-1:0] req_cut_in;
   logic                   req_cut_valid;
-  logic [      CUT_W-1:0] req_cut_out;
+  logic [CUT_ENTRY_W-1:0] req_cut_out;
+  logic [CUT_ENTRY_W-1:0] req_cut_next;
   logic                   req_cut_pop;
   logic                   rsp_cut_push;
   logic                   rsp_cut_space;
-  logic [      CUT_W-1:0] rsp_cut_in;
+  logic [CUT_ENTRY_W-1:0] rsp_cut_in;
   logic                   rsp_cut_valid;
-  logic [      CUT_W-1:0] rsp_cut_out;
+  logic [CUT_ENTRY_W-1:0] rsp_cut_out;
+  logic [CUT_ENTRY_W-1:0] rsp_cut_next;
   logic                   rsp_cut_pop;
 
   // FIFO outputs that the transducers do not need
   logic                   req_valid_unused;
   logic                   rsp_valid_unused;
+  logic [REQ_ENTRY_W-1:0] req_next_unused;
+  logic [RSP_ENTRY_W-1:0] rsp_next_unused;
   logic [  CUT_PTR_W-1:0] req_cut_wr_ptr_unused;
   logic [  CUT_PTR_W-1:0] req_cut_rd_ptr_unused;
   logic [  CUT_PTR_W-1:0] req_cut_seen_unused;
@@ -118,6 +128,8 @@ module pml_xdom
       .o_report_valid     (o_report_valid),
       .o_report_age       (o_report_age),
       .o_link_up          (o_link_up),
+      .o_data_fault       (o_data_fault),
+      .o_cut_wait         (o_cut_wait),
       .i_req_valid        (i_req_valid),
       .o_req_ready        (o_req_ready),
       .i_req_data         (i_req_data),
@@ -141,7 +153,10 @@ module pml_xdom
       .o_rsp_pop          (rsp_pop),
       .i_rsp_cut_valid    (rsp_cut_valid),
       .i_rsp_cut          (rsp_cut_out),
-      .o_rsp_cut_pop      (rsp_cut_pop)
+      .i_rsp_cut_next     (rsp_cut_next),
+      .o_rsp_cut_pop      (rsp_cut_pop),
+      .i_peer_fault       (port_fault),
+      .i_peer_rst_n       (i_port_rst_n)
   );
 
   pml_xdom_port #(
@@ -165,12 +180,14 @@ module pml_xdom
       .i_peer_ready           (hub_ready),
       .o_link_live            (port_live),
       .o_link_clear_n         (port_clear_n),
+      .o_data_fault           (port_fault),
       .i_req_entry            (req_entry_out),
       .i_req_rd_ptr           (req_rd_ptr),
       .i_req_wr_ptr           (req_wr_ptr_seen),
       .o_req_pop              (req_pop),
       .i_req_cut_valid        (req_cut_valid),
       .i_req_cut              (req_cut_out),
+      .i_req_cut_next         (req_cut_next),
       .o_req_cut_pop          (req_cut_pop),
       .o_rsp_push             (rsp_push),
       .i_rsp_space            (rsp_space),
@@ -198,6 +215,7 @@ module pml_xdom
       .o_rd_valid (req_valid_unused),
       .i_rd_pop   (req_pop),
       .o_rd_data  (req_entry_out),
+      .o_rd_next_data(req_next_unused),
       .o_rd_ptr   (req_rd_ptr),
       .o_rd_wr_ptr(req_wr_ptr_seen)
   );
@@ -219,12 +237,13 @@ module pml_xdom
       .o_rd_valid (rsp_valid_unused),
       .i_rd_pop   (rsp_pop),
       .o_rd_data  (rsp_entry_out),
+      .o_rd_next_data(rsp_next_unused),
       .o_rd_ptr   (rsp_rd_ptr),
       .o_rd_wr_ptr(rsp_wr_ptr_seen)
   );
 
   pml_async_fifo #(
-      .WIDTH(CUT_W),
+      .WIDTH(CUT_ENTRY_W),
       .DEPTH(CUT_DEPTH)
   ) u_req_cut_fifo (
       .i_wr_clk   (i_clk),
@@ -240,12 +259,13 @@ module pml_xdom
       .o_rd_valid (req_cut_valid),
       .i_rd_pop   (req_cut_pop),
       .o_rd_data  (req_cut_out),
+      .o_rd_next_data(req_cut_next),
       .o_rd_ptr   (req_cut_rd_ptr_unused),
       .o_rd_wr_ptr(req_cut_seen_unused)
   );
 
   pml_async_fifo #(
-      .WIDTH(CUT_W),
+      .WIDTH(CUT_ENTRY_W),
       .DEPTH(CUT_DEPTH)
   ) u_rsp_cut_fifo (
       .i_wr_clk   (i_port_clk),
@@ -261,12 +281,25 @@ module pml_xdom
       .o_rd_valid (rsp_cut_valid),
       .i_rd_pop   (rsp_cut_pop),
       .o_rd_data  (rsp_cut_out),
+      .o_rd_next_data(rsp_cut_next),
       .o_rd_ptr   (rsp_cut_rd_ptr_unused),
       .o_rd_wr_ptr(rsp_cut_seen_unused)
   );
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   // The counts are compared on the core clock once both sides have been idle
   // for a few core cycles, so the port-domain values are stable.
   localparam int SETTLE = 8;
@@ -294,7 +327,7 @@ module pml_xdom
   end
 
   a_counts_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       link_idle && &idle_q |-> hub_sent == port_taken && port_sent == hub_taken)
   else
     $error(

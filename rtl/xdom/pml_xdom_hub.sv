@@ -3,17 +3,20 @@
 module pml_xdom_hub
   import pml_pkg::*;
 #(
-    parameter  int WINDOW         = 8,
-    parameter  int REACH          = 4,
-    parameter  int FIFO_DEPTH     = 8,
-    parameter  int CORE_PERIOD_PS = 2500,
-    parameter  int PORT_PERIOD_PS = 4000,
-    localparam int SEQ_W          = 6,
-    localparam int EPOCH_W        = 2,
-    localparam int PTR_W          = $clog2(FIFO_DEPTH) + 1,
-    localparam int REQ_ENTRY_W    = SEQ_W + EPOCH_W + COP_REQ_W,
-    localparam int RSP_ENTRY_W    = SEQ_W + EPOCH_W + COP_RSP_W,
-    localparam int CUT_W          = SEQ_W + EPOCH_W + PTR_W + 3
+    parameter int WINDOW = 8,
+    parameter int REACH = 4,
+    parameter int FIFO_DEPTH = 8,
+    parameter int CORE_PERIOD_PS = 2500,
+    parameter int PORT_PERIOD_PS = 4000,
+    localparam int SEQ_W = 6,
+    localparam int EPOCH_W = 2,
+    localparam int PTR_W = $clog2(FIFO_DEPTH) + 1,
+    localparam int HEAD_W = SEQ_W + EPOCH_W,
+    localparam int HEAD_CHECK_W = ecc_check_w(HEAD_W),
+    localparam int REQ_ENTRY_W = HEAD_CHECK_W + HEAD_W + ecc_check_w(COP_REQ_W) + COP_REQ_W,
+    localparam int RSP_ENTRY_W = HEAD_CHECK_W + HEAD_W + ecc_check_w(COP_RSP_W) + COP_RSP_W,
+    localparam int CUT_W = SEQ_W + EPOCH_W + PTR_W + 3,
+    localparam int CUT_ENTRY_W = ecc_check_w(CUT_W) + CUT_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,6 +29,8 @@ module pml_xdom_hub
     output logic              o_report_valid,
     output logic [ AGE_W-1:0] o_report_age,
     output logic              o_link_up,
+    output logic              o_data_fault,
+    output logic              o_cut_wait,
 
     // Primary channel
     input  logic                 i_req_valid,
@@ -48,7 +53,7 @@ module pml_xdom_hub
     input  logic [      PTR_W-1:0] i_req_wr_ptr,
     output logic                   o_req_cut_push,
     input  logic                   i_req_cut_space,
-    output logic [      CUT_W-1:0] o_req_cut,
+    output logic [CUT_ENTRY_W-1:0] o_req_cut,
 
     // Response stream and cuts
     input  logic [RSP_ENTRY_W-1:0] i_rsp_entry,
@@ -56,8 +61,13 @@ module pml_xdom_hub
     input  logic [      PTR_W-1:0] i_rsp_wr_ptr,
     output logic                   o_rsp_pop,
     input  logic                   i_rsp_cut_valid,
-    input  logic [      CUT_W-1:0] i_rsp_cut,
-    output logic                   o_rsp_cut_pop
+    input  logic [CUT_ENTRY_W-1:0] i_rsp_cut,
+    input  logic [CUT_ENTRY_W-1:0] i_rsp_cut_next,
+    output logic                   o_rsp_cut_pop,
+
+    // Port-side fault and port reset pin, asynchronous
+    input logic i_peer_fault,
+    input logic i_peer_rst_n
 );
 
   // Response guard in core cycles
@@ -75,11 +85,27 @@ module pml_xdom_hub
   logic [DIST_W-1:0] void_age;
   logic              report_r;
   logic [ AGE_W-1:0] report_age_r;
+  logic              fault;
+  logic              peer_fault;
+  logic              held;
+  logic              peer_out_of_reset;
+
+  // Keep the link down while the port's reset pin is asserted
+  // A port whose clock is stopped in reset never resets its own flops, so
+  // its link ready and fault are not to be trusted until the pin is released.
+  pml_sync #(
+      .WIDTH(1)
+  ) u_peer_reset (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_peer_rst_n),
+      .o_sync (peer_out_of_reset)
+  );
 
   pml_xdom_link u_link (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_enable    (!i_safe_state),
+      .i_enable    (!i_safe_state & peer_out_of_reset),
       .i_quiet     (quiet),
       .i_peer_ready(i_peer_ready),
       .o_ready     (o_link_ready),
@@ -88,45 +114,49 @@ module pml_xdom_hub
   );
 
   pml_xdom_end #(
-      .WINDOW        (WINDOW),
-      .SEND_W        (COP_REQ_W),
-      .RECV_W        (COP_RSP_W),
-      .FIFO_DEPTH    (FIFO_DEPTH),
-      .GUARD         (GUARD),
-      .OWE_DELIVERIES(1'b1),
-      .LOST_DATA     ('1)
+      .WINDOW          (WINDOW),
+      .SEND_W          (COP_REQ_W),
+      .RECV_W          (COP_RSP_W),
+      .FIFO_DEPTH      (FIFO_DEPTH),
+      .GUARD           (GUARD),
+      .OWE_DELIVERIES  (1'b1),
+      .HOLD_BAD_PAYLOAD(1'b0),
+      .LOST_DATA       ('1)
   ) u_end (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_up               (up),
-      .i_rollback_valid   (i_rollback_valid),
-      .i_rollback_distance(i_rollback_distance),
-      .i_rollback_asks    (1'b1),
-      .i_hold             (i_hold),
-      .i_send_valid       (i_req_valid),
-      .o_send_ready       (o_req_ready),
-      .i_send_data        (i_req_data),
-      .o_stream_valid     (o_req_push),
-      .i_stream_ready     (i_req_space),
-      .o_stream_data      (o_req_entry),
-      .i_stream_ptr       (i_req_wr_ptr),
-      .o_cut_valid        (o_req_cut_push),
-      .i_cut_ready        (i_req_cut_space),
-      .o_cut_data         (o_req_cut),
-      .i_peer_data        (i_rsp_entry),
-      .i_peer_ptr         (i_rsp_rd_ptr),
-      .i_peer_wr_ptr      (i_rsp_wr_ptr),
-      .o_peer_pop         (o_rsp_pop),
-      .i_peer_cut_valid   (i_rsp_cut_valid),
-      .i_peer_cut_data    (i_rsp_cut),
-      .o_peer_cut_pop     (o_rsp_cut_pop),
-      .o_deliver_valid    (o_rsp_valid),
-      .i_deliver_ready    (i_rsp_ready),
-      .o_deliver_data     (o_rsp_data),
-      .o_void_valid       (void_valid),
-      .o_void_ok          (void_ok),
-      .o_void_age         (void_age),
-      .o_quiet            (quiet)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_up                (up),
+      .i_rollback_valid    (i_rollback_valid),
+      .i_rollback_distance (i_rollback_distance),
+      .i_rollback_asks     (1'b1),
+      .i_hold              (i_hold),
+      .i_send_valid        (i_req_valid),
+      .o_send_ready        (o_req_ready),
+      .i_send_data         (i_req_data),
+      .o_stream_valid      (o_req_push),
+      .i_stream_ready      (i_req_space),
+      .o_stream_data       (o_req_entry),
+      .i_stream_ptr        (i_req_wr_ptr),
+      .o_cut_valid         (o_req_cut_push),
+      .i_cut_ready         (i_req_cut_space),
+      .o_cut_data          (o_req_cut),
+      .i_peer_data         (i_rsp_entry),
+      .i_peer_ptr          (i_rsp_rd_ptr),
+      .i_peer_wr_ptr       (i_rsp_wr_ptr),
+      .o_peer_pop          (o_rsp_pop),
+      .i_peer_cut_valid    (i_rsp_cut_valid),
+      .i_peer_cut_data     (i_rsp_cut),
+      .i_peer_cut_next_data(i_rsp_cut_next),
+      .o_peer_cut_pop      (o_rsp_cut_pop),
+      .o_deliver_valid     (o_rsp_valid),
+      .i_deliver_ready     (i_rsp_ready),
+      .o_deliver_data      (o_rsp_data),
+      .o_void_valid        (void_valid),
+      .o_void_ok           (void_ok),
+      .o_void_age          (void_age),
+      .o_fault             (fault),
+      .o_held              (held),
+      .o_quiet             (quiet)
   );
 
   // Report a void delivery to the coordinator
@@ -143,6 +173,21 @@ module pml_xdom_hub
     end
   end
 
+  // Bring the port-side fault into the core domain
+  // It counts only while the link is up, because the port's flops hold
+  // their power-up values while its clock is stopped in reset.
+  pml_sync #(
+      .WIDTH(1)
+  ) u_peer_fault (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_peer_fault),
+      .o_sync (peer_fault)
+  );
+
+  assign o_data_fault   = fault | (peer_fault & up);
+  assign o_cut_wait     = held & up;
+
   assign o_report_valid = report_r;
   assign o_report_age   = report_age_r;
   assign o_link_up      = up;
@@ -150,13 +195,25 @@ module pml_xdom_hub
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_report_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       report_r |-> 32'(report_age_r) + 1 <= WINDOW)
   else $error("link report of age %0d gives a distance beyond the window", report_age_r);
 
   a_no_request_in_safe_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_safe_state |-> !o_req_push)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_safe_state |-> !o_req_push)
   else $error("request sent in the safe state");
 `endif
 

@@ -87,13 +87,25 @@ module pml_xdom_link (
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_up_needs_peer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       state_r == LINK_WAIT && state_nxt == LINK_UP |-> peer_ready)
   else $error("link up without the peer ready");
 
   a_up_after_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LINK_UP |-> !clear_q)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) state_r == LINK_UP |-> !clear_q)
   else $error("link up with the pointers held clear");
 `endif
 

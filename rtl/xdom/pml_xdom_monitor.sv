@@ -22,6 +22,9 @@ module pml_xdom_monitor
     input logic              i_trim_valid,
     input logic [DIST_W-1:0] i_trim_age,
 
+    // Transactions in the last 0 to WINDOW cycles
+    output logic [WINDOW:0][TALLY_W-1:0] o_counts,
+
     output logic o_empty
 );
 
@@ -64,6 +67,10 @@ module pml_xdom_monitor
 
   assign o_find_ok = |found;
 
+  for (genvar age = 0; age <= WINDOW; age++) begin : g_counts
+    assign o_counts[age] = prefix[age];
+  end
+
   // Shift, dropping the discarded and trimmed cycles
   assign kept = monitor_r & ~discard & ~trim;
 
@@ -86,16 +93,28 @@ module pml_xdom_monitor
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_no_trim_in_rollback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rollback_valid && i_trim_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !(i_rollback_valid && i_trim_valid))
   else $error("trim in a rollback cycle");
 
   a_found_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(found))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(found))
   else $error("monitor found %0d matches", $countones(found));
 
   a_no_event_in_rollback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rollback_valid |-> !i_event)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_rollback_valid |-> !i_event)
   else $error("transaction counted in a rollback cycle");
 `endif
 

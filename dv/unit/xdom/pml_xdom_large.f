@@ -3,8 +3,13 @@
 ../../../rtl/common/pml_sync.sv
 ../../../rtl/common/pml_reset_sync.sv
 ../../../rtl/common/pml_async_fifo.sv
+../../../rtl/common/pml_ecc_enc.sv
+../../../rtl/common/pml_ecc_dec.sv
 ../../../rtl/xdom/pml_xdom_monitor.sv
 ../../../rtl/xdom/pml_xdom_link.sv
+../../../rtl/xdom/pml_xdom_check.sv
+../../../rtl/xdom/pml_xdom_cut.sv
+../../../rtl/xdom/pml_xdom_owed.sv
 ../../../rtl/xdom/pml_xdom_end.sv
 ../../../rtl/xdom/pml_xdom_hub.sv
 ../../../rtl/xdom/pml_xdom_port.sv

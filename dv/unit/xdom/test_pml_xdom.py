@@ -403,6 +403,14 @@ async def reset_alone(dut, name, core_side):
             h.core_reset = True
             await h.core_cycles(h.rng.randint(3, 12))
             h.core_reset = False
+
+            # Wait for the port to see the hub's ready fall, as it takes old
+            # requests until then
+            for _ in range(16):
+                if not int(dut.u_port.u_link.o_up.value):
+                    break
+                await h.port_cycles(1)
+            assert not int(dut.u_port.u_link.o_up.value), f"{name}: port never saw the reset"
             h.cop.state["expect"] = None
         else:
             h.port_reset = True
@@ -803,3 +811,389 @@ async def coprocessor_command_depth(dut):
                   depth)
     assert max(commands) <= depth, (
         f"{name}: command of {max(commands)} port cycles beyond the depth of {depth}")
+
+
+@case_test()
+async def port_answer_behind_command(dut):
+    """A hub cut voids a request the port took, both cut pointers late: answer in the cut cycle."""
+    name = "port_answer_behind_command"
+    scenario = 0
+    completions = []
+    for phase in GUARD_PHASES:
+        h = await case_start(dut, name, phase)
+        c0 = h.core_cycle
+        h.core.limit = 1
+        h.coord.plan(c0 + 1, 1)
+        arm_late(h, "request cut")
+        arm_late(h, "response cut")
+        await wait_for(h, lambda: h.core_cycle > c0 + 3, 10, f"{name}: broadcast")
+        assert sent_cycle(h, 0) == c0, f"{name}: Q sent in {h.core.sent}, expected c{c0}"
+        await wait_for(h, lambda: not hub_waiting(h), 200, f"{name}: answer to the request cut")
+        took = h.completions[:]
+        await case_finish(h, name)
+
+        # Check the answer's cycle where the port took Q before the cut
+        apply = h.probe.first_port("apply")
+        answer = h.probe.first_port("answer_push")
+        takes = [index for _, index, _ in h.cop.takes]
+        dut._log.info("%s: phase %d, takes %s, cut applied p%d, answer written p%d, commands %s, "
+                      "completion %s port cycles", name, phase, takes, apply["cycle"],
+                      answer["cycle"], h.cop.commands, [f"{t:.2f}" for t in took])
+        assert took and max(took) <= COMPLETE_LIMIT, f"{name}: completion {took}"
+        completions += took
+        if len(takes) == 2:
+            scenario += 1
+            assert answer["cycle"] == apply["cycle"], (
+                f"{name}: cut applied in p{apply['cycle']}, answer written in p{answer['cycle']}")
+    dut._log.info("%s: Q taken ahead of the cut in %d of %d phases, completion %.2f port cycles "
+                  "at most", name, scenario, len(GUARD_PHASES), max(completions))
+    assert scenario, f"{name}: Q never reached the coprocessor ahead of the cut"
+
+
+# Check bits on the stored entries
+
+from link_upsets import CoreWatch, Upsets  # noqa: E402
+
+
+@cocotb.test()
+async def check_bits_single_upsets(dut):
+    """One flipped bit in each field class of every store is corrected with no fault."""
+    name = "check_bits_single_upsets"
+    h = await setup(dut, name)
+    h.core.max_outstanding = 6
+    h.cop.rollback_rate = 0.08
+    h.hold_rate = 0.05
+    watch = CoreWatch(h)
+    watch.start()
+    upsets = Upsets(h, rate=0.4)
+    upsets.start()
+    end = plan_hub_rollbacks(h, 150, h.core_cycle + 20, 8)
+    while h.core_cycle < end + 20:
+        await h.core_cycles(50)
+    upsets.active = False
+    await h.drain()
+    h.check_counts()
+    h.summary(name)
+    for (store, field), count in sorted(upsets.hits.items()):
+        dut._log.info("%s: %d single upsets in %s, %s", name, count, store, field)
+    dut._log.info("%s: %d fresh FIFO entries matched the encoder model", name, upsets.encoded)
+    assert not watch.faults(), f"{name}: data fault on a single upset at {watch.faults()[:4]} ps"
+    missing = [(store.name, field) for store in upsets.stores for field in store.fields
+               if (store.name, field) not in upsets.hits]
+    assert not missing, f"{name}: no upset placed in {missing}"
+    await h.stop()
+
+
+def double_cases():
+    names = {
+        "request FIFO": ("payload", "payload check", "header", "header check"),
+        "response FIFO": ("payload", "payload check", "header", "header check"),
+        "request cut FIFO": ("cut", "cut check"),
+        "response cut FIFO": ("cut", "cut check"),
+        "hub replay log": ("payload", "payload check"),
+        "port replay log": ("payload", "payload check"),
+    }
+    return [(store, field) for store, fields in names.items() for field in fields]
+
+
+async def double_case(dut, store_name, field):
+    """Two flipped bits in one entry: it never leaves, and the fault is raised."""
+    name = f"double upset in {store_name}, {field}"
+    h = await setup(dut, name)
+    h.core.max_outstanding = 6
+    if "cut" in store_name or store_name == "hub replay log":
+        plan_hub_rollbacks(h, 40, h.core_cycle + 20, 10)
+    if store_name == "port replay log":
+        h.cop.rollback_rate = 0.1
+    watch = CoreWatch(h)
+    watch.start()
+    upsets = Upsets(h, rate=1.0, count=2, only=store_name, classes=[field],
+                    after=h.core_cycle + 20)
+    upsets.start()
+    for _ in range(3000):
+        if upsets.flips:
+            break
+        await h.core_cycles(1)
+    assert upsets.flips, f"{name}: no entry to flip"
+    flip = upsets.flips[0]
+    store = flip["store"]
+    flipped = flip["word"]
+    for bit in flip["bits"]:
+        flipped ^= 1 << bit
+    assert store.status(flipped) == "double", f"{name}: model does not see a double error"
+    h.core.allow_lost = True
+    h.coord.planned.clear()
+    h.cop.rollback_rate = 0.0
+
+    # Accept a corrupt response, which the hub presents as read like the replay buffer
+    presented = store.side == "hub" and field.startswith("payload")
+    corrupt = []
+    if presented:
+        taken = h.core.response_taken
+
+        def response_taken(word):
+            try:
+                taken(word)
+            except AssertionError:
+                corrupt.append(cocotb.utils.get_sim_time("ps"))
+                h.core.next_response += 1
+                h.core.delivered += 1
+
+        h.core.response_taken = response_taken
+
+    # Wait for the fault, with the bad entry held
+    fifo = store.fifo if not presented else None
+    written = int(fifo.wr_bin_r.value) if fifo is not None else None
+    span = 2 * store.slots
+    fault_rise = None
+    for _ in range(400):
+        await h.core_cycles(1)
+        if fifo is not None and h.link_up():
+            behind = (written - int(fifo.rd_bin_r.value)) % span
+            assert 1 <= behind <= store.slots, f"{name}: entry of slot {flip['slot']} left the FIFO"
+        faults = [rise for rise in watch.faults() if rise > flip["time"] - 1300]
+        if faults:
+            fault_rise = faults[0]
+            break
+    assert fault_rise is not None, f"{name}: no data fault"
+
+    # Check the latency where the entry was flipped at its point of use
+    if store.end is not None and store.side == "hub":
+        assert fault_rise - flip["time"] < CORE_PS, f"{name}: fault at {fault_rise} ps"
+    if store.end is not None and store.side == "port":
+        registered = flip["time"] - 50 + PORT_PS // 2
+        edges = -(-(fault_rise + 1 - registered) // CORE_PS)
+        assert 2 <= edges <= 3, f"{name}: fault {edges} core edges after the port register"
+
+    # Check that a corrupt response taken by the core is reported by the next cycle
+    for time in corrupt:
+        assert flip["time"] < time and fault_rise <= time + CORE_PS // 2, (
+            f"{name}: corrupt response taken at {time} ps, fault at {fault_rise} ps")
+
+    # Escalate, and check that nothing is presented until the link is down
+    h.safe_state = True
+    for _ in range(40):
+        if not h.link_up():
+            break
+        if presented:
+            pass
+        elif store.side == "hub":
+            assert not int(dut.o_rsp_valid.value), f"{name}: response presented after the fault"
+        else:
+            assert not int(dut.o_cop_req_valid.value), f"{name}: request presented after the fault"
+        if fifo is not None:
+            behind = (written - int(fifo.rd_bin_r.value)) % span
+            assert 1 <= behind <= store.slots, f"{name}: entry of slot {flip['slot']} left the FIFO"
+        await h.core_cycles(1)
+    assert not h.link_up(), f"{name}: link still up in the safe state"
+    held = [row for row in watch.rows if row["rise"] >= fault_rise and row["up"]]
+    if store.side == "hub" and not presented:
+        assert not any(row["rsp_valid"] for row in held), (
+            f"{name}: response offered after the fault")
+    dut._log.info("%s: flipped bits %s of slot %d in core cycle %d, data fault %.1f core "
+                  "cycles later, %d corrupt responses taken", name, flip["bits"], flip["slot"],
+                  flip["cycle"], (fault_rise - flip["time"]) / CORE_PS, len(corrupt))
+    await h.stop()
+    await Timer(PORT_PS * 3, unit="ps")
+
+
+@cocotb.test()
+async def check_bits_double_upsets(dut):
+    """Two flipped bits in each field class of every store stop the link and raise the fault."""
+    cases = double_cases()
+    for store_name, field in cases:
+        await double_case(dut, store_name, field)
+    dut._log.info("check_bits_double_upsets: %d cases, every one held and reported", len(cases))
+
+
+async def record_cut_writes(h, fifo, clock, offset, writes):
+    """Note each cut written into a cut FIFO, with its edge time and fields."""
+    last = int(fifo.wr_bin_r.value)
+    while h.running:
+        await FallingEdge(clock)
+        await Timer(50, unit="ps")
+        pointer = int(fifo.wr_bin_r.value)
+        if pointer == (last + 1) % 4:
+            entry = int(fifo.u_ram.mem_r[(pointer - 1) % 2].value)
+            writes.append({"edge": cocotb.utils.get_sim_time("ps") - 50 - offset,
+                           "asks": entry & 1, "answers": entry >> 1 & 3})
+        last = pointer
+
+
+@cocotb.test()
+async def cut_wait_timing(dut):
+    """The cut wait is high from the cycle after a hub cut until the port's answer is applied."""
+    name = "cut_wait_timing"
+    h = await setup(dut, name)
+    h.core.max_outstanding = 6
+    h.core.ready_rate = 0.9
+    h.cop.ready_rate = 0.9
+    h.cop.latency = 3
+    watch = CoreWatch(h)
+    watch.start()
+    hub_cuts, port_cuts = [], []
+    cocotb.start_soon(record_cut_writes(h, dut.u_req_cut_fifo, dut.i_clk, CORE_PS // 2, hub_cuts))
+    cocotb.start_soon(record_cut_writes(h, dut.u_rsp_cut_fifo, dut.i_port_clk, PORT_PS // 2,
+                                        port_cuts))
+    await h.core_cycles(2)
+    end = plan_hub_rollbacks(h, 120, h.core_cycle + 20, 12)
+    while h.core_cycle < end + 20:
+        await h.core_cycles(50)
+    await h.drain()
+    h.check_counts()
+    h.summary(name)
+
+    # Take the link down while a cut waits
+    h.core.sending = True
+    h.core.allow_lost = True
+    for _ in range(400):
+        if watch.rows[-1]["req_taken"]:
+            break
+        await h.core_cycles(1)
+    h.coord.plan(h.core_cycle + 2, 4)
+    await h.core_cycles(4)
+    waiting = watch.rows[-1]["wait"]
+    h.safe_state = True
+    await h.core_cycles(8)
+    assert not h.link_up(), f"{name}: link still up in the safe state"
+    dut._log.info("%s: safe state entered with the cut wait %s", name, "high" if waiting else "low")
+    assert waiting, f"{name}: no cut waiting when the link was taken down"
+
+    # Check that every broadcast that voids a sent request writes an asking cut at its end
+    rows = watch.rows
+    for index, row in enumerate(rows[:-1]):
+        distance = row["rollback"]
+        if not distance or index < distance:
+            continue
+        voids = any(rows[i]["req_taken"] for i in range(index - distance, index))
+        cut = [c for c in hub_cuts if c["edge"] == rows[index + 1]["rise"]]
+        assert bool(cut) == voids, (
+            f"{name}: broadcast at {row['rise']} ps voids {voids}, cuts written {cut}")
+        assert all(c["asks"] for c in cut), f"{name}: hub cut that does not ask {cut}"
+
+    # Find each answer's cycle, the one that the second core edge after its write begins
+    applied = []
+    for cut in port_cuts:
+        later = [r["rise"] for r in rows if r["rise"] > cut["edge"]]
+        if len(later) >= 2:
+            applied.append((later[1], cut["answers"]))
+
+    # Compare the wait with the open cuts of every cycle
+    waits = 0
+    for row in rows:
+        opened = sum(1 for c in hub_cuts if c["edge"] <= row["rise"] and c["asks"])
+        closed = sum(count for rise, count in applied if rise < row["rise"])
+        expected = int(row["hub_up"] and opened > closed)
+        assert row["wait"] == expected, (
+            f"{name}: cut wait {row['wait']} at {row['rise']} ps, {opened} cuts and "
+            f"{closed} answers before it")
+        waits += row["wait"]
+    dut._log.info("%s: %d hub cuts, %d port cuts, cut wait high in %d of %d cycles", name,
+                  len(hub_cuts), len(port_cuts), waits, len(rows))
+    assert len(hub_cuts) > 20, f"{name}: only {len(hub_cuts)} hub cuts"
+    await h.stop()
+
+
+@cocotb.test()
+async def port_clock_stopped_in_reset(dut):
+    """A port held in reset with its clock stopped raises no data fault from its power-up state."""
+    name = "port_clock_stopped_in_reset"
+    dut.i_rst_n.value = 0
+    dut.i_port_rst_n.value = 0
+    dut.i_port_clk.value = 0
+    for signal in ("i_rollback_valid", "i_rollback_distance", "i_hold", "i_safe_state",
+                   "i_req_valid", "i_req_data", "i_rsp_ready", "i_cop_req_ready",
+                   "i_cop_rsp_valid", "i_cop_rsp_data", "i_cop_rollback_valid",
+                   "i_cop_rollback_distance"):
+        getattr(dut, signal).value = 0
+
+    # Leave the port flops as a bad power-up could, with a fault and a ready
+    await Timer(1, unit="ps")
+    dut.u_port.u_end.fault_r.value = 1
+    dut.u_port.u_link.ready_r.value = 1
+    clock = Clock(dut.i_clk, CORE_PS, unit="ps")
+    clock.start()
+    for _ in range(4):
+        await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    seen = []
+    for cycle in range(300):
+        await FallingEdge(dut.i_clk)
+        if int(dut.o_data_fault.value) or int(dut.o_link_up.value):
+            seen.append((cycle, int(dut.o_data_fault.value), int(dut.o_link_up.value)))
+    dut._log.info("%s: 300 core cycles with the port clock stopped, %d with a fault or the link up",
+                  name, len(seen))
+    assert not seen, f"{name}: (cycle, fault, up) {seen[:4]}"
+    clock.stop()
+    await Timer(PORT_PS * 3, unit="ps")
+
+
+# Cut decoded ahead of its pop
+
+class CutWatch:
+    """Checks one side's cut register against the raw head entry of its cut FIFO."""
+
+    def __init__(self, name, clock, end, fifo):
+        self.name = name
+        self.clock = clock
+        self.end = end
+        self.fifo = fifo
+        self.checked = 0
+        self.after_pop = 0
+        self.back_to_back = 0
+        self.active = True
+
+    async def run(self):
+        popped = False
+        while self.active:
+            await FallingEdge(self.clock)
+            end = self.end
+            if not int(end.i_up.value):
+                popped = False
+                continue
+            valid = int(end.i_peer_cut_valid.value)
+            apply = int(end.apply.value)
+            if valid:
+                slot = int(self.fifo.rd_bin_r.value) % 2
+                raw = int(self.fifo.u_ram.mem_r[slot].value) & ((1 << 15) - 1)
+                held = int(end.u_check.o_peer_cut.value)
+                assert held == raw, (f"{self.name}: cut register {held:#x}, head entry {raw:#x}")
+                self.checked += 1
+                ready = int(end.cut_visible.value) and not int(end.stop.value)
+                if popped and ready:
+                    self.after_pop += 1
+                    assert apply, f"{self.name}: cut ready after a pop but not applied"
+                if popped and apply:
+                    self.back_to_back += 1
+            popped = bool(apply)
+
+
+@cocotb.test()
+async def cut_behind_popped_cut(dut):
+    """A cut that becomes the head by a pop is applied in its first cycle there."""
+    name = "cut_behind_popped_cut"
+    h = await setup(dut, name)
+    h.core.max_outstanding = 6
+    h.cop.rollback_rate = 0.1
+    h.cop.rollback_after_send = True
+    h.hold_rate = 0.05
+    watches = [
+        CutWatch("hub", dut.i_clk, dut.u_hub.u_end, dut.u_rsp_cut_fifo),
+        CutWatch("port", dut.i_port_clk, dut.u_port.u_end, dut.u_req_cut_fifo),
+    ]
+    for watch in watches:
+        cocotb.start_soon(watch.run())
+    end = plan_hub_rollbacks(h, 600, h.core_cycle + 20, 4, distances=range(1, 4))
+    while h.core_cycle < end + 20:
+        await h.core_cycles(50)
+    for watch in watches:
+        watch.active = False
+    await h.drain()
+    h.check_counts()
+    h.summary(name)
+    for watch in watches:
+        dut._log.info("%s: %s side, %d cycles with a cut at the head, %d ready after a pop, "
+                      "%d applied the cycle after a pop", name, watch.name, watch.checked,
+                      watch.after_pop, watch.back_to_back)
+    assert sum(watch.back_to_back for watch in watches), f"{name}: no cut applied right after a pop"
+    await h.stop()
