@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+"""Layout sign-off figures of each build."""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+DRC_ENTRY = re.compile(r"^\s*violation type:", re.I)
+DRC_COUNT = re.compile(r"Number of violations = (\d+)")
+VERDICT = re.compile(r"Verdict: (.*)")
+SIZES = ("cells", "area", "hold_cells", "hold_area", "unrouted")
+
+
+class Missing(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise Missing(f"{path} is missing")
+    return path.read_text(errors="replace")
+
+
+def signoff_figures(folder):
+    figures = {}
+    for line in read(folder / "signoff" / "signoff.txt").splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] in SIZES:
+            figures[words[0]] = float(words[1])
+        elif len(words) == 3 and words[0] in ("setup", "hold") and words[1] in CORNERS:
+            figures[f"{words[0]} {words[1]}"] = float(words[2])
+        else:
+            raise Missing(f"signoff.txt has a line that is not understood: {line!r}")
+    wanted = list(SIZES) + [f"{side} {corner}" for side in ("setup", "hold") for corner in CORNERS]
+    absent = [name for name in wanted if name not in figures]
+    if absent:
+        raise Missing(f"signoff.txt lacks {', '.join(absent)}")
+    return figures
+
+
+def drc_count(folder):
+    # The router writes its report only when it ends, and an empty one is clean.
+    build = folder.name
+    report = folder / "flow" / "reports" / "asap7" / f"pml_{build}" / "base" / "5_route_drc.rpt"
+    entries = sum(1 for line in read(report).splitlines() if DRC_ENTRY.match(line))
+    log = folder / "flow" / "logs" / "asap7" / f"pml_{build}" / "base" / "5_2_route.log"
+    counts = DRC_COUNT.findall(read(log))
+    if not counts:
+        raise Missing(f"{log} gives no violation count")
+    if int(counts[-1]) != entries:
+        raise Missing(f"the router log counts {counts[-1]} violations and its report {entries}")
+    return entries
+
+
+def equivalence(folder):
+    code = read(folder / "eq" / "rc").strip()
+    verdicts = VERDICT.findall(read(folder / "eq" / "eqcheck.log"))
+    if not verdicts:
+        raise Missing(f"eqcheck exited {code} with no verdict")
+    verdict = verdicts[-1].split()[0]
+    return code == "0" and verdict.startswith("EQUIVALENT"), f"{verdict}, exit {code}"
+
+
+def test_result(folder, job):
+    rows = [line.split("\t") for line in read(folder / job / "results.tsv").splitlines() if line]
+    if not rows:
+        raise Missing(f"{folder / job / 'results.tsv'} is empty")
+    passed = sum(1 for row in rows if row[1] == "pass")
+    failed = [f"{row[0]} {row[1]}" + (f": {row[2]}" if len(row) > 2 and row[2] else "")
+              for row in rows if row[1] != "pass"]
+    text = f"{passed} passed, {len(failed)} failed" + (f" ({failed[0]})" if failed else "")
+    return not failed, text
+
+
+def seconds(path):
+    return f"{path.read_text().strip()} s" if path.is_file() else "not run"
+
+
+def report(folder):
+    build = folder.name
+    rows = []
+    failures = []
+
+    def row(name, ok, text):
+        rows.append((name, text, "" if ok else "FAIL"))
+        if not ok:
+            failures.append(f"{build} {name}")
+
+    def guarded(name, reader):
+        try:
+            reader()
+        except Missing as error:
+            row(name, False, str(error))
+
+    def layout():
+        figures = signoff_figures(folder)
+        row("cells", True, f"{figures['cells']:.0f}")
+        row("area (um2)", True, f"{figures['area']:.1f}")
+        row("hold buffers", True,
+            f"{figures['hold_cells']:.0f} cells ({100 * figures['hold_cells'] / figures['cells']:.1f}% of cells), "
+            f"{figures['hold_area']:.1f} um2 ({100 * figures['hold_area'] / figures['area']:.1f}% of area)")
+        for side in ("setup", "hold"):
+            for corner in CORNERS:
+                slack = figures[f"{side} {corner}"]
+                row(f"worst {side} slack {corner} (ps)", slack >= 0, f"{slack:.1f}")
+        row("unrouted nets", figures["unrouted"] == 0, f"{figures['unrouted']:.0f}")
+
+    def drc():
+        count = drc_count(folder)
+        row("router DRC violations", count == 0, str(count))
+
+    def proof():
+        row("equivalence, routed to RTL", *equivalence(folder))
+
+    def gate():
+        row("gate-level top test", *test_result(folder, "gate"))
+
+    def xstart():
+        row("X-start of the routed netlist", *test_result(folder, "xstart"))
+
+    guarded("layout figures", layout)
+    guarded("router DRC violations", drc)
+    guarded("equivalence, routed to RTL", proof)
+    guarded("gate-level top test", gate)
+    guarded("X-start of the routed netlist", xstart)
+    times = ", ".join(f"{step} {seconds(folder / part / 'seconds')}" for step, part in
+                      (("synthesis", "synth"), ("layout", "flow"), ("equivalence", "eq"),
+                       ("gate-level", "gate"), ("X-start", "xstart")))
+    rows.append(("run times", times, ""))
+
+    print(f"pnr: {build}")
+    width = max(len(name) for name, _, _ in rows)
+    for name, text, mark in rows:
+        print(f"  {name:<{width}}  {text}{'  ' + mark if mark else ''}")
+    return failures
+
+
+def main():
+    failures = []
+    for folder in sys.argv[1:]:
+        failures += report(Path(folder))
+    if failures:
+        print(f"pnr: FAILED, {len(failures)} checks: {'; '.join(failures)}")
+        return 1
+    print("pnr: every check passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
