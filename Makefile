@@ -164,12 +164,21 @@ $(BUILD)/formal/sim/%/rc: FORCE
 	@$(call sim_job,$(@D),$(SRC)/formal/sim/$*.f,pml_$(call formal_unit,$*),test_sva_$(call formal_unit,$*),$(SRC)/formal/sim,$(call formal_set,$*))
 	@$(RUN_TESTS) job --known $(KNOWN) --set $(call formal_set,$*) --modules test_sva_$(call formal_unit,$*) --name formal/sim/$* $(@D) | sed 's/^test:/formal:/'
 
-# Refuse the targets that are not built yet
+# Lay out, prove and simulate each build, the Small one first, outside CI.
+# Each build runs to its end, and the report closes with every figure.
 pnr:
-	@echo "$@: not built yet"; exit 1
+	@status=0; \
+	for build in small large; do \
+	  $(MAKE) --no-print-directory pnr-$$build || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
 
 # Line and branch coverage under Verilator
 include $(ROOT)/tools/coverage.mk
+
+# Layout and its sign-off checks
+include $(ROOT)/tools/pnr.mk

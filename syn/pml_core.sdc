@@ -22,16 +22,6 @@ foreach port [get_ports -quiet i_cop_clk*] {
   lappend cop_clocks cop_clk$index
 }
 
-# Crossings go only through the synchronizer and async FIFO wrappers, so no
-# path between the core clock and a port clock is timed.
-if {[llength $cop_clocks]} {
-  set groups [list -group core_clk]
-  foreach clock $cop_clocks {
-    lappend groups -group $clock
-  }
-  set_clock_groups -asynchronous {*}$groups
-}
-
 # Split the ports by clock domain
 set core_inputs {}
 set core_outputs {}
@@ -81,5 +71,82 @@ if {[llength $cop_clocks]} {
   }
 }
 
-# Board resets are asynchronous and pass a reset synchronizer before any use.
-set_false_path -from [get_ports -quiet {i_rst_n i_cop_rst_n*}]
+# Delay the resets on the clock of their own domain
+set_input_delay -max [expr {$input_max * $core_period}] -clock core_clk [get_ports i_rst_n]
+set_input_delay -min [expr {$input_min * $core_period}] -clock core_clk [get_ports i_rst_n]
+foreach port [get_ports -quiet i_cop_rst_n*] {
+  set index 0
+  regexp {\[([0-9]+)\]$} [get_full_name $port] -> index
+  set_input_delay -max [expr {$input_max * $cop_period}] -clock cop_clk$index $port
+  set_input_delay -min [expr {$input_min * $cop_period}] -clock cop_clk$index $port
+}
+
+# Board resets are asynchronous and reach only the first stage of a reset
+# synchronizer, so their paths there are not timed.
+set_false_path -from [get_ports -quiet {i_rst_n i_cop_rst_n*}] \
+    -to [get_cells -quiet *reset_sync.stage_r*]
+
+# Time the crossings between the core clock and each port clock
+# Every path between two clocks must end in the first stage of a synchronizer
+# (pml_sync) or start at the storage of an asynchronous FIFO
+# (pml_async_fifo). Gray pointers and single-bit levels enter a synchronizer
+# and are bounded by the shorter period, so that the pointer bits keep their
+# order. A FIFO word is read at least two reader cycles after its write, so
+# its path is bounded by the reader's period as if it were the reader's own
+# register. Both bounds leave out clock latency, and neither has a hold check.
+# Any other path between the clocks stays timed and shows up as a failure.
+set sync_bound [expr {min($core_period, $cop_period)}]
+
+proc cells_named {cells} {
+  set names {}
+  foreach cell $cells {
+    dict set names [get_full_name $cell] 1
+  }
+  return $names
+}
+
+proc cells_of_clock {clock names} {
+  set found {}
+  foreach cell [all_registers -cells -clock [get_clocks $clock]] {
+    if {[dict exists $names [get_full_name $cell]]} {
+      lappend found $cell
+    }
+  }
+  return $found
+}
+
+set sync_names [cells_named [get_cells -quiet *.meta_r*]]
+
+# Find the storage of each FIFO by the pointer synchronizer beside it
+set fifo_prefixes {}
+foreach name [dict keys $sync_names] {
+  set at [string first ".u_wr_to_rd.meta_r" $name]
+  if {$at > 0} {
+    dict set fifo_prefixes [string range $name 0 [expr {$at - 1}]] 1
+  }
+}
+set fifo_names {}
+foreach cell [get_cells -quiet *.u_ram.mem_r*] {
+  set name [get_full_name $cell]
+  set at [string first ".u_ram.mem_r" $name]
+  if {[dict exists $fifo_prefixes [string range $name 0 [expr {$at - 1}]]]} {
+    dict set fifo_names $name 1
+  }
+}
+set clocks [concat core_clk $cop_clocks]
+foreach launch $clocks {
+  foreach capture $clocks {
+    if {$launch eq $capture} continue
+    set read_bound [expr {$capture eq "core_clk" ? $core_period : $cop_period}]
+    set capture_syncs [cells_of_clock $capture $sync_names]
+    set launch_words [cells_of_clock $launch $fifo_names]
+    if {[llength $capture_syncs]} {
+      set_max_delay $sync_bound -ignore_clock_latency -from [get_clocks $launch] -to $capture_syncs
+      set_false_path -hold -from [get_clocks $launch] -to $capture_syncs
+    }
+    if {[llength $launch_words]} {
+      set_max_delay $read_bound -ignore_clock_latency -from $launch_words -to [get_clocks $capture]
+      set_false_path -hold -from $launch_words -to [get_clocks $capture]
+    }
+  }
+}
