@@ -20,6 +20,9 @@
 #define PML_LOG_DATA1       0x02Cu
 #define PML_LOG_DATA2       0x030u
 #define PML_COUNT(i)        (0x040u + 4u * (uint32_t)(i))
+#define PML_COUNT_CLEAR     0x070u
+#define PML_LOG_UNREAD      0x074u
+#define PML_LOG_LOST        0x078u
 
 #define PML_ID_VALUE 0x504D4C01u
 
@@ -73,7 +76,13 @@
 #define PML_LOG1_SYNDROME(v) (((v) >> 8) & 0xFFu)
 #define PML_LOG1_TCM_ADDR(v) (((v) >> 16) & 0xFFFFu)
 
-/* LOG_DATA2 holds the cycle stamp */
+/* LOG_DATA2 holds the cycle stamp. A read of LOG_DATA0 marks the entry read
+   and copies the rest of it for LOG_DATA1 and LOG_DATA2, so read LOG_DATA0
+   first. */
+
+/* LOG_UNREAD bits */
+#define PML_LOG_UNREAD_ENTRY(i) (1u << (i))
+#define PML_LOG_DEPTH           8u
 
 /* Counter indices */
 #define PML_COUNT_CMP_STATE  0u
@@ -85,5 +94,14 @@
 #define PML_COUNT_ESCALATE   6u
 #define PML_COUNT_LATENT     7u
 #define PML_COUNT_SELFTEST   8u
+#define PML_COUNT_NUM        9u
+
+/* COUNT_CLEAR bits, write 1 to clear */
+#define PML_COUNT_CLEAR_COUNT(i) (1u << (i))
+#define PML_COUNT_CLEAR_LOST     (1u << 9)
+#define PML_COUNT_CLEAR_ALL      0x3FFu
+
+/* Counters and LOG_LOST stop at this value */
+#define PML_COUNT_MAX 0xFFFFFFFFu
 
 #endif

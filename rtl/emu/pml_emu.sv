@@ -37,10 +37,14 @@ module pml_emu
 
     // Counters and log
     output logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] o_count,
+    input  logic [    COUNT_CLEAR_W-1:0]                    i_count_clear,
     input  logic [      LOG_INDEX_W-1:0]                    i_log_index,
+    input  logic                                            i_log_read,
     output logic [            LOG_W-1:0]                    o_log_entry,
     output logic [        LOG_INDEX_W:0]                    o_log_fill,
     output logic [      LOG_INDEX_W-1:0]                    o_log_head,
+    output logic [        LOG_DEPTH-1:0]                    o_log_unread,
+    output logic [    ERROR_COUNT_W-1:0]                    o_log_lost,
 
     // Interrupt events
     output logic o_event_rollback,
@@ -51,6 +55,7 @@ module pml_emu
   localparam int GROUP_SEL_W = $clog2(GROUP_COUNT);
   localparam int FLIP_INDEX_W = $clog2(TCM_CODE_W);
   localparam int EVENT_W = 2;
+  localparam int SELFTEST_MIN = 4;
   localparam int STAMP_W = 32;
   localparam int LOG_ADDR_W = 16;
   localparam int LOG_PAD_W = LOG_W - STAMP_W - LOG_ADDR_W - TCM_CHECK_W - GROUP_COUNT - $bits(
@@ -101,14 +106,19 @@ module pml_emu
   // Tests alternate between the comparator trees and the TCM decoders. The
   // TCM test alternates a single and a double flip at a walking position.
   logic [    PERIOD_W-1:0] period_count_r;
+  logic [    PERIOD_W-1:0] period;
   logic                    selftest_due;
   logic                    selftest_tcm_r;
   logic [   GROUP_SEL_W:0] selftest_step_r;
   logic [FLIP_INDEX_W-1:0] flip_index_r;
   logic                    flip_double_r;
 
+  // Stretch periods under four cycles, so that a test never starts before the last one ends
+  assign period = (i_selftest_period < PERIOD_W'(SELFTEST_MIN)) ? PERIOD_W'(SELFTEST_MIN) :
+      i_selftest_period;
+
   // A period lowered below the running count starts a test at once
-  assign selftest_due = (i_selftest_period != '0) && (period_count_r >= i_selftest_period - PERIOD_W'(1));
+  assign selftest_due = (i_selftest_period != '0) && (period_count_r >= period - PERIOD_W'(1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,44 +162,6 @@ module pml_emu
   assign cmp_selftest_fail = i_cmp_selftest_done & ~i_cmp_selftest_pass;
   assign tcm_selftest_fail = i_tcm_selftest_done & ~i_tcm_selftest_pass;
   assign latent = i_tree_fault | cmp_selftest_fail | tcm_selftest_fail;
-
-  // Saturating counters
-  // Two self-tests or two latent faults can end in one cycle, so each counter
-  // steps by an amount rather than a flag.
-  logic [COUNT_INDEX_COUNT-1:0][EVENT_W-1:0] count_step;
-  logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] count_r;
-  logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W:0] count_sum;
-
-  assign count_step[COUNT_CMP_STATE] = EVENT_W'(i_cmp_state_valid);
-  assign count_step[COUNT_CMP_OUTPUT] = EVENT_W'(i_cmp_output_valid);
-  assign count_step[COUNT_TCM_SINGLE] = EVENT_W'(i_tcm_valid && !i_tcm_double);
-  assign count_step[COUNT_TCM_DOUBLE] = EVENT_W'(i_tcm_valid & i_tcm_double);
-  assign count_step[COUNT_LINK] = EVENT_W'(i_link_valid);
-  assign count_step[COUNT_ROLLBACK] = EVENT_W'(i_rollback_valid);
-  assign count_step[COUNT_ESCALATE] = EVENT_W'(i_escalate_valid);
-  assign count_step[COUNT_LATENT] = EVENT_W'(i_tree_fault | cmp_selftest_fail)
-      + EVENT_W'(tcm_selftest_fail);
-  assign count_step[COUNT_SELFTEST] = EVENT_W'(i_cmp_selftest_done) + EVENT_W'(i_tcm_selftest_done);
-
-  // Register the steps so that the TCM decode does not reach the adders
-  logic [COUNT_INDEX_COUNT-1:0][EVENT_W-1:0] count_step_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) count_step_r <= '0;
-    else count_step_r <= count_step;
-  end
-
-  for (genvar index = 0; index < COUNT_INDEX_COUNT; index++) begin : g_count
-    assign count_sum[index] = {1'b0, count_r[index]} + (ERROR_COUNT_W + 1)'(count_step_r[index]);
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) count_r[index] <= '0;
-      else
-        count_r[index] <= count_sum[index][ERROR_COUNT_W] ? '1 : count_sum[index][ERROR_COUNT_W-1:0];
-    end
-  end
-
-  assign o_count = count_r;
 
   // Error log
   logic                   log_write;
@@ -243,6 +215,68 @@ module pml_emu
   assign o_log_fill = log_fill_r;
   assign o_log_head = log_head_r;
 
+  // Unread flags
+  // A read and an overwrite of one entry in the same cycle return the old
+  // entry, so the old entry counts as read and the new one stays unread.
+  logic [LOG_DEPTH-1:0] unread_r;
+  logic [LOG_DEPTH-1:0] unread_set;
+  logic [LOG_DEPTH-1:0] unread_clear;
+  logic                 log_lost;
+
+  assign unread_set = log_write ? LOG_DEPTH'(1) << log_head_r : '0;
+  assign unread_clear = i_log_read ? LOG_DEPTH'(1) << i_log_index : '0;
+  assign log_lost = log_write && unread_r[log_head_r] && !(i_log_read && i_log_index == log_head_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) unread_r <= '0;
+    else unread_r <= (unread_r & ~unread_clear) | unread_set;
+  end
+
+  assign o_log_unread = unread_r;
+
+  // Saturating counters
+  // Two latent faults can come in one cycle, so each counter steps by an
+  // amount rather than a flag. The last counter holds the lost log entries.
+  logic [COUNT_CLEAR_W-1:0][EVENT_W-1:0] count_step;
+  logic [COUNT_CLEAR_W-1:0][ERROR_COUNT_W-1:0] count_r;
+  logic [COUNT_CLEAR_W-1:0][ERROR_COUNT_W:0] count_sum;
+
+  assign count_step[COUNT_CMP_STATE] = EVENT_W'(i_cmp_state_valid);
+  assign count_step[COUNT_CMP_OUTPUT] = EVENT_W'(i_cmp_output_valid);
+  assign count_step[COUNT_TCM_SINGLE] = EVENT_W'(i_tcm_valid && !i_tcm_double);
+  assign count_step[COUNT_TCM_DOUBLE] = EVENT_W'(i_tcm_valid & i_tcm_double);
+  assign count_step[COUNT_LINK] = EVENT_W'(i_link_valid);
+  assign count_step[COUNT_ROLLBACK] = EVENT_W'(i_rollback_valid);
+  assign count_step[COUNT_ESCALATE] = EVENT_W'(i_escalate_valid);
+  assign count_step[COUNT_LATENT] = EVENT_W'(i_tree_fault | cmp_selftest_fail)
+      + EVENT_W'(tcm_selftest_fail);
+  assign count_step[COUNT_SELFTEST] = EVENT_W'(i_cmp_selftest_done) + EVENT_W'(i_tcm_selftest_done);
+  assign count_step[COUNT_INDEX_COUNT] = EVENT_W'(log_lost);
+
+  // Register the steps so that the TCM decode does not reach the adders
+  logic [COUNT_CLEAR_W-1:0][EVENT_W-1:0] count_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) count_step_r <= '0;
+    else count_step_r <= count_step;
+  end
+
+  // Restart a cleared counter from the step of the clearing cycle, so that
+  // the events of the cycle before the clear are kept.
+  for (genvar index = 0; index < COUNT_CLEAR_W; index++) begin : g_count
+    assign count_sum[index] = {1'b0, count_r[index]} + (ERROR_COUNT_W + 1)'(count_step_r[index]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) count_r[index] <= '0;
+      else if (i_count_clear[index]) count_r[index] <= ERROR_COUNT_W'(count_step_r[index]);
+      else if (count_sum[index][ERROR_COUNT_W]) count_r[index] <= '1;
+      else count_r[index] <= count_sum[index][ERROR_COUNT_W-1:0];
+    end
+  end
+
+  assign o_count = count_r[COUNT_INDEX_COUNT-1:0];
+  assign o_log_lost = count_r[COUNT_INDEX_COUNT];
+
   // Interrupt events
   assign o_event_rollback = i_rollback_valid;
   assign o_event_escalate = i_escalate_valid;
@@ -250,26 +284,68 @@ module pml_emu
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_fill_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(log_fill_r) <= LOG_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      32'(log_fill_r) <= LOG_DEPTH)
   else $error("log fill %0d beyond depth", log_fill_r);
 
   a_one_selftest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !(o_cmp_selftest_valid && o_tcm_selftest_valid))
   else $error("two self-tests started in one cycle");
 
   a_log_head_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_write |=> log_head_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      log_write |=> log_head_r != $past(
       log_head_r
   ))
   else $error("log written without moving its head");
 
+  a_selftests_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_cmp_selftest_valid || o_tcm_selftest_valid |=>
+      !(o_cmp_selftest_valid || o_tcm_selftest_valid) [* SELFTEST_MIN - 1])
+  else $error("self-test started within %0d cycles of the last", SELFTEST_MIN);
+
   a_flip_weight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tcm_selftest_valid |-> $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_tcm_selftest_valid |-> $countones(
       o_tcm_selftest_flip
   ) inside {1, 2})
   else $error("self-test flip of weight %0d", $countones(o_tcm_selftest_flip));
+
+  a_unread_within_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $countones(
+      unread_r
+  ) <= 32'(log_fill_r))
+  else $error("%0d unread entries in a log of %0d", $countones(unread_r), log_fill_r);
+
+  a_lost_only_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      log_lost |-> 32'(log_fill_r) == LOG_DEPTH)
+  else $error("entry lost from a log that is not full");
+
+  a_written_entry_unread :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      log_write |=> unread_r[$past(
+      log_head_r
+  )])
+  else $error("written log entry not flagged unread");
 `endif
 
 endmodule

@@ -41,10 +41,14 @@ module pml_regs
 
     // Error management unit
     input  logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] i_count,
+    output logic [    COUNT_CLEAR_W-1:0]                    o_count_clear,
     output logic [      LOG_INDEX_W-1:0]                    o_log_index,
+    output logic                                            o_log_read,
     input  logic [            LOG_W-1:0]                    i_log_entry,
     input  logic [        LOG_INDEX_W:0]                    i_log_fill,
     input  logic [      LOG_INDEX_W-1:0]                    i_log_head,
+    input  logic [        LOG_DEPTH-1:0]                    i_log_unread,
+    input  logic [    ERROR_COUNT_W-1:0]                    i_log_lost,
     input  logic                                            i_event_rollback,
     input  logic                                            i_event_escalate,
     input  logic                                            i_event_latent,
@@ -93,7 +97,7 @@ module pml_regs
   always_comb begin
     unique case (i_paddr)
       REG_CONTROL, REG_SAFE_TIMEOUT, REG_SELFTEST_PERIOD, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-          REG_LOG_INDEX:
+          REG_LOG_INDEX, REG_COUNT_CLEAR:
       writable = 1'b1;
       default: writable = 1'b0;
     endcase
@@ -103,7 +107,7 @@ module pml_regs
     unique case (i_paddr)
       REG_ID, REG_CONFIG, REG_CONTROL, REG_SAFE_TIMEOUT, REG_SELFTEST_PERIOD, REG_STATUS,
           REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LOG_STATUS, REG_LOG_INDEX, REG_LOG_DATA0,
-          REG_LOG_DATA1, REG_LOG_DATA2:
+          REG_LOG_DATA1, REG_LOG_DATA2, REG_COUNT_CLEAR, REG_LOG_UNREAD, REG_LOG_LOST:
       readable = 1'b1;
       default: readable = count_hit;
     endcase
@@ -162,6 +166,25 @@ module pml_regs
     else if (i_escalate_valid) escalate_cause_r <= i_escalate_cause;
   end
 
+  // Counter clears
+  assign o_count_clear = (write_access && i_paddr == REG_COUNT_CLEAR) ?
+      COUNT_CLEAR_W'(i_pwdata & write_mask) : '0;
+
+  // Log reads
+  // A read of LOG_DATA0 takes the entry in its capture cycle and keeps the
+  // upper words, so that the three words of one read belong to one entry.
+  logic                    log_read;
+  logic [LOG_W-WORD_W-1:0] log_copy_r;
+
+  assign log_read = capture & ~i_pwrite & (i_paddr == REG_LOG_DATA0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) log_copy_r <= '0;
+    else if (log_read) log_copy_r <= i_log_entry[LOG_W-1:WORD_W];
+  end
+
+  assign o_log_read = log_read;
+
   assign o_retry_limit = retry_limit_r;
   assign o_safe_timeout = safe_timeout_r;
   assign o_selftest_period = selftest_period_r;
@@ -200,8 +223,11 @@ module pml_regs
       };
       REG_LOG_INDEX: read_data = APB_DATA_W'(log_index_r);
       REG_LOG_DATA0: read_data = i_log_entry[0*WORD_W+:WORD_W];
-      REG_LOG_DATA1: read_data = i_log_entry[1*WORD_W+:WORD_W];
-      REG_LOG_DATA2: read_data = i_log_entry[2*WORD_W+:WORD_W];
+      REG_LOG_DATA1: read_data = log_copy_r[0*WORD_W+:WORD_W];
+      REG_LOG_DATA2: read_data = log_copy_r[1*WORD_W+:WORD_W];
+      REG_COUNT_CLEAR: read_data = '0;
+      REG_LOG_UNREAD: read_data = APB_DATA_W'(i_log_unread);
+      REG_LOG_LOST: read_data = APB_DATA_W'(i_log_lost);
       default: begin
         for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
           if (count_hit && count_index == COUNT_SEL_W'(index)) begin
@@ -228,21 +254,42 @@ module pml_regs
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_irq_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       (irq_clear != '0) && (irq_event == '0) |=> (irq_status_r & $past(
       irq_clear
   )) == '0)
   else $error("interrupt status bit survived its clear");
 
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> i_penable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_psel && !i_penable |=> i_penable)
   else $error("APB setup phase not followed by an access phase");
 
   a_error_only_on_completion :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_pslverr |-> i_psel && i_penable && o_pready)
   else $error("PSLVERR outside a completing access phase");
+
+  a_clear_only_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_count_clear != '0 |-> write_access)
+  else $error("counter cleared outside a completing write");
 `endif
 
 endmodule

@@ -96,7 +96,7 @@ package pml_pkg;
   localparam int RETRY_W = 4;
   localparam int TIMEOUT_W = 16;
   localparam int PERIOD_W = 16;
-  localparam int ERROR_COUNT_W = 16;
+  localparam int ERROR_COUNT_W = 32;
   localparam int LOG_W = 96;
   localparam int LOG_DEPTH = 8;
   localparam int LOG_INDEX_W = $clog2(LOG_DEPTH);
@@ -113,6 +113,7 @@ package pml_pkg;
   localparam int COUNT_LATENT = 7;
   localparam int COUNT_SELFTEST = 8;
   localparam int COUNT_INDEX_COUNT = 9;
+  localparam int COUNT_CLEAR_W = COUNT_INDEX_COUNT + 1;
 
   // Register offsets
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -129,6 +130,9 @@ package pml_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA1 = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA2 = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_COUNT_BASE = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_CLEAR = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_UNREAD = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_LOST = 12'h078;
   localparam logic [31:0] BLOCK_ID = 32'h504D_4C01;
 
   // Interrupt status bits

@@ -5,15 +5,18 @@ from dataclasses import dataclass
 GROUP_COUNT = 8
 TREE_COUNT = 2
 CODE_W = 72
-COUNT_W = 16
+COUNT_W = 32
 COUNT_MAX = (1 << COUNT_W) - 1
 LOG_DEPTH = 8
+SELFTEST_MIN = 4
 LOG_W = 96
 
 # Counter indices, in the order of the COUNT registers
-CMP_STATE, CMP_OUTPUT, TCM_SINGLE, TCM_DOUBLE, LINK, ROLLBACK, ESCALATE, LATENT, SELFTEST = range(9)
+# and the lost-entry count after them, which COUNT_CLEAR bit 9 clears
+CMP_STATE, CMP_OUTPUT, TCM_SINGLE, TCM_DOUBLE, LINK, ROLLBACK, ESCALATE, LATENT, SELFTEST, LOST = range(10)
 COUNT_NAMES = ["cmp state", "cmp output", "tcm single", "tcm double", "link", "rollback",
                "escalate", "latent", "selftest"]
+CLEAR_NAMES = COUNT_NAMES + ["log lost"]
 
 # Log entry fields as (low bit, width)
 STAMP = (64, 32)
@@ -61,6 +64,9 @@ class Inputs:
     cmp_pass: bool = False
     tcm_done: bool = False
     tcm_pass: bool = False
+    clear: int = 0
+    log_index: int = 0
+    log_read: bool = False
 
 
 @dataclass
@@ -79,9 +85,10 @@ class EmuModel:
 
     def reset(self):
         self.cycle = 0
-        self.counts = [0] * len(COUNT_NAMES)
-        self.pending = [0] * len(COUNT_NAMES)
+        self.counts = [0] * len(CLEAR_NAMES)
+        self.pending = [0] * len(CLEAR_NAMES)
         self.ring = [None] * LOG_DEPTH
+        self.unread = [False] * LOG_DEPTH
         self.head = 0
         self.fill = 0
         self.evidence = Inputs()
@@ -93,9 +100,10 @@ class EmuModel:
         self.flip_position = 0
         self.flip_double = False
 
-    # Self-test of the current cycle
+    # Self-test of the current cycle. Periods under four cycles act as four,
+    # so that a self-test never starts before the last one has ended.
     def selftest(self, period):
-        if period == 0 or self.waited < period - 1:
+        if period == 0 or self.waited < max(period, SELFTEST_MIN) - 1:
             return None
         if self.next_tcm:
             flip = 1 << self.flip_position
@@ -139,7 +147,7 @@ class EmuModel:
         two latent faults, and each counts."""
         cmp_fail = inputs.cmp_done and not inputs.cmp_pass
         tcm_fail = inputs.tcm_done and not inputs.tcm_pass
-        step = [0] * len(COUNT_NAMES)
+        step = [0] * len(CLEAR_NAMES)
         step[CMP_STATE] = int(inputs.cmp_state)
         step[CMP_OUTPUT] = int(inputs.cmp_output)
         step[TCM_SINGLE] = int(inputs.tcm and not inputs.double)
@@ -151,15 +159,32 @@ class EmuModel:
         step[SELFTEST] = int(inputs.cmp_done) + int(inputs.tcm_done)
         return step
 
+    def unread_mask(self):
+        return sum(1 << index for index, flag in enumerate(self.unread) if flag)
+
     def step(self, inputs):
-        # Count and saturate, one cycle after the events
+        # Count and saturate one cycle after the events. A cleared counter
+        # restarts from the step of the clearing cycle.
         for index, amount in enumerate(self.pending):
-            self.counts[index] = min(COUNT_MAX, self.counts[index] + amount)
+            if (inputs.clear >> index) & 1:
+                self.counts[index] = amount
+            else:
+                self.counts[index] = min(COUNT_MAX, self.counts[index] + amount)
         self.pending = self.steps(inputs)
 
+        # A read of the entry being overwritten gets the old entry, which is
+        # then read rather than lost
+        write = inputs.rollback or inputs.escalate
+        read_same = inputs.log_read and inputs.log_index == self.head
+        if write and self.unread[self.head] and not read_same:
+            self.pending[LOST] = 1
+        if inputs.log_read:
+            self.unread[inputs.log_index] = False
+
         # Log every broadcast and escalation
-        if inputs.rollback or inputs.escalate:
+        if write:
             self.ring[self.head] = self.entry(inputs)
+            self.unread[self.head] = True
             self.head = (self.head + 1) % LOG_DEPTH
             self.fill = min(LOG_DEPTH, self.fill + 1)
 

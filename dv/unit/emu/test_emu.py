@@ -8,12 +8,15 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from emu_model import (
+    CLEAR_NAMES,
     CODE_W,
     COUNT_MAX,
     COUNT_NAMES,
     COUNT_W,
     GROUP_COUNT,
     LOG_DEPTH,
+    LOST,
+    SELFTEST_MIN,
     TREE_COUNT,
     EmuModel,
     Inputs,
@@ -31,8 +34,13 @@ class Harness:
         self.rng = random.Random(seed)
         self.model = EmuModel()
         self.cycles = 0
+        self.read_rate = 0.1
+        self.clear_rate = 0.0
         self.started = []
-        self.covers = {"two self-tests end": 0, "two latent faults": 0, "log index read": set()}
+        self.covers = {"two self-tests end": 0, "two latent faults": 0, "log index read": set(),
+                       "clear with a step": set(), "clear with a step of two": 0,
+                       "clear of a saturated counter": 0, "read and overwrite of one entry": 0,
+                       "read of one entry, overwrite of another": 0, "entry lost": 0}
 
     async def start(self):
         self.dut.i_rst_n.value = 0
@@ -40,7 +48,7 @@ class Harness:
         cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
         await self.reset()
 
-    def drive(self, inputs, log_index=0):
+    def drive(self, inputs):
         dut = self.dut
         dut.i_rollback_valid.value = int(inputs.rollback)
         dut.i_rollback_distance.value = inputs.distance
@@ -60,7 +68,9 @@ class Harness:
         dut.i_cmp_selftest_pass.value = int(inputs.cmp_pass)
         dut.i_tcm_selftest_done.value = int(inputs.tcm_done)
         dut.i_tcm_selftest_pass.value = int(inputs.tcm_pass)
-        dut.i_log_index.value = log_index
+        dut.i_log_index.value = inputs.log_index
+        dut.i_log_read.value = int(inputs.log_read)
+        dut.i_count_clear.value = inputs.clear
 
     def tick(self, count=1):
         self.cycles += count
@@ -74,28 +84,47 @@ class Harness:
             self.tick()
         self.model.reset()
 
-    async def cycle(self, inputs=None):
+    async def cycle(self, inputs=None, log_index=None):
         """Present one cycle of inputs, check the outputs, advance the model."""
-        inputs = inputs or Inputs()
-        log_index = self.rng.randrange(LOG_DEPTH)
+        inputs = replace(inputs or Inputs())
+        random_index = self.rng.randrange(LOG_DEPTH)
+        inputs.log_index = random_index if log_index is None else log_index
         await FallingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
-        self.drive(inputs, log_index)
+        self.drive(inputs)
         await ReadOnly()
-        self.check(inputs, log_index)
+        self.check(inputs, inputs.log_index)
         self.tick()
-
-        # Record the cover points
-        if inputs.cmp_done and inputs.tcm_done:
-            self.covers["two self-tests end"] += 1
-        if (inputs.tree_fault or (inputs.cmp_done and not inputs.cmp_pass)) \
-                and inputs.tcm_done and not inputs.tcm_pass:
-            self.covers["two latent faults"] += 1
+        self.record(inputs)
 
         started = self.model.step(inputs)
         if started is not None:
             self.started.append((self.model.cycle - 1, inputs.period, started))
         return started
+
+    def record(self, inputs):
+        """Count the cover points of one cycle, before the model steps."""
+        model = self.model
+        if inputs.cmp_done and inputs.tcm_done:
+            self.covers["two self-tests end"] += 1
+        if (inputs.tree_fault or (inputs.cmp_done and not inputs.cmp_pass)) \
+                and inputs.tcm_done and not inputs.tcm_pass:
+            self.covers["two latent faults"] += 1
+        for index in range(len(CLEAR_NAMES)):
+            if (inputs.clear >> index) & 1:
+                if model.pending[index]:
+                    self.covers["clear with a step"].add(index)
+                if model.pending[index] == 2:
+                    self.covers["clear with a step of two"] += 1
+                if model.counts[index] == COUNT_MAX:
+                    self.covers["clear of a saturated counter"] += 1
+        if inputs.rollback or inputs.escalate:
+            if inputs.log_read and inputs.log_index == model.head:
+                self.covers["read and overwrite of one entry"] += 1
+            elif inputs.log_read:
+                self.covers["read of one entry, overwrite of another"] += 1
+            if model.unread[model.head] and not (inputs.log_read and inputs.log_index == model.head):
+                self.covers["entry lost"] += 1
 
     async def hold(self, inputs, count):
         """Hold one set of inputs for many cycles, checking only at the end."""
@@ -137,6 +166,8 @@ class Harness:
         for index, name in enumerate(COUNT_NAMES):
             seen = (counts >> (index * COUNT_W)) & COUNT_MAX
             compare(f"count {name}", seen, model.counts[index])
+        compare("o_log_lost", int(dut.o_log_lost.value), model.counts[LOST])
+        compare("o_log_unread", int(dut.o_log_unread.value), model.unread_mask())
 
         # Log
         compare("o_log_fill", int(dut.o_log_fill.value), model.fill)
@@ -186,6 +217,11 @@ class Harness:
         # whether they then count once or twice.
         if not (inputs.cmp_done and not inputs.cmp_pass):
             inputs.tree_fault = rng.random() < rate / 2
+
+        # Software reads the log and now and then clears some counters
+        inputs.log_read = rng.random() < self.read_rate
+        if rng.random() < self.clear_rate:
+            inputs.clear = rng.getrandbits(len(CLEAR_NAMES))
         return inputs
 
     async def run(self, period, count, rate=0.0):
@@ -237,16 +273,24 @@ async def selftest_schedule(dut):
     assert h.started[-1][0] < h.model.cycle - 40, "a self-test ran at period 0"
     await h.run(7, 60)
 
-    # Run long enough at periods 1 and 2 to wrap the flip position
-    dut._log.info("cycle %d: periods 1 and 2 for the flip walk", h.model.cycle)
-    await h.run(1, 200, rate=0.05)
-    await h.run(2, 200, rate=0.05)
-    await h.run(1, 150)
+    # Run long enough at periods 1 to 3, which act as 4, to wrap the flip position
+    dut._log.info("cycle %d: periods 1 to 3 for the flip walk", h.model.cycle)
+    await h.run(1, 300, rate=0.05)
+    await h.run(2, 300, rate=0.05)
+    await h.run(3, 200)
 
     # Reset restarts the scheduler
     await h.reset()
     dut._log.info("reset, scheduler restarts")
     await h.run(3, 100, rate=0.1)
+
+    # No self-test starts before the last one has ended, whatever the period
+    gaps = [later[0] - earlier[0] for earlier, later in zip(h.started, h.started[1:])
+            if later[0] > earlier[0]]
+    short = sorted({period for cycle, period, _ in h.started if 0 < period < SELFTEST_MIN})
+    dut._log.info("cover: shortest gap between self-tests %d cycles, short periods run %s", min(gaps), short)
+    assert min(gaps) >= SELFTEST_MIN, f"self-tests {min(gaps)} cycles apart"
+    assert short == [1, 2, 3]
 
     # Summarize the walk
     tests = [test for _, _, test in h.started]
@@ -291,28 +335,137 @@ async def counters_and_log(dut):
     assert len(covers["log index read"]) == LOG_DEPTH
 
 
+async def preload(h, value_of):
+    """Set every counter near a chosen value through the counter register, and
+    the model with it, because 32-bit counters cannot be run up in simulation."""
+    values = [value_of(index) for index in range(len(CLEAR_NAMES))]
+    packed = 0
+    for index, value in enumerate(values):
+        packed |= value << (index * COUNT_W)
+    idle = Inputs()
+    await FallingEdge(h.dut.i_clk)
+    h.drive(idle)
+    h.dut.count_r.value = packed
+    h.model.counts = values
+    await ReadOnly()
+    h.check(idle, idle.log_index)
+    h.tick()
+    h.model.step(idle)
+
+
 @cocotb.test()
 async def counters_saturate(dut):
     """Every counter stops at its maximum, also when it steps by two."""
     h = await setup(dut, 2)
     await h.run(4, 100, rate=0.3)
 
-    # Every event in every cycle, first with single TCM errors, then double
+    # Every event in every cycle, first with single TCM errors, then double,
+    # with the log overwritten unread in every cycle
     every = Inputs(rollback=True, distance=5, escalate=True, cause=2, cmp_state=True,
                    cmp_output=True, groups=0x41, tcm=True, tcm_addr=0xBEEF, syndrome=0x1C,
                    link=True, tree_fault=True, period=6, cmp_done=True, cmp_pass=True,
                    tcm_done=True, tcm_pass=False)
+    h.read_rate = 0.0
     for inputs in (every, replace(every, double=True)):
-        lowest = min(h.model.counts[index] for index, name in enumerate(COUNT_NAMES)
-                     if inputs.double or name != "tcm double")
-        span = COUNT_MAX - lowest - 20
-        dut._log.info("cycle %d: every event for %d cycles, double %d", h.model.cycle, span,
-                      inputs.double)
-        await h.hold(inputs, span)
-        for _ in range(40):
+        await preload(h, lambda index: COUNT_MAX - 30 - h.rng.randrange(8))
+        dut._log.info("cycle %d: counters preloaded to %s, every event, double %d", h.model.cycle,
+                      [hex(count) for count in h.model.counts], inputs.double)
+        for _ in range(60):
             await h.cycle(inputs)
 
     # Saturated counters hold under traffic
     await h.run(3, 200, rate=0.5)
-    assert h.model.counts == [COUNT_MAX] * len(COUNT_NAMES), "not every counter saturated"
+    assert h.model.counts == [COUNT_MAX] * len(CLEAR_NAMES), "not every counter saturated"
     dut._log.info("cycle %d: every counter at 0x%x", h.model.cycle, COUNT_MAX)
+
+    # A saturated counter clears like any other
+    h.clear_rate = 0.2
+    await h.run(3, 200, rate=0.5)
+    dut._log.info("cover: clear of a saturated counter in %d cycles",
+                  h.covers["clear of a saturated counter"])
+    assert h.covers["clear of a saturated counter"]
+
+
+@cocotb.test()
+async def counters_clear(dut):
+    """A cleared counter restarts from the step of its clearing cycle, so no
+    event is lost, and a clear reaches only the counters whose bits are set."""
+    h = await setup(dut, 3)
+    await h.run(5, 200, rate=0.4)
+
+    # Clear each counter alone with events before, in and after the clearing cycle
+    every = Inputs(rollback=True, distance=3, escalate=True, cause=1, cmp_state=True,
+                   cmp_output=True, groups=0x3, tcm=True, tcm_addr=0x1234, syndrome=0x07,
+                   link=True, tree_fault=True, cmp_done=True, cmp_pass=False,
+                   tcm_done=True, tcm_pass=False)
+    for index, name in enumerate(CLEAR_NAMES):
+        for before, during in ((True, False), (False, True), (True, True), (False, False)):
+            await h.run(0, 3, rate=0.3)
+            await h.cycle(replace(every, double=bool(index & 1)) if before else Inputs())
+            clearing = replace(every, double=bool(index & 1)) if during else Inputs()
+            clearing.clear = 1 << index
+            await h.cycle(clearing)
+            await h.run(0, 3)
+        dut._log.info("cycle %d: %s cleared with events before and in the clearing cycle, now %d",
+                      h.model.cycle, name, h.model.counts[index])
+
+    # Clear them all at once under traffic, then at random
+    await h.run(5, 100, rate=0.5)
+    await h.cycle(replace(h.traffic(5, 0.5), clear=(1 << len(CLEAR_NAMES)) - 1))
+    await h.run(5, 3, rate=0.5)
+    dut._log.info("cycle %d: all cleared at once, counts %s", h.model.cycle, h.model.counts)
+    h.clear_rate = 0.1
+    await h.run(2, 1500, rate=0.6)
+
+    covers = h.covers
+    dut._log.info("cover: clear with a step in the clearing cycle for counters %s, step of two in %d "
+                  "clears", sorted(covers["clear with a step"]), covers["clear with a step of two"])
+    assert covers["clear with a step"] == set(range(len(CLEAR_NAMES)))
+    assert covers["clear with a step of two"]
+
+
+@cocotb.test()
+async def log_unread_and_lost(dut):
+    """Unread flags follow writes and reads, an unread entry that is overwritten
+    counts as lost, and a read meeting an overwrite of its entry wins."""
+    h = await setup(dut, 4)
+    h.read_rate = 0.0
+
+    # Fill the log without reading, then wrap it twice: every overwrite is a loss
+    for _ in range(3 * LOG_DEPTH):
+        await h.cycle(Inputs(rollback=True, distance=h.rng.randint(1, 8)))
+        await h.run(0, 1)
+    await h.run(0, 3)
+    dut._log.info("cycle %d: log wrapped unread, %d lost", h.model.cycle, h.model.counts[LOST])
+    assert h.model.counts[LOST] == 2 * LOG_DEPTH
+
+    # Read the entry that is being overwritten, in the same cycle
+    for _ in range(LOG_DEPTH):
+        head = h.model.head
+        await h.cycle(Inputs(rollback=True, distance=2, log_read=True), log_index=head)
+    # Read another entry than the one overwritten
+    for _ in range(LOG_DEPTH):
+        head = h.model.head
+        other = (head + h.rng.randrange(1, LOG_DEPTH)) % LOG_DEPTH
+        await h.cycle(Inputs(escalate=True, cause=3, log_read=True), log_index=other)
+    await h.run(0, 3)
+
+    # Drain the log in order, then let a write land on an entry already read
+    for offset in range(LOG_DEPTH):
+        await h.cycle(Inputs(log_read=True), log_index=(h.model.head + offset) % LOG_DEPTH)
+    await h.run(0, 2)
+    assert h.model.unread_mask() == 0
+    await h.cycle(Inputs(rollback=True, distance=4))
+    await h.run(0, 3)
+
+    # Random reads and writes at several rates
+    for read_rate, rate in ((0.3, 0.3), (0.05, 0.6), (0.8, 0.2)):
+        h.read_rate = read_rate
+        await h.run(3, 500, rate=rate)
+
+    covers = h.covers
+    dut._log.info("cover: read and overwrite of one entry in %d cycles, of different entries in %d, "
+                  "%d entries lost", covers["read and overwrite of one entry"],
+                  covers["read of one entry, overwrite of another"], covers["entry lost"])
+    assert covers["read and overwrite of one entry"] and covers["read of one entry, overwrite of another"]
+    assert covers["entry lost"]

@@ -1,0 +1,160 @@
+"""Cycle model of the APB4 register block."""
+
+from dataclasses import dataclass, field
+
+# Register offsets
+ID = 0x000
+CONFIG = 0x004
+CONTROL = 0x008
+SAFE_TIMEOUT = 0x00C
+SELFTEST_PERIOD = 0x010
+STATUS = 0x014
+IRQ_STATUS = 0x018
+IRQ_ENABLE = 0x01C
+LOG_STATUS = 0x020
+LOG_INDEX = 0x024
+LOG_DATA0 = 0x028
+LOG_DATA1 = 0x02C
+LOG_DATA2 = 0x030
+COUNT_BASE = 0x040
+COUNT_CLEAR = 0x070
+LOG_UNREAD = 0x074
+LOG_LOST = 0x078
+
+COUNTERS = 9
+CLEAR_BITS = COUNTERS + 1
+COUNTS = [COUNT_BASE + 4 * index for index in range(COUNTERS)]
+WRITABLE = {CONTROL: 0xF, SAFE_TIMEOUT: 0xFFFF, SELFTEST_PERIOD: 0xFFFF, IRQ_ENABLE: 0x7, LOG_INDEX: 0x7}
+READABLE = [ID, CONFIG, CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, STATUS, IRQ_STATUS, IRQ_ENABLE, LOG_STATUS,
+            LOG_INDEX, LOG_DATA0, LOG_DATA1, LOG_DATA2, COUNT_CLEAR, LOG_UNREAD, LOG_LOST] + COUNTS
+UNMAPPED = [0x034, 0x038, 0x03C, 0x064, 0x068, 0x06C, 0x07C, 0x080, 0x0A8, 0x400, 0x428, 0x470, 0xFFC]
+ID_VALUE = 0x504D4C01
+
+# Parameters of the Large build, which the unit test runs on
+PARAMS = {"XLEN": 64, "ISSUE": 2, "READ_PORTS": 4, "WINDOW": 8, "CSR_SLOTS": 2, "COP_PORTS": 2,
+          "RETRY_LIMIT": 2, "SAFE_TIMEOUT": 1024}
+CONFIG_VALUE = (PARAMS["WINDOW"] | PARAMS["CSR_SLOTS"] << 4 | PARAMS["ISSUE"] << 8
+                | PARAMS["READ_PORTS"] << 12 | PARAMS["COP_PORTS"] << 16 | PARAMS["XLEN"] << 20)
+
+
+def strobe_mask(strobes):
+    return sum(0xFF << (8 * lane) for lane in range(4) if (strobes >> lane) & 1)
+
+
+@dataclass
+class Inputs:
+    """Every input of one cycle."""
+
+    psel: int = 0
+    penable: int = 0
+    pwrite: int = 0
+    paddr: int = 0
+    pwdata: int = 0
+    pstrb: int = 0
+    ready: int = 1
+    safe_state: int = 0
+    safe_request: int = 0
+    retry_count: int = 0
+    escalate: int = 0
+    cause: int = 0
+    counts: list = field(default_factory=lambda: [0] * COUNTERS)
+    log_entry: int = 0
+    log_fill: int = 0
+    log_head: int = 0
+    log_unread: int = 0
+    log_lost: int = 0
+    events: int = 0
+
+
+@dataclass
+class Outputs:
+    """Every output of one cycle, as the block must drive it."""
+
+    pready: int
+    prdata: int
+    pslverr: int
+    retry_limit: int
+    safe_timeout: int
+    selftest_period: int
+    log_index: int
+    count_clear: int
+    log_read: int
+    irq: int
+
+
+class RegsModel:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.retry_limit = PARAMS["RETRY_LIMIT"]
+        self.safe_timeout = PARAMS["SAFE_TIMEOUT"]
+        self.selftest_period = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.log_index = 0
+        self.cause = 0
+        self.prdata = 0
+        self.pslverr = 0
+        self.copy = 0
+
+    def read_value(self, inputs):
+        address = inputs.paddr
+        values = {ID: ID_VALUE, CONFIG: CONFIG_VALUE, CONTROL: self.retry_limit,
+                  SAFE_TIMEOUT: self.safe_timeout, SELFTEST_PERIOD: self.selftest_period,
+                  STATUS: inputs.safe_state | inputs.safe_request << 1 | inputs.retry_count << 4
+                  | self.cause << 8,
+                  IRQ_STATUS: self.irq_status, IRQ_ENABLE: self.irq_enable,
+                  LOG_STATUS: inputs.log_fill | inputs.log_head << 8, LOG_INDEX: self.log_index,
+                  LOG_DATA0: inputs.log_entry & 0xFFFF_FFFF, LOG_DATA1: self.copy & 0xFFFF_FFFF,
+                  LOG_DATA2: self.copy >> 32, COUNT_CLEAR: 0, LOG_UNREAD: inputs.log_unread,
+                  LOG_LOST: inputs.log_lost}
+        values.update({address: inputs.counts[index] for index, address in enumerate(COUNTS)})
+        return values.get(address, 0)
+
+    def outputs(self, inputs):
+        complete = inputs.psel and inputs.penable and inputs.ready
+        write = complete and inputs.pwrite
+        capture = inputs.psel and not (inputs.penable and inputs.ready)
+        mask = strobe_mask(inputs.pstrb)
+        clear = (inputs.pwdata & mask) & ((1 << CLEAR_BITS) - 1) \
+            if write and inputs.paddr == COUNT_CLEAR else 0
+        return Outputs(pready=inputs.ready, prdata=self.prdata, pslverr=int(bool(complete and self.pslverr)),
+                       retry_limit=self.retry_limit, safe_timeout=self.safe_timeout,
+                       selftest_period=self.selftest_period, log_index=self.log_index,
+                       count_clear=clear,
+                       log_read=int(bool(capture and not inputs.pwrite and inputs.paddr == LOG_DATA0)),
+                       irq=int(bool(self.irq_status & self.irq_enable)))
+
+    def step(self, inputs):
+        """Advance one clock edge; return the outputs of the cycle."""
+        out = self.outputs(inputs)
+        complete = inputs.psel and inputs.penable and inputs.ready
+        write = complete and inputs.pwrite
+        capture = inputs.psel and not (inputs.penable and inputs.ready)
+        mask = strobe_mask(inputs.pstrb)
+
+        # Read data and error of the coming access phase
+        if capture:
+            if inputs.pwrite:
+                self.prdata = 0
+                self.pslverr = int(inputs.paddr not in WRITABLE and inputs.paddr not in (IRQ_STATUS, COUNT_CLEAR))
+            else:
+                self.prdata = self.read_value(inputs)
+                self.pslverr = int(inputs.paddr not in READABLE)
+        if out.log_read:
+            self.copy = inputs.log_entry >> 32
+
+        # Writes, masked by byte
+        clear = 0
+        if write and inputs.paddr in WRITABLE:
+            name = {CONTROL: "retry_limit", SAFE_TIMEOUT: "safe_timeout", SELFTEST_PERIOD: "selftest_period",
+                    IRQ_ENABLE: "irq_enable", LOG_INDEX: "log_index"}[inputs.paddr]
+            old = getattr(self, name)
+            setattr(self, name, ((inputs.pwdata & mask) | (old & ~mask)) & WRITABLE[inputs.paddr])
+        if write and inputs.paddr == IRQ_STATUS:
+            clear = inputs.pwdata & mask & 0x7
+        self.irq_status = (self.irq_status & ~clear) | inputs.events
+        if inputs.escalate:
+            self.cause = inputs.cause
+        return out

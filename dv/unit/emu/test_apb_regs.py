@@ -1,0 +1,259 @@
+"""Unit tests of the APB4 register block against its cycle model."""
+
+import random
+from dataclasses import replace
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from regs_model import (
+    CLEAR_BITS,
+    COUNT_CLEAR,
+    COUNTERS,
+    COUNTS,
+    LOG_DATA0,
+    LOG_DATA1,
+    LOG_DATA2,
+    LOG_INDEX,
+    LOG_LOST,
+    LOG_UNREAD,
+    READABLE,
+    UNMAPPED,
+    WRITABLE,
+    Inputs,
+    RegsModel,
+)
+
+SEED = 52817
+CYCLE_LIMIT = 200_000
+PORTS = ("safe_state", "safe_request", "retry_count", "escalate", "cause", "log_fill", "log_head",
+         "log_unread", "log_lost")
+
+
+class Harness:
+    """Drives one cycle at a time and checks every output against the model."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = RegsModel()
+        self.cycles = 0
+        self.wait_rate = 0.0
+        self.ring = [self.rng.getrandbits(96) for _ in range(8)]
+        self.status = Inputs()
+        self.covers = {"clear with partial strobes": 0, "log read with waits": 0,
+                       "log read beside a ring write": 0, "copy read after another index": 0,
+                       "unmapped near the new registers": set()}
+        self.last_copy_index = None
+
+    async def start(self):
+        self.dut.i_rst_n.value = 0
+        self.drive(Inputs())
+        cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        for _ in range(3):
+            await FallingEdge(self.dut.i_clk)
+        self.model.reset()
+
+    def drive(self, inputs):
+        dut = self.dut
+        dut.i_psel.value = inputs.psel
+        dut.i_penable.value = inputs.penable
+        dut.i_pwrite.value = inputs.pwrite
+        dut.i_paddr.value = inputs.paddr
+        dut.i_pwdata.value = inputs.pwdata
+        dut.i_pstrb.value = inputs.pstrb
+        dut.i_ready.value = inputs.ready
+        dut.i_safe_state.value = inputs.safe_state
+        dut.i_safe_request.value = inputs.safe_request
+        dut.i_retry_count.value = inputs.retry_count
+        dut.i_escalate_valid.value = inputs.escalate
+        dut.i_escalate_cause.value = inputs.cause
+        dut.i_count.value = sum(count << (32 * index) for index, count in enumerate(inputs.counts))
+        dut.i_log_entry.value = inputs.log_entry
+        dut.i_log_fill.value = inputs.log_fill
+        dut.i_log_head.value = inputs.log_head
+        dut.i_log_unread.value = inputs.log_unread
+        dut.i_log_lost.value = inputs.log_lost
+        dut.i_event_rollback.value = inputs.events & 1
+        dut.i_event_escalate.value = (inputs.events >> 1) & 1
+        dut.i_event_latent.value = (inputs.events >> 2) & 1
+
+    def churn(self, inputs):
+        """Move the unit's side: counters, log state, status and events."""
+        rng = self.rng
+        if rng.random() < 0.3:
+            self.status = replace(self.status, counts=[rng.getrandbits(32) if rng.random() < 0.3 else count
+                                                       for count in self.status.counts])
+        if rng.random() < 0.2:
+            self.status = replace(self.status, **{name: rng.getrandbits(width) for name, width in
+                                                   zip(PORTS, (1, 1, 4, 0, 3, 4, 3, 8, 32))})
+        inputs.safe_state = self.status.safe_state
+        inputs.safe_request = self.status.safe_request
+        inputs.retry_count = self.status.retry_count
+        inputs.counts = list(self.status.counts)
+        inputs.log_fill = min(8, self.status.log_fill)
+        inputs.log_head = self.status.log_head
+        inputs.log_unread = self.status.log_unread
+        inputs.log_lost = self.status.log_lost
+        inputs.escalate = int(rng.random() < 0.05)
+        inputs.cause = rng.randint(1, 6) if inputs.escalate else 0
+        inputs.events = rng.getrandbits(3) if rng.random() < 0.1 else 0
+
+        # The ring is written now and then; a write lands after this cycle
+        inputs.log_entry = self.ring[self.model.log_index]
+        return rng.random() < 0.1
+
+    async def cycle(self, inputs):
+        written = self.churn(inputs)
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        self.drive(inputs)
+        await ReadOnly()
+        self.check(inputs)
+        self.record(inputs, written)
+        self.model.step(inputs)
+        if written:
+            self.ring[self.rng.randrange(8)] = self.rng.getrandbits(96)
+        self.cycles += 1
+        assert self.cycles < CYCLE_LIMIT, f"watchdog: {self.cycles} cycles"
+
+    def check(self, inputs):
+        dut = self.dut
+        want = self.model.outputs(inputs)
+        bad = []
+        seen = {"pready": dut.o_pready, "prdata": dut.o_prdata, "pslverr": dut.o_pslverr,
+                "retry_limit": dut.o_retry_limit, "safe_timeout": dut.o_safe_timeout,
+                "selftest_period": dut.o_selftest_period, "log_index": dut.o_log_index,
+                "count_clear": dut.o_count_clear, "log_read": dut.o_log_read, "irq": dut.o_irq}
+        for name, handle in seen.items():
+            value = int(handle.value)
+            if value != getattr(want, name):
+                bad.append(f"{name} 0x{value:x}, expected 0x{getattr(want, name):x}")
+        assert not bad, f"cycle {self.cycles}, address 0x{inputs.paddr:03x}: " + ", ".join(bad)
+
+    def record(self, inputs, written):
+        capture = inputs.psel and not (inputs.penable and inputs.ready)
+        if inputs.psel and inputs.penable and inputs.ready and inputs.pwrite and inputs.paddr == COUNT_CLEAR \
+                and inputs.pstrb not in (0, 0xF):
+            self.covers["clear with partial strobes"] += 1
+        if capture and not inputs.pwrite and inputs.paddr == LOG_DATA0:
+            if inputs.penable:
+                self.covers["log read with waits"] += 1
+            if written:
+                self.covers["log read beside a ring write"] += 1
+            self.last_copy_index = self.model.log_index
+        if capture and not inputs.pwrite and inputs.paddr in (LOG_DATA1, LOG_DATA2) \
+                and self.last_copy_index is not None and self.last_copy_index != self.model.log_index:
+            self.covers["copy read after another index"] += 1
+        if inputs.psel and inputs.penable and inputs.ready and 0x060 < inputs.paddr < 0x080 \
+                and inputs.paddr in UNMAPPED:
+            self.covers["unmapped near the new registers"].add(inputs.paddr)
+
+    async def access(self, address, write=False, data=0, strobes=0xF):
+        """One APB transfer: setup, access phases until ready, sometimes an idle cycle."""
+        rng = self.rng
+        base = Inputs(psel=1, pwrite=int(write), paddr=address, pwdata=data if write else rng.getrandbits(32),
+                      pstrb=strobes if write else 0)
+        await self.cycle(replace(base, ready=int(rng.random() >= self.wait_rate)))
+        while True:
+            ready = int(rng.random() >= self.wait_rate)
+            await self.cycle(replace(base, penable=1, ready=ready))
+            if ready:
+                break
+        if rng.random() < 0.5:
+            await self.cycle(Inputs(paddr=rng.getrandbits(12), pwdata=rng.getrandbits(32), pstrb=0xF))
+
+    async def random_access(self):
+        rng = self.rng
+        choice = rng.random()
+        if choice < 0.25:
+            address = rng.choice([LOG_DATA0, LOG_DATA1, LOG_DATA2, LOG_INDEX, LOG_UNREAD, LOG_LOST])
+        elif choice < 0.4:
+            address = COUNT_CLEAR
+        elif choice < 0.55:
+            address = rng.choice(UNMAPPED)
+        else:
+            address = rng.choice(READABLE + list(WRITABLE))
+        write = rng.random() < 0.35
+        strobes = rng.choice((0xF, 0xF, rng.getrandbits(4)))
+        await self.access(address, write, rng.getrandbits(32), strobes)
+
+
+async def setup(dut, offset):
+    h = Harness(dut, SEED + offset)
+    await h.start()
+    return h
+
+
+@cocotb.test()
+async def log_copy_and_read_strobe(dut):
+    """A LOG_DATA0 read takes the entry in its capture cycle, strobes o_log_read
+    once per capture, and LOG_DATA1 and LOG_DATA2 return its copy."""
+    h = await setup(dut, 0)
+
+    # Drain every entry in order, without waits and then with them
+    for wait_rate in (0.0, 0.4):
+        h.wait_rate = wait_rate
+        for index in range(8):
+            await h.access(LOG_INDEX, write=True, data=index)
+            for address in (LOG_DATA0, LOG_DATA1, LOG_DATA2):
+                await h.access(address)
+        dut._log.info("cycle %d: log drained at wait rate %.1f", h.cycles, wait_rate)
+
+    # Read the copy after moving LOG_INDEX, and read LOG_UNREAD and LOG_LOST
+    for _ in range(40):
+        await h.access(LOG_DATA0)
+        await h.access(LOG_INDEX, write=True, data=h.rng.getrandbits(32))
+        await h.access(h.rng.choice((LOG_DATA1, LOG_DATA2, LOG_UNREAD, LOG_LOST)))
+
+    # Random traffic with waits
+    h.wait_rate = 0.2
+    for _ in range(1500):
+        await h.random_access()
+
+    covers = h.covers
+    dut._log.info("cover: log reads with waits %d, beside a ring write %d, copy read after another "
+                  "index %d", covers["log read with waits"], covers["log read beside a ring write"],
+                  covers["copy read after another index"])
+    assert covers["log read with waits"] and covers["log read beside a ring write"]
+    assert covers["copy read after another index"]
+
+
+@cocotb.test()
+async def count_clear_and_map(dut):
+    """COUNT_CLEAR passes exactly the strobed one bits for one cycle, reads 0, and
+    the offsets around the new registers stay unmapped."""
+    h = await setup(dut, 1)
+
+    # Every single bit, then all, then partial strobes
+    for bit in range(CLEAR_BITS + 2):
+        await h.access(COUNT_CLEAR, write=True, data=1 << bit)
+    await h.access(COUNT_CLEAR, write=True, data=0xFFFF_FFFF)
+    for strobes in range(16):
+        await h.access(COUNT_CLEAR, write=True, data=h.rng.getrandbits(32), strobes=strobes)
+    await h.access(COUNT_CLEAR)
+    dut._log.info("cycle %d: COUNT_CLEAR written bit by bit and under every strobe mask", h.cycles)
+
+    # Every counter and the new read-only registers, read and written
+    for address in COUNTS + [LOG_UNREAD, LOG_LOST, LOG_DATA1, LOG_DATA2]:
+        await h.access(address)
+        await h.access(address, write=True, data=0xFFFF_FFFF)
+    for address in UNMAPPED:
+        await h.access(address)
+        await h.access(address, write=True, data=h.rng.getrandbits(32))
+
+    dut._log.info("cycle %d: read-only and unmapped offsets read and written", h.cycles)
+
+    # Random traffic
+    h.wait_rate = 0.1
+    for _ in range(1500):
+        await h.random_access()
+
+    covers = h.covers
+    dut._log.info("cover: clears with partial strobes %d, unmapped offsets near the new registers %s",
+                  covers["clear with partial strobes"],
+                  sorted(hex(address) for address in covers["unmapped near the new registers"]))
+    assert covers["clear with partial strobes"]
+    assert len(covers["unmapped near the new registers"]) == 4
+    assert COUNTERS == len(COUNTS)
