@@ -143,26 +143,41 @@ module pml_csr_check
   a_no_overflow :
   assert property (@(posedge i_clk) !i_rst_n || !o_overflow);
 `else
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_read_restored :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       track_r && i_rd_addr == track_addr_r |-> o_rd_data == value_r)
   else $error("register %0d reads %0h, expected %0h", track_addr_r, o_rd_data, value_r);
 
   a_live_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(live_count) <= SLOTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) 32'(live_count) <= SLOTS)
   else $error("%0d live writes above %0d slots", live_count, SLOTS);
 
   a_entries_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_count == live_count)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) entry_count == live_count)
   else $error("buffer holds %0d entries, expected %0d", entry_count, live_count);
 
   a_ready_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_wr_ready == (32'(recent_count) < SLOTS))
   else $error("ready %0d with %0d recent writes", o_wr_ready, recent_count);
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant == o_wr_ready |-> !o_overflow)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_wr_grant == o_wr_ready |-> !o_overflow)
   else $error("overflow under the ready rule");
 `endif
 

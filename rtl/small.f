@@ -14,6 +14,8 @@ lockstep/pml_cmp_tree.sv
 lockstep/pml_lockstep.sv
 coord/pml_coord.sv
 commit/pml_secded_correct.sv
+commit/pml_held_enc.sv
+commit/pml_held_dec.sv
 commit/pml_commit_queue.sv
 commit/pml_commit.sv
 replay/pml_replay_log.sv
@@ -22,6 +24,9 @@ tcm/pml_secded_dec.sv
 tcm/pml_tcm.sv
 xdom/pml_xdom_monitor.sv
 xdom/pml_xdom_link.sv
+xdom/pml_xdom_check.sv
+xdom/pml_xdom_cut.sv
+xdom/pml_xdom_owed.sv
 xdom/pml_xdom_end.sv
 xdom/pml_xdom_hub.sv
 xdom/pml_xdom_port.sv

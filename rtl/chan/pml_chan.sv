@@ -94,13 +94,28 @@ module pml_chan
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_distance_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_rollback_valid |-> 32'(i_rollback_distance) <= WINDOW)
   else $error("rollback distance %0d beyond window %0d", i_rollback_distance, WINDOW);
 
   a_restore_with_rollback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore_valid == i_rollback_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_restore_valid == i_rollback_valid)
   else $error("restore strobe without a rollback");
 `endif
 

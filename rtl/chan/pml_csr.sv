@@ -267,6 +267,21 @@ module pml_csr
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   if (WINDOW < 2 || SLOTS < 1 || SLOTS > WINDOW) begin : g_bad_size
     $error("unsupported window %0d or slot count %0d", WINDOW, SLOTS);
   end
@@ -284,49 +299,49 @@ module pml_csr
   assign data_known = !$isunknown(o_rd_data);
 
   a_distance_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_rollback_valid |-> 32'(i_rollback_distance) <= WINDOW)
   else $error("rollback distance %0d beyond window %0d", i_rollback_distance, WINDOW);
 
   a_monitor_within_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) monitor_count <= SLOTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) monitor_count <= SLOTS)
   else $error("write monitor holds %0d writes, above %0d", monitor_count, SLOTS);
 
   a_entries_match_monitor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_count == monitor_count)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) entry_count == monitor_count)
   else $error("buffer holds %0d entries but the monitor %0d", entry_count, monitor_count);
 
   a_ready_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_wr_ready |-> recent_count >= SLOTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !o_wr_ready |-> recent_count >= SLOTS)
   else $error("ready low below the write limit");
 
   a_ready_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_wr_ready |-> !valid_r[tail_r] || (monitor_r[WINDOW-1] && head_r == tail_r))
   else $error("ready high with no free entry");
 
   a_retire_live_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> valid_r[head_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) retire |-> valid_r[head_r])
   else $error("retire of a cleared entry");
 
   a_head_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |valid_r |-> valid_r[head_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) |valid_r |-> valid_r[head_r])
   else $error("oldest entry pointer names a cleared entry");
 
   a_no_push_without_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> room)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) push |-> room)
   else $error("push into a full buffer");
 
   a_overflow_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overflow |=> o_overflow)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_overflow |=> o_overflow)
   else $error("overflow flag fell before reset");
 
   a_one_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(pick))
   else $error("read picked more than one entry");
 
   a_read_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) address_known |-> data_known)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) address_known |-> data_known)
   else $error("read returned unknown data");
 `endif
 

@@ -216,6 +216,21 @@ module pml_irf
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   logic reset_done_r;
   logic [SLOT_W-1:0] slot_last_r;
   logic [ISSUE-1:0] keep_last_r;
@@ -227,35 +242,37 @@ module pml_irf
   end
 
   a_distance_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_rollback_valid |-> 32'(i_rollback_distance) <= WINDOW)
   else $error("rollback distance %0d beyond window %0d", i_rollback_distance, WINDOW);
 
   a_slot_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slot_r) < WINDOW)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) 32'(slot_r) < WINDOW)
   else $error("slot pointer %0d out of range", slot_r);
 
   a_slot_keeps_own_writes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     reset_done_r |-> valid_r[slot_last_r] == keep_last_r)
   else $error("the slot of the last cycle does not hold exactly its kept writes");
 
   a_hold_drops_writes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> write_keep == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_hold |-> write_keep == '0)
   else $error("a write was kept in a stalled cycle");
 
   a_retire_drop_matches_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_drop == slot_clear[slot_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) retire_drop == slot_clear[slot_r])
   else $error("retire drop disagrees with the slot clear");
 
   a_full_rollback_retires_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (i_rollback_valid && 32'(i_rollback_distance) == WINDOW) |-> retire_en == '0)
   else $error("a full-window rollback retired a discarded slot");
 
   for (genvar read = 0; read < READ_PORTS; read++) begin : g_read_check
     a_one_pick :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(g_read[read].pick))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
+        g_read[read].pick
+    ))
     else $error("read port %0d picked more than one entry", read);
 
     logic address_known;
@@ -264,7 +281,7 @@ module pml_irf
     assign data_known = !$isunknown(o_rd_data[read]);
 
     a_read_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) address_known |-> data_known)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) address_known |-> data_known)
     else $error("read port %0d returned unknown data", read);
   end
 `endif

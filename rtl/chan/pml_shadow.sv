@@ -81,6 +81,21 @@ module pml_shadow
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   if (BANK_W * WINDOW > ARRAY_MAX_BITS) begin : g_bad_bank
     $error("bank of %0d bits exceeds %0d", BANK_W * WINDOW, ARRAY_MAX_BITS);
   end
@@ -96,12 +111,12 @@ module pml_shadow
   end
 
   a_distance_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_rollback_valid |-> 32'(i_rollback_distance) <= WINDOW)
   else $error("rollback distance %0d beyond window %0d", i_rollback_distance, WINDOW);
 
   a_snapshot_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_rollback_valid |-> 32'(i_rollback_distance) <= 32'(filled_r))
   else $error("restore of a snapshot not taken since reset");
 `endif

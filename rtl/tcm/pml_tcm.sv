@@ -355,8 +355,24 @@ module pml_tcm
 
   // Assertions
 `ifndef SYNTHESIS
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_tcm_req && !o_report_valid && !o_selftest_done)
+  assert property (@(posedge i_clk) disable iff (!checks_on)
+      !i_rst_n |-> !o_tcm_req && !o_report_valid && !o_selftest_done)
   else $error("a valid is high in reset");
 
   // Delay the strobes that the checks below look back at
@@ -371,45 +387,49 @@ module pml_tcm
   end
 
   a_report_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_report_valid |-> past_req_r[1] && !past_rollback_r[1] && !past_rollback_r[0] && !squash_late)
   else $error("report without a live request two cycles back");
 
   a_distance_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_rollback_valid |-> i_rollback_distance >= DIST_W'(1)
         && 32'(i_rollback_distance) <= WINDOW)
   else $error("rollback distance %0d outside 1 to %0d", i_rollback_distance, WINDOW);
 
   a_replay_after_broadcast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_r |-> $past(i_rollback_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) replay_r |-> $past(
+      i_rollback_valid
+  ))
   else $error("replayed word outside the cycle after a broadcast");
 
   a_entry_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(entry_live) <= ENTRIES)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $countones(
+      entry_live
+  ) <= ENTRIES)
   else $error("more live entries than %0d", ENTRIES);
 
   a_alloc_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(alloc_ptr_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot(alloc_ptr_r))
   else $error("allocation pointer %b not one-hot", alloc_ptr_r);
 
   a_hit_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit_sel_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(hit_sel_r))
   else $error("hit select %b names more than one entry", hit_sel_r);
 
   a_replace_oldest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     report && |(alloc_ptr_r & entry_live) |-> &entry_live)
   else $error("live entry replaced while a free entry exists");
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_life_check
     a_life_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(entry_life_r[e]) <= WINDOW)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) 32'(entry_life_r[e]) <= WINDOW)
     else $error("entry %0d life %0d beyond the window", e, entry_life_r[e]);
   end
 
   a_selftest_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_selftest_done |-> past_selftest_r[2])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_selftest_done |-> past_selftest_r[2])
   else $error("self-test result without a request");
 `endif
 

@@ -330,6 +330,10 @@ module pml_top
   logic      [            LOG_W-1:0]                    log_entry;
   logic      [        LOG_INDEX_W:0]                    log_fill;
   logic      [      LOG_INDEX_W-1:0]                    log_head;
+  logic      [    COUNT_CLEAR_W-1:0]                    count_clear;
+  logic                                                 log_read;
+  logic      [        LOG_DEPTH-1:0]                    log_unread;
+  logic      [    ERROR_COUNT_W-1:0]                    log_lost;
   logic                                                 event_rollback;
   logic                                                 event_escalate;
   logic                                                 event_latent;
@@ -430,6 +434,8 @@ module pml_top
   logic [COP_PORTS-1:0]                link_rsp_valid;
   logic [COP_PORTS-1:0][COP_RSP_W-1:0] link_rsp_data;
   logic [COP_PORTS-1:0]                link_up_unused;
+  logic [COP_PORTS-1:0]                link_data_fault;
+  logic [COP_PORTS-1:0]                link_cut_wait;
 
   assign o_pri_cop_req_ready = link_req_ready & {COP_PORTS{pri_present}};
   assign o_pri_cop_rsp_valid = link_rsp_valid & {COP_PORTS{pri_present}};
@@ -779,7 +785,8 @@ module pml_top
       .i_link_valid(link_valid),
       .i_link_age(link_age),
       .i_overflow(pri_overflow | chk_overflow),
-      .i_data_fault(commit_uncorrectable | replay_uncorrectable),
+      .i_data_fault(commit_uncorrectable | replay_uncorrectable | |link_data_fault),
+      .i_link_wait(|link_cut_wait),
       .i_retry_limit(retry_limit),
       .i_safe_timeout(safe_timeout),
       .i_egress_idle(egress_idle),
@@ -932,6 +939,8 @@ module pml_top
         .o_report_valid         (link_valid[port]),
         .o_report_age           (link_age[port]),
         .o_link_up              (link_up_unused[port]),
+        .o_data_fault           (link_data_fault[port]),
+        .o_cut_wait             (link_cut_wait[port]),
         .i_port_clk             (i_cop_clk[port]),
         .i_port_rst_n           (i_cop_rst_n[port]),
         .o_cop_req_valid        (o_cop_req_valid[port]),
@@ -975,10 +984,14 @@ module pml_top
       .i_tcm_selftest_done (tcm_selftest_done),
       .i_tcm_selftest_pass (tcm_selftest_pass),
       .o_count             (error_count),
+      .i_count_clear       (count_clear),
       .i_log_index         (log_index),
+      .i_log_read          (log_read),
       .o_log_entry         (log_entry),
       .o_log_fill          (log_fill),
       .o_log_head          (log_head),
+      .o_log_unread        (log_unread),
+      .o_log_lost          (log_lost),
       .o_event_rollback    (event_rollback),
       .o_event_escalate    (event_escalate),
       .o_event_latent      (event_latent)
@@ -1016,10 +1029,14 @@ module pml_top
       .i_escalate_valid (escalate_valid),
       .i_escalate_cause (escalate_cause),
       .i_count          (error_count),
+      .o_count_clear    (count_clear),
       .o_log_index      (log_index),
+      .o_log_read       (log_read),
       .i_log_entry      (log_entry),
       .i_log_fill       (log_fill),
       .i_log_head       (log_head),
+      .i_log_unread     (log_unread),
+      .i_log_lost       (log_lost),
       .i_event_rollback (event_rollback),
       .i_event_escalate (event_escalate),
       .i_event_latent   (event_latent),
@@ -1032,15 +1049,30 @@ module pml_top
 
   // Assertions
 `ifndef SYNTHESIS
-  // Skip the edge at time zero, where nets are sampled before they first settle
+  // Enable the checks one edge after a reset has been seen
+  // The simulator of make test reads disable iff on current values, so an
+  // enable that rose in the reset edge itself would check the state from
+  // before the reset.
+  logic reset_seen;
+  logic checks_on;
+  initial begin
+    reset_seen = 1'b0;
+    checks_on  = 1'b0;
+  end
+  always @(posedge i_clk) begin
+    if (!late_rst_n) reset_seen <= 1'b1;
+    checks_on <= reset_seen;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge i_clk) $time > 0 && late_rst_n === 1'b0 |-> pri_stall && chk_stall && !o_m_axi_awvalid
+  assert property (@(posedge i_clk) disable iff (!checks_on) late_rst_n === 1'b0 |-> pri_stall && chk_stall && !o_m_axi_awvalid
       && !o_m_axi_wvalid && !o_m_axi_arvalid && !o_pri_axi_awready && !o_pri_axi_wready
       && !o_pri_axi_arready && !o_pri_csr_wr_ready && !o_apb_pready && !o_m_axi_rready
       && !o_m_axi_bready && !o_irq_ready && !o_pri_rollback_valid && !o_chk_rollback_valid
       && !o_pri_restore_valid && !o_chk_restore_valid);
   a_no_broadcast_in_safe_state :
-  assert property (@(posedge i_clk) disable iff (!rst_n) safe_state |-> !rollback_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_n || !checks_on)
+      safe_state |-> !rollback_valid);
 `endif
 
 endmodule
