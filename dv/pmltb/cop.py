@@ -126,6 +126,10 @@ class Coprocessor:
             self.state = dict(self.snapshots.get(target, self.state))
             self.taken = [t for t in self.taken if t[0] < target]
             self.sent = [s for s in self.sent if s[0] < target]
+
+            # A discarded cycle leaves a hole, so a later rollback into it restores the same target
+            for cycle in range(target + 1, p + 1):
+                self.snapshots[cycle] = dict(self.state)
         elif sample["rb_valid"] == 1:
             # A command of distance 0 discards the handshakes of this cycle only
             pass
@@ -234,7 +238,7 @@ class HubCore:
     would.
     """
 
-    def __init__(self, dut, env, ports, seed, total=None, rate=0.5, ready=0.7):
+    def __init__(self, dut, env, ports, seed, total=None, rate=0.5, ready=0.7, max_outstanding=None):
         self.dut = dut
         self.env = env
         self.ports = ports
@@ -244,8 +248,11 @@ class HubCore:
         self.rate = rate
         self.ready = ready
         self.enabled = [True] * ports
+        self.max_outstanding = max_outstanding
         self.base = [0] * ports
         self.watchers = []
+        self.flips = []
+        self.on_flip = None
         self.edge = 0
         self.edge_time = {}
         self.cycle_time = {}
@@ -339,9 +346,15 @@ class HubCore:
             st = self.state[port]
             total = self.total[port]
             more = self.enabled[port] and (total is None or st["sent"] < total)
+            if self.max_outstanding is not None and not st["hold"]:
+                more = more and self.outstanding(port) < self.max_outstanding
             valid = more and (st["hold"] or self.rng.random() < self.rate)
             self.drive[port] = {"req_valid": int(valid), "req_data": self.request(port, st["sent"]) if valid else 0,
                                 "rsp_ready": int(self.rng.random() < self.ready)}
+
+    def inject_flip(self, channel, port):
+        """Flip one channel's response ready of one port for the next cycle; the record keeps the right value."""
+        self.flips.append((channel, port))
 
     def _write(self):
         valid = data = ready = 0
@@ -352,14 +365,24 @@ class HubCore:
         self.history.append((valid, data, ready))
         if len(self.history) > 3:
             self.history.pop(0)
+
+        # Apply the flips of the coming cycle
+        flip = {"pri": 0, "chk": 0}
+        cycle = None if self.env.cycle is None else self.env.cycle + 1
+        for channel, port in self.flips:
+            flip[channel] ^= 1 << port
+            if self.on_flip is not None:
+                self.on_flip(channel, port, cycle)
+        self.flips = []
+
         dut = self.dut
         dut.i_pri_cop_req_valid.value = valid
         dut.i_pri_cop_req_data.value = data
-        dut.i_pri_cop_rsp_ready.value = ready
+        dut.i_pri_cop_rsp_ready.value = ready ^ flip["pri"]
 
         # Give the checker the primary's values of two cycles earlier
         if len(self.history) >= 3:
             valid, data, ready = self.history[-3]
             dut.i_chk_cop_req_valid.value = valid
             dut.i_chk_cop_req_data.value = data
-            dut.i_chk_cop_rsp_ready.value = ready
+            dut.i_chk_cop_rsp_ready.value = ready ^ flip["chk"]

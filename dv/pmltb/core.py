@@ -534,6 +534,7 @@ class ChannelCore:
         self.view = None
         self._read_addr = None
         self.restores = 0
+        self.tcm_consumed = []
 
     # Field access for tests
     @property
@@ -649,6 +650,11 @@ class ChannelCore:
         addrs, csr_addr = self._read_addr
         s = self.layout.unpack(self.state)
         out, next_state = self.model.step(self.state, inp, inp.rf_rd_data, inp.csr_rd_data, self.pc_faults)
+
+        # Record each TCM word the program takes, for the golden run
+        if s["mode"] == MODE_RUN and s["phase"] == 1 and not inp.stall and not inp.restore_valid \
+                and s["pc"] < self.model.program_ops and self.model.decode(s)["kind"] == "tcm":
+            self.tcm_consumed.append((cycle, inp.tcm_data, inp.tcm_poison))
 
         # Record the register and control-register dump
         if s["mode"] == MODE_DUMP and not inp.stall:

@@ -88,6 +88,10 @@ class RefModel:
         self.failures = []
         self.kinds = {}
         self.epoch = 0
+
+        # Test hooks for link reports and link waits, which the model cannot time itself
+        self.link_check = None
+        self.link_wait = None
         self.reset()
 
     # Everything a core-domain reset clears
@@ -99,9 +103,16 @@ class RefModel:
         self.rollbacks = []
         self.output_reports = {}
         self.retry_count = 0
+        self.retry_counts = {0}
         self.last_broadcast = None
         self.safe_from = None
         self.safe_cause = None
+        self.safe_codes = set()
+        self.maybe_safe = {}
+        self.external_groups = {}
+        self.state_flips = {}
+        self.link_broadcasts = []
+        self.link_escalations = []
         self.safe_slack = 0
         self.safe_request_cycle = None
         self.escalations = []
@@ -177,10 +188,35 @@ class RefModel:
         tp.states[t] = pri.state
         tc.states[t] = chk.state
         self.reports_now = []
+        maybe = self.maybe_safe.pop(t, None)
         if pri.stall and chk.stall and self.safe_from is None and t >= 2:
-            self.fail(t, "o_pri_stall and o_chk_stall high with no escalation predicted", 0, 1)
-            self.safe_from = t
-            self.safe_cause = "unpredicted"
+            if maybe is not None:
+                # Either outcome of a retry window that a link wait leaves open
+                self.predicted.pop(t, None)
+                self.safe_from = t
+                self.safe_cause, self.safe_codes = maybe
+                self.escalations.append((t - 1, self.safe_cause, []))
+            elif self.boundary is not None and self.boundary.held_window is not None \
+                    and t >= self.boundary.held_window[0] + 2:
+                # An escalation takes the place of a broadcast decided in the same cycle
+                self.predicted.pop(t, None)
+                self.safe_from = t
+                self.safe_cause = "held data"
+                self.safe_codes = {6}
+                self.escalations.append((t - 1, self.safe_cause, []))
+            elif self.link_check is not None and self.link_check(t, None):
+                # A hook may name the causes it allows as a set
+                allowed = self.link_check(t, None)
+                self.predicted.pop(t, None)
+                self.safe_from = t
+                self.safe_cause = "link report"
+                self.safe_codes = set(allowed) if isinstance(allowed, (set, frozenset)) else {2, 5}
+                self.link_escalations.append(t)
+                self.escalations.append((t - 1, self.safe_cause, []))
+            else:
+                self.fail(t, "o_pri_stall and o_chk_stall high with no escalation predicted", 0, 1)
+                self.safe_from = t
+                self.safe_cause = "unpredicted"
         safe = self.in_safe_state(t)
 
         for view in (pri, chk):
@@ -192,6 +228,14 @@ class RefModel:
         seen = pri.rollback_distance if pri.rollback_valid else None
         if seen is not None:
             self.broadcasts[t] = seen
+            if seen != predicted and self.link_check is not None and (predicted is None or seen > predicted) \
+                    and self.link_check(t, seen):
+                self.link_broadcasts.append((t, seen))
+                predicted = seen
+                for rollback in self.rollbacks:
+                    if rollback.cycle == t:
+                        rollback.distance = seen
+                        rollback.reports.append(("link", t - seen, ()))
         if predicted is not None and seen is None:
             self.fail(t, "o_pri_rollback_valid", f"broadcast with C = {predicted}", "no broadcast")
         elif predicted is None and seen is not None:
@@ -200,8 +244,15 @@ class RefModel:
             self.fail(t, "o_pri_rollback_distance", predicted, seen)
         if seen is not None:
             self._check_restore(t, seen, pri, chk)
-            retry = self.last_broadcast is not None and t - self.last_broadcast <= n + 1
-            self.retry_count = self.retry_count + 1 if retry else 0
+            counts = set()
+            for count in self.retry_counts:
+                for retry in self._retry_options(t):
+                    if not retry:
+                        counts.add(0)
+                    elif count + 1 <= self.retry_limit:
+                        counts.add(count + 1)
+            self.retry_counts = counts or {0}
+            self.retry_count = max(self.retry_counts)
             self.last_broadcast = t
         else:
             for view in (pri, chk):
@@ -262,6 +313,9 @@ class RefModel:
         keep = 8 * n + 16
         tp.trim(t, keep)
         tc.trim(t, keep)
+        for table in (self.external_groups, self.state_flips):
+            for key in [key for key in table if key[1] < t - keep]:
+                del table[key]
 
     def _check_restore(self, t, distance, pri, chk):
         n = self.window
@@ -322,6 +376,13 @@ class RefModel:
         # Register the output groups once
         if not self.discarded(t - 2, t):
             groups = [g for g in GROUP_ORDER[1:] if a.groups[g] != b.groups[g]]
+            # Flips applied outside the channel model, as a mask per group; equal flips cancel
+            pri_extra = self.external_groups.get(("pri", t - 2), {})
+            chk_extra = self.external_groups.get(("chk", t), {})
+            for group in set(pri_extra) | set(chk_extra):
+                if pri_extra.get(group, 0) != chk_extra.get(group, 0) and group not in groups:
+                    groups.append(group)
+            groups.sort(key=GROUP_ORDER.index)
             if groups:
                 self.output_reports.setdefault(t + 1, []).append((t - 2, groups))
 
@@ -337,6 +398,16 @@ class RefModel:
             for report in self.boundary.tcm_reports:
                 if report[0] == r:
                     self._report(r, "tcm_" + report[2], report[1])
+
+        # An uncorrectable held entry found in r - 1 escalates at the end of r
+        held = self.boundary.held_window if self.boundary is not None else None
+        if held is not None and held[1] is not None and r == held[1] + 1:
+            self.predicted.pop(r + 1, None)
+            self.safe_from = r + 1
+            self.safe_cause = "held data"
+            self.safe_codes = {6}
+            self.escalations.append((r, self.safe_cause, []))
+            return
 
         kept = []
         escalate = None
@@ -356,24 +427,49 @@ class RefModel:
         oldest = min(named for _, named, _ in kept) if kept else r
         distance = r + 1 - oldest
         k = r + 1
-        retry = self.last_broadcast is not None and k - self.last_broadcast <= n + 1
-        count = self.retry_count + 1 if retry else 0
-        if escalate is None:
-            if distance > n:
-                escalate = f"distance {distance} above N"
-            elif oldest < 0:
-                escalate = f"target cycle {oldest} before cycle 0"
-            elif count > self.retry_limit:
-                escalate = f"retry {count} above the limit"
+        codes = set()
+        if escalate is not None:
+            codes = {1, 4}
+        if distance > n:
+            codes.add(1)
+            escalate = escalate or f"distance {distance} above N"
+        if kept and oldest < 0:
+            codes.add(4)
+            escalate = escalate or f"target cycle {oldest} before cycle 0"
+
+        # A retry escalates in every branch that the link waits leave open, or in some
+        over = [count + 1 for count in self.retry_counts for retry in self._retry_options(k)
+                if retry and count + 1 > self.retry_limit]
+        under = [1 for count in self.retry_counts for retry in self._retry_options(k)
+                 if not retry or count + 1 <= self.retry_limit]
+        if over:
+            codes.add(2)
+        if escalate is None and over and not under:
+            escalate = f"retry {max(over)} above the limit"
+        elif escalate is None and over:
+            self.maybe_safe[k] = (f"retry {max(over)} above the limit in some link-wait branch", {2})
         if escalate is not None:
             self.safe_from = k
             self.safe_cause = escalate
+            self.safe_codes = codes
             self.escalations.append((r, escalate, kept))
             if self.log is not None:
                 self.log.info("reference model: escalation predicted in cycle %d (%s)", r, escalate)
             return
         self.predicted[k] = distance
         self.rollbacks.append(Rollback(k, distance, kept))
+
+    def _retry_options(self, k):
+        """Whether a broadcast in cycle k can be a retry: True, False or both."""
+        if self.last_broadcast is None:
+            return (False,)
+        first, last = self.last_broadcast, k - 2
+        spread = k - self.last_broadcast - 1
+        low = high = 0
+        if self.link_wait is not None and last >= first:
+            low, high = self.link_wait(first, last)
+        options = {spread - high < self.window + 1, spread - low < self.window + 1}
+        return tuple(sorted(options))
 
     def _safe_request(self, t, sample):
         if sample is None or "o_safe_state_req" not in sample:
@@ -448,7 +544,7 @@ class RefModel:
                          for name in ("pri", "chk")}
                 expected = self.tracks["pri"].states.get(t - 1 - rollback.distance)
                 if expected is not None:
-                    expected ^= flips["pri"]
+                    expected ^= flips["pri"] ^ self.state_flips.get(("pri", t), 0)
                 rollback.state_ok = expected is not None and pri.state == expected
                 if expected is not None and pri.state != expected:
                     self.fail(t, f"i_pri_state after the restore against cycle {t - 1 - rollback.distance}",
@@ -456,7 +552,7 @@ class RefModel:
                 own = rollback.distance - 2
                 expected = self.tracks["chk"].states.get(t - 1 - own)
                 if expected is not None:
-                    expected ^= flips["chk"]
+                    expected ^= flips["chk"] ^ self.state_flips.get(("chk", t), 0)
                 if own >= 0 and expected is not None and chk.state != expected:
                     self.fail(t, f"i_chk_state after the restore against cycle {t - 1 - own}",
                               "the snapshot", "a different state")
@@ -510,13 +606,17 @@ class RefModel:
         return self.throttle[name] / max(self.cycles, 1)
 
     # Run the same program fault-free, fed by the SoC side's transfers
-    def golden(self, limit=200000):
+    def golden(self, limit=200000, poison=None):
         model = CoreModel(self.params, self.seed, **self.core_options)
-        return Golden(model, self.soc, self.tcm_reads, self.tcm_double).run(limit)
+        return Golden(model, self.soc, self.tcm_reads, self.tcm_double, poison).run(limit)
 
     def check_final(self, pri, chk):
         """Compare both channels at their quiet point with the golden run."""
-        golden = self.golden()
+        # Take the poison flag of each committed TCM read from the run, which the boundary
+        # model checked, because a poison entry serves only the reads of its lifetime.
+        last = max(self.tracks["pri"].views, default=0)
+        poison = [flag for cycle, _, flag in getattr(pri, "tcm_consumed", ()) if not self.discarded(cycle, last)]
+        golden = self.golden(poison=poison if hasattr(pri, "tcm_consumed") else None)
         cycle = max(self.tracks["pri"].views, default=0)
         for failure in golden.failures:
             self.fail(cycle, "golden run: " + failure[0], failure[1], failure[2])
@@ -550,11 +650,12 @@ class RefModel:
 class Golden:
     """The channel program run against an ideal block, with no faults and no waits."""
 
-    def __init__(self, model, soc, tcm_reads, tcm_double):
+    def __init__(self, model, soc, tcm_reads, tcm_double, poison=None):
         self.model = model
         self.soc = soc
         self.tcm_reads = tcm_reads
         self.tcm_double = tcm_double
+        self.poison = None if poison is None else deque(poison)
         self.failures = []
         self.finished = False
         self.state = None
@@ -611,7 +712,10 @@ class Golden:
                 inp.irq_valid = 1
                 inp.irq_id = irqs[0]
             if tcm_next is not None:
-                if tcm_next in self.tcm_double:
+                flag = None
+                if self.poison is not None:
+                    flag = self.poison.popleft() if self.poison else 0
+                if flag == 1 or (flag is None and tcm_next in self.tcm_double):
                     inp.tcm_poison = 1
                 elif tcm_next in self.tcm_reads:
                     inp.tcm_data = self.tcm_reads[tcm_next]

@@ -79,6 +79,7 @@ class EgressEntry:
     burst: int = -1
     presented: int = -1
     accepted: int = -1
+    tainted: bool = False
 
 
 @dataclass
@@ -87,6 +88,7 @@ class LogEntry:
     arrival: int
     delivered: int = -1
     deliveries: list = field(default_factory=list)
+    tainted: tuple = None
 
 
 @dataclass
@@ -197,6 +199,9 @@ class BoundaryModel:
         self.tcm_received = {}
         self.tcm_decode = {}
         self.tcm_entries = []
+        self.tcm_hits = {}
+        self.tcm_live = {}
+        self.held_window = None
         self.tcm_reports = []
         self.expected_broadcasts = {}
         self.core_ready_low = {"aw": 0, "w": 0, "ar": 0}
@@ -384,7 +389,23 @@ class BoundaryModel:
             elif payload != held:
                 self.fail(cycle, f"egress {name} payload changed before acceptance", held, payload)
 
+        # An uncorrectable AW or AR is found at the head once its window has closed. Whether an
+        # entry behind a presented one counts as at the head is left open, so both cycles are taken.
+        second = queue.pending[1] if len(queue.pending) > 1 else None
+        for entry, certain in ((head, True), (second, False)):
+            if entry is None or not entry.tainted or entry.presented >= 0 or cycle < entry.cycle + n:
+                continue
+            if not certain and head.presented < 0:
+                continue
+            if self.held_window is None:
+                self.held_window = [cycle, None]
+            if certain and self.held_window[1] is None:
+                self.held_window[1] = cycle
+
         # Check every presentation against the oldest entry
+        if valid and head is not None and head.tainted and head.presented < 0:
+            self.fail(cycle, f"egress {name} entry of cycle {head.cycle} with an uncorrectable upset presented",
+                      "never presented", payload)
         if valid:
             if head is None:
                 self.fail(cycle, f"egress {name} presented with no committed entry", "valid low", payload)
@@ -404,7 +425,7 @@ class BoundaryModel:
 
         # Exactly N of added latency with nothing ahead
         if head is not None and cycle == head.cycle + n and not valid:
-            blocked = cycle in self.broadcasts
+            blocked = cycle in self.broadcasts or head.tainted
             if name == "w" and self.w_beats_in_burst == 0 and not blocked:
                 aw = self._aw_for_burst(head.burst)
                 blocked = aw is None or aw.presented < 0
@@ -563,10 +584,13 @@ class BoundaryModel:
                     if entry.arrival >= cycle:
                         self.fail(cycle, f"{name} entry presented too early",
                                   f"from cycle {entry.arrival + 1}", cycle)
-                    if payload != entry.payload:
+                    # An uncorrectable entry is presented as read, and its delivery escalates
+                    if payload != entry.payload and payload != entry.tainted:
                         self.fail(cycle, f"{name} presentation of log entry {log.pointer}",
                                   entry.payload, payload)
                     elif s[ready_port]:
+                        if entry.tainted is not None and self.held_window is None:
+                            self.held_window = [cycle, cycle]
                         entry.delivered = cycle
                         entry.deliveries.append(cycle)
                         self.deliveries[name].append((cycle, log.pointer, payload))
@@ -620,12 +644,14 @@ class BoundaryModel:
             source = k - self.broadcasts[k]
             if self.tcm_requests.get(source - 1, (False, 0))[0] and source in self.tcm_received:
                 data, poison = self.tcm_received[source]
+                # Correct only a live word, not a copy after a broadcast or the word of a live entry
                 decode = self.tcm_decode.get(source)
-                if decode is not None and decode[0] == "single":
+                if decode is not None and decode[0] == "single" and self.tcm_live.get(source):
                     data = decode[1]
                 choices = [(data, poison)]
         elif previous_request[0] and not stalled:
             choices = self._tcm_choices(cycle - 1, previous_request[1], raw)
+            self.tcm_live[cycle] = not self.tcm_hits.get(cycle - 1)
         if choices is not None:
             if seen not in choices:
                 self.fail(cycle, f"o_pri_tcm_data/poison for the request of cycle {cycle - 1}",
@@ -639,8 +665,16 @@ class BoundaryModel:
         # Report the decode of the request two cycles back
         decoded = self.tcm_decode.get(cycle - 1)
         named = cycle - 2
-        if decoded is not None and decoded[0] != "ok" and not stalled and not self.discarded(named):
+        if decoded is not None and decoded[0] != "ok" and not stalled and not self.discarded(named) \
+                and not self.tcm_hits.get(named):
             status, corrected, tcm_address = decoded
+
+            # Two entries: a new error replaces the oldest live one
+            n = self.window
+            live = [e for e in self.tcm_entries if e.broadcast < 0 or e.broadcast + n > cycle]
+            if len(live) >= 2:
+                oldest = min(live, key=lambda e: e.allocated)
+                self.tcm_entries = [e for e in self.tcm_entries if e is not oldest]
             entry = TcmEntry(tcm_address, corrected, status == "double", cycle)
             self.tcm_entries.append(entry)
             self.tcm_reports.append((cycle, named, status, tcm_address))
@@ -648,7 +682,7 @@ class BoundaryModel:
 
         # Forget cycles beyond any rollback's reach
         old = cycle - 4 * self.window - 8
-        for table in (self.tcm_requests, self.tcm_received, self.tcm_decode):
+        for table in (self.tcm_requests, self.tcm_received, self.tcm_decode, self.tcm_hits, self.tcm_live):
             table.pop(old, None)
 
     def _tcm_choices(self, request_cycle, address, raw):
@@ -669,6 +703,8 @@ class BoundaryModel:
         def outcomes(entry):
             return [(raw, 1), (entry.word, 1)] if entry.poison else [(entry.word, 0)]
 
+        # A request that hits a live entry gets a good word and makes no report
+        self.tcm_hits[request_cycle] = bool(hit)
         if hit:
             return outcomes(hit[-1])
         if maybe:

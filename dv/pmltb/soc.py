@@ -175,6 +175,7 @@ class SocModel:
         self.irq_queue = []
         self.irq_sent = []
         self.idle_codewords = "random"
+        self.cop_half_period_ps = COP_HALF_PERIOD_PS
 
         self.tcm = TcmMemory(random.Random(f"tcm-{seed}"))
         self.memory = SocMemory(self.tcm, self)
@@ -252,10 +253,10 @@ class SocModel:
             getattr(dut, name).value = 0
 
     async def _cop_clocks(self):
-        # Run every port clock at 250 MHz, all in phase
+        # Run every port clock in phase, at 250 MHz unless a test slows them
         level = 0
         while True:
-            await Timer(COP_HALF_PERIOD_PS, "ps")
+            await Timer(self.cop_half_period_ps, "ps")
             level ^= 1
             self.dut.i_cop_clk.value = self.cop_mask if level else 0
 

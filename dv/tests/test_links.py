@@ -1,12 +1,13 @@
 # Coprocessor links at the top level
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import First, RisingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_time
 
 from pmltb.cop import ALL_ONES, COP_PERIOD_PS, HubCore, PortSide
 from pmltb.core import read_int
 from pmltb.cover import cover
-from pmltb.env import make_env
+from pmltb.env import CLOCK_PS, make_env
 
 REACH = {"large": 4, "small": 2}
 CROSS_LIMIT = 8
@@ -206,10 +207,16 @@ class CrossWatch:
     def _port(self, port, p, now, sample, drive):
         if sample["rb_valid"] != 1:
             return
-        for row in reversed(self.rows):
-            if row["time"] <= now and port not in row["command"]:
-                row["command"][port] = (now, sample["rb_distance"])
-                break
+
+        # Credit the command to the earliest recent rollback whose voided requests the coprocessor took
+        # One command can undo the takes of overlapping rollbacks, and it comes after the later broadcast.
+        waiting = [row for row in self.rows if row["time"] <= now and port not in row["command"]
+                   and now - row["time"] <= 64 * CLOCK_PS]
+        if not waiting:
+            return
+        taken = [row for row in waiting if self.voided_takes(row, port)]
+        row = taken[0] if taken else waiting[-1]
+        row["command"][port] = (now, sample["rb_distance"])
 
     def voided_takes(self, row, port):
         """Takes by the coprocessor of a voided request before the primary sent it again."""
@@ -266,6 +273,54 @@ async def hub_rollback(bench, index):
     if not injection.ok:
         bench.error(f"state flip in cycle {injection.cycle}: {injection.row()}")
     return injection
+
+
+async def resolve_late(sync, period_ps, name, log, limit_ps=200_000):
+    """Let the next change through a synchronizer as late as a metastable first flop allows.
+
+    The first flop is held at its old value at every edge up to one
+    destination cycle after the write, so the output shows the change three
+    destination cycles after it was written when an edge coincides with the
+    write. A change that does not come within the limit is not waited for.
+    """
+    old = read_int(sync.meta_r)
+    timeout = Timer(limit_ps, unit="ps")
+    if await First(ValueChange(sync.i_async), timeout) is timeout:
+        return
+    written = get_sim_time(unit="ps")
+    while True:
+        await RisingEdge(sync.i_clk)
+        now = get_sim_time(unit="ps")
+        if now > written + period_ps:
+            log.info("%s pointer written at %.2f ns resolves late", name, written / 1000)
+            return
+        await Timer(1, unit="ps")
+        if read_int(sync.meta_r) != old:
+            sync.meta_r.value = old
+
+
+def arm_late_cuts(bench):
+    """Make the next request cut and the next response cut of every port resolve as late as they can."""
+    for port in range(bench.ports):
+        link = bench.dut.u_top.g_link[port].u_xdom
+        cocotb.start_soon(resolve_late(link.u_req_cut_fifo.u_wr_to_rd, COP_PERIOD_PS, f"port {port} request cut",
+                                       bench.log))
+        cocotb.start_soon(resolve_late(link.u_rsp_cut_fifo.u_wr_to_rd, CLOCK_PS, f"port {port} response cut",
+                                       bench.log))
+
+
+async def align_port_clock(bench):
+    """Shift the port clock so that some of its rising edges coincide with core clock edges."""
+    soc = bench.env.soc
+    assert soc is not None and hasattr(soc, "cop_half_period_ps"), "the SoC model cannot shift the port clock"
+    grid = 500
+    offset = (bench.hub.edge_time[bench.hub.edge - 1] - bench.port.edge_time[bench.port.cycle - 1]) % grid
+    if offset:
+        half = soc.cop_half_period_ps
+        soc.cop_half_period_ps = half + offset
+        await ValueChange(bench.dut.i_cop_clk)
+        soc.cop_half_period_ps = half
+    bench.log.info("port clock moved by %d ps, so that port and core edges coincide every 20 ns", offset)
 
 
 # Traffic
@@ -339,6 +394,138 @@ async def test_link_hub_rollback(dut):
     for port in range(bench.ports):
         bench.check_port(port)
     bench.finish()
+
+
+# Hub rollback over a taken request, both cut pointers late
+@cocotb.test()
+async def test_link_port_answer_behind_command(dut):
+    """The port answers a hub cut that voids a taken request in time, with both cut pointers late."""
+    bench = await Bench.create(dut, seed=38, budget=8000, cop={"latency": 3, "depth": 8},
+                               hub={"total": None, "rate": 0.5, "ready": 1.0})
+    watch = CrossWatch(bench)
+    env = bench.env
+    await bench.run(60)
+    await align_port_clock(bench)
+    await bench.run(4)
+
+    # Place a broadcast in each of the 8 phases of the two clocks, over a request the coprocessor took
+    missed = []
+    for phase in range(8):
+        for attempt in range(6):
+            await env.run_until(lambda: env.cycle % 8 == phase, 16, "the clock phase")
+            arm_late_cuts(bench)
+            injection = await hub_rollback(bench, 48 + (4 * phase + attempt) % 16)
+            await bench.run(40)
+            rows = [row for row in watch.rows if row["k"] == injection.broadcast]
+            taken = sum(len(watch.voided_takes(row, port)) for row in rows for port in range(bench.ports))
+            env.log.info("phase %d, broadcast k=%d: %d voided request(s) taken by the coprocessors", phase,
+                         injection.broadcast, taken)
+            if taken:
+                break
+        else:
+            missed.append(phase)
+    if missed:
+        bench.error(f"no voided request was taken ahead of the cut in phase(s) {missed}")
+
+    bench.hub.total = [bench.hub.state[p]["sent"] for p in range(bench.ports)]
+    await bench.drain()
+    cover(bench.log, TAKEN_POINT, watch.report() > 0)
+    for port in range(bench.ports):
+        bench.check_port(port)
+    bench.finish()
+
+
+# Time each rollback until its side stops holding for the answer
+class HoldWatch:
+    """Records, per link, the cycles in which each side stops holding for an answer to its own cuts."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.ends = {"u_hub": {p: [] for p in range(bench.ports)}, "u_port": {p: [] for p in range(bench.ports)}}
+        self.held = {"u_hub": [0] * bench.ports, "u_port": [0] * bench.ports}
+        bench.hub.watchers.append(lambda t, stall, rb_valid, rb_distance, samples, drive: self._sample("u_hub", t))
+        bench.port.watchers.append(lambda port, p, now, sample, drive: self._sample("u_port", p, port))
+
+    def _sample(self, side, cycle, port=None):
+        if cycle is None:
+            return
+        for index in range(self.bench.ports) if port is None else (port,):
+            end = getattr(self.bench.dut.u_top.g_link[index].u_xdom, side).u_end
+            held = read_int(end.held_r) or 0
+            if self.held[side][index] and not held:
+                self.ends[side][index].append(cycle)
+            self.held[side][index] = held
+
+    def completion(self, side, port, start):
+        """Port cycles from the start of a broadcast cycle to the end of the cycle that applied the last answer."""
+        times = self.bench.hub.cycle_time if side == "u_hub" else self.bench.port.edge_time
+        end = next((c for c in self.ends[side][port] if c > start + 1), None)
+        if end is None or start - 1 not in times or end - 1 not in times:
+            return None
+        return self.bench.port_cycles(times[start - 1], times[end - 1])
+
+
+# Coprocessor rollback crossing a hub rollback, hub cuts back to back
+@cocotb.test()
+async def test_link_answer_behind_crossing_cut(dut):
+    """A coprocessor rollback over a consumed response, crossed by a hub rollback, completes within 8 port cycles."""
+    bench = await Bench.create(dut, seed=39, budget=12000, cop={"latency": 2, "depth": 4},
+                               hub={"total": None, "rate": 0.9, "ready": 1.0})
+    env = bench.env
+    holds = HoldWatch(bench)
+    reach = bench.reach
+    cop = bench.port.cops[0]
+    allowed = []
+    longest = {"u_hub": 0.0, "u_port": 0.0}
+    await bench.run(60)
+    await align_port_clock(bench)
+    await bench.run(4)
+
+    # Sweep the hub broadcast across the cycle in which the hub applies the port's cut, in each of the 5 port
+    # phases against the core clock
+    for round_index in range(25):
+        delay = round_index % 5
+        phase = round_index // 5
+        start = len(cop.sent)
+        await env.run_until(lambda: len(cop.sent) > start and cop.sent[-1][0] % 5 == phase, 400,
+                            "a response on port 0 in the phase")
+        handshake, _ = cop.sent[-1]
+        cop.roll_back_at(handshake + reach, reach)
+        arm_late_cuts(bench)
+        await bench.run(delay)
+        before = len(env.broadcasts)
+        injection = env.inject("pri", "state", bit=trace_bit(env, 48 + round_index % 16))
+        await bench.run(4 * bench.window + 24)
+        allowed += [k for k, _ in env.broadcasts[before:] if k != injection.broadcast]
+
+        # Time the port's own rollback and the hub's crossing one
+        own = [p for p, _ in cop.own if p >= handshake + reach]
+        took = {"u_port": holds.completion("u_port", 0, own[0]) if own else None,
+                "u_hub": holds.completion("u_hub", 0, injection.broadcast)}
+        env.log.info("round %d: response in p%d, own rollback in p%s, hub broadcast k=%d (delay %d), answered after "
+                     "%s port cycles at the port and %s at the hub", round_index, handshake,
+                     own[0] if own else "-", injection.broadcast, delay,
+                     *("-" if took[side] is None else f"{took[side]:.2f}" for side in ("u_port", "u_hub")))
+        for side, name in (("u_port", "the port's own rollback"), ("u_hub", "the hub's rollback")):
+            if took[side] is not None:
+                longest[side] = max(longest[side], took[side])
+                if took[side] > CROSS_LIMIT:
+                    bench.error(f"round {round_index}: {name} was answered after {took[side]:.2f} port cycles, "
+                                f"limit {CROSS_LIMIT}")
+        if read_int(dut.o_safe_state_req) == 1:
+            bench.error(f"round {round_index}: the block escalated")
+            break
+        await env.quiet()
+
+    env.log.info("longest rollback until the answer: %.2f port cycles at the port, %.2f at the hub",
+                 longest["u_port"], longest["u_hub"])
+    if not longest["u_port"]:
+        bench.error("no coprocessor rollback voided a response, so no own cut was answered")
+    bench.hub.total = [bench.hub.state[p]["sent"] for p in range(bench.ports)]
+    await bench.drain()
+    for port in range(bench.ports):
+        bench.check_port(port)
+    bench.finish(allowed)
 
 
 # Coprocessor rollback at the full reach
