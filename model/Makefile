@@ -5,17 +5,16 @@ CC ?= cc
 CFLAGS ?= -O2 -mcx16
 BUILD ?= $(abspath ../build/model)
 TIME_LIMIT ?= 300
+THREADS ?= 2
 RUMUR_FLAGS ?= --deadlock-detection off --pack-state off --set-capacity 268435456
 
 MODELS := link_msg link_pipe_small link_pipe_large
 
 # Large build constants for the pipeline model
-LARGE := -e 's/^  WINDOW : .*;/  WINDOW : 8;/' \
-         -e 's/^  REACH : .*;/  REACH : 4;/' \
-         -e 's/^  GUARD : .*;/  GUARD : 1;/' \
-         -e 's/^  PORT_SPAN : .*;/  PORT_SPAN : 8;/' \
-         -e 's/^  SPAN : .*;/  SPAN : 8;/' \
-         -e 's/^  CROSSING : .*;/  CROSSING : false;/'
+LARGE_SIZE := -e 's/^  WINDOW : .*;/  WINDOW : 8;/' \
+              -e 's/^  REACH : .*;/  REACH : 4;/' \
+              -e 's/^  GUARD : .*;/  GUARD : 2;/'
+LARGE := $(LARGE_SIZE) -e 's/^  CROSSING : .*;/  CROSSING : false;/'
 
 .PHONY: all run clean
 .SECONDARY:
@@ -34,8 +33,12 @@ $(BUILD)/link_pipe_small.m: link_pipe.m | $(BUILD)
 $(BUILD)/link_pipe_large.m: link_pipe.m | $(BUILD)
 	sed $(LARGE) $< > $@
 
+# Large build with crossing rollbacks, run on its own with a longer TIME_LIMIT
+$(BUILD)/link_pipe_large_crossing.m: link_pipe.m | $(BUILD)
+	sed $(LARGE_SIZE) $< > $@
+
 $(BUILD)/%.c: $(BUILD)/%.m
-	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+	$(RUMUR) $(RUMUR_FLAGS) --threads $(THREADS) --output $@ $<
 
 $(BUILD)/%.bin: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread

@@ -1,7 +1,8 @@
 -- Coprocessor link messages
 
 const
-  SEQ_MOD : 8;
+  SEQ_MOD : 16;
+  HALF : 8;
   EPOCH_MOD : 4;
   DEPTH : 2;
   CUT_DEPTH : 2;
@@ -24,6 +25,7 @@ type
   -- and the cut of epoch kill carries the news.
   entry_t : record
     seq : seq_t;
+    epoch : epoch_t;
     void : boolean;
     dead : boolean;
     gen : gen_t;
@@ -69,6 +71,9 @@ type
     replay_count : 0..WINDOW;
     hist : array [0..WINDOW-1] of action_t;
     hist_count : 0..WINDOW;
+    forced : boolean;
+    forced_asks : boolean;
+    forced_depth : 0..1;
     owed : count_t;
   end;
 
@@ -105,6 +110,12 @@ begin
   return (a + SEQ_MOD - b) % SEQ_MOD;
 end;
 
+-- Test whether a is later than b, as the transducers compare
+function seq_after(a : seq_t; b : seq_t) : boolean;
+begin
+  return seq_diff(a, b) != 0 & seq_diff(a, b) < HALF;
+end;
+
 -- Return the next entry that consumer x delivers
 function deliver_next(x : side_t) : seq_t;
 begin
@@ -130,6 +141,18 @@ end;
 function held(x : side_t) : boolean;
 begin
   return node[x].unanswered > 0 | (node[x].pend & node[x].pend_asks);
+end;
+
+-- Test whether x may deliver or send. Between a hub report and its
+-- broadcast there is one cycle in which the hub can act.
+function may_act(x : side_t) : boolean;
+begin
+  return !held(x) & (node[x].forced -> node[x].forced_depth = 0);
+end;
+
+procedure count_action(x : side_t);
+begin
+  if node[x].forced then node[x].forced_depth := node[x].forced_depth + 1; end;
 end;
 
 function ready_to_take(x : side_t) : boolean;
@@ -297,9 +320,9 @@ begin
   return false;
 end;
 
--- Roll side x back over its last k window actions. A local rollback asks
--- for an answer, a rollback forced by a cut does not.
-procedure roll_back(x : side_t; k : 1..WINDOW; g : gen_t; local : boolean);
+-- Roll side x back over its last k window actions, with a cut that asks
+-- for an answer if it voids own entries and asks is set
+procedure roll_back(x : side_t; k : 0..WINDOW; g : gen_t; asks : boolean);
 var a : action_t;
 var voided : boolean;
 begin
@@ -321,7 +344,8 @@ begin
     n.hist_count := n.hist_count - k;
     if voided then
       n.pend := true;
-      if local then n.pend_asks := true; end;
+      if asks then n.pend_asks := true; end;
+      if x = HUB & n.forced then n.forced_asks := true; end;
     end;
   end;
 end;
@@ -357,8 +381,9 @@ begin
     end;
 
     ahead := seq_diff(seq_add(c.seq, 1), n.recv_next);
-    if ahead <= valid_old then
+    if !seq_after(n.recv_next, seq_add(c.seq, 1)) then
       -- Keep the first surviving old entries, void the rest
+      assert ahead <= valid_old "cut names an entry that was never written";
       kept := 0;
       for i := 0 to DEPTH-1 do
         if i < c.old then
@@ -407,6 +432,15 @@ begin
         assert n.hist[first].item.dead "TCU voided a surviving entry";
         assert n.hist[first].item.gen = 0
           "a rollback caused by this side's own cut came back to it";
+
+        -- The hub reports to the coordinator, whose broadcast comes two
+        -- cycles later. Its own sends of the span are voided here, and the
+        -- cut asks and answers once the broadcast is done.
+        if x = HUB then
+          n.forced := true;
+          n.forced_asks := false;
+          n.forced_depth := 0;
+        end;
         roll_back(x, n.hist_count - first, n.hist[first].item.gen + 1, false);
 
         -- Check that every consumption after that point was void
@@ -420,6 +454,10 @@ begin
       end;
     end;
 
+    -- Forget the epochs of the old entries, which the void bits now classify
+    for i := 0 to DEPTH-1 do
+      if i < c.old then undefine stream[s].slot[i].epoch; end;
+    end;
     n.recv_epoch := c.epoch;
     n.old_left := c.old;
     if c.asks then
@@ -450,6 +488,9 @@ begin
     n.replay_count := 0;
     undefine n.hist;
     n.hist_count := 0;
+    n.forced := false;
+    n.forced_asks := false;
+    n.forced_depth := 0;
   end;
 end;
 
@@ -470,6 +511,7 @@ end;
 procedure rotate_entry(var e : entry_t; ds : seq_t; de : epoch_t);
 begin
   e.seq := seq_sub(e.seq, ds);
+  if !isundefined(e.epoch) then e.epoch := (e.epoch + EPOCH_MOD - de) % EPOCH_MOD; end;
   if !isundefined(e.kill) then e.kill := (e.kill + EPOCH_MOD - de) % EPOCH_MOD; end;
 end;
 
@@ -514,7 +556,7 @@ begin
   for x : side_t do
     if node[x].link != LINK_UP | stream[x].count > 0 | cuts[x].count > 0
        | node[x].pend | node[x].unanswered > 0 | node[x].replay_count > 0
-       | node[x].owed > 0 then
+       | node[x].forced | node[x].owed > 0 then
       return false;
     end;
   end;
@@ -535,7 +577,7 @@ end;
 -- Send a request from the core or a response from the coprocessor
 ruleset x : side_t do
   rule "send"
-    node[x].link = LINK_UP & !node[x].pend & !held(x) & stream[x].count < DEPTH
+    node[x].link = LINK_UP & !node[x].pend & may_act(x) & stream[x].count < DEPTH
     & node[x].hist_count < WINDOW
     & (x = HUB -> traffic_on & core_outstanding() < CORE_OUTSTANDING)
     & (x = PORT -> cop_pending() > 0)
@@ -545,6 +587,7 @@ ruleset x : side_t do
   begin
     alias n : node[x] do
       e.seq := n.send_next;
+      e.epoch := n.send_epoch;
       e.void := false;
       e.dead := false;
       stream[x].slot[stream[x].count] := e;
@@ -553,6 +596,7 @@ ruleset x : side_t do
       a.consume := false;
       a.item.seq := n.send_next;
       hist_push(x, a);
+      count_action(x);
       n.send_next := seq_add(n.send_next, 1);
     end;
     normalize();
@@ -585,9 +629,10 @@ end;
 ruleset x : side_t do
   rule "deliver from stream"
     node[x].link = LINK_UP & stream[other(x)].seen > 0
-    & !held(x) & node[x].replay_count = 0 & node[x].hist_count < WINDOW
+    & may_act(x) & node[x].replay_count = 0 & node[x].hist_count < WINDOW
     & ready_to_take(x)
     & (node[x].old_left > 0 -> !stream[other(x)].slot[0].void)
+    & (node[x].old_left = 0 -> stream[other(x)].slot[0].epoch = node[x].recv_epoch)
   ==>
   var e : entry_t;
   var a : action_t;
@@ -599,7 +644,9 @@ ruleset x : side_t do
     a.consume := true;
     a.item := e;
     undefine a.item.void;
+    undefine a.item.epoch;
     hist_push(x, a);
+    count_action(x);
     node[x].recv_next := seq_add(node[x].recv_next, 1);
     stream_pop(other(x));
     normalize();
@@ -609,7 +656,7 @@ end;
 -- Re-deliver from the replay log
 ruleset x : side_t do
   rule "deliver from replay log"
-    node[x].link = LINK_UP & !held(x) & node[x].replay_count > 0
+    node[x].link = LINK_UP & may_act(x) & node[x].replay_count > 0
     & node[x].hist_count < WINDOW & ready_to_take(x)
   ==>
   var a : action_t;
@@ -617,6 +664,7 @@ ruleset x : side_t do
     a.consume := true;
     a.item := node[x].replay[0];
     hist_push(x, a);
+    count_action(x);
     replay_pop(x);
     normalize();
   end;
@@ -626,6 +674,7 @@ end;
 ruleset x : side_t do
   rule "window closes"
     node[x].hist_count > 0
+    & (node[x].forced -> node[x].hist_count > node[x].forced_depth)
     & (node[x].hist[0].consume ->
          !node[x].hist[0].item.dead
          & !unsettled(other(x), node[x].hist[0].item.seq))
@@ -643,6 +692,30 @@ ruleset x : side_t; k : 1..WINDOW do
   ==>
   begin
     roll_back(x, k, 0, true);
+    if node[x].forced then
+      if k >= node[x].forced_depth then
+        node[x].forced_depth := 0;
+      else
+        node[x].forced_depth := node[x].forced_depth - k;
+      end;
+    end;
+    normalize();
+  end;
+end;
+
+-- Broadcast the rollback that a hub report asked for, over the cycles since
+ruleset x : side_t do
+  rule "forced broadcast"
+    node[x].forced
+  ==>
+  begin
+    alias n : node[x] do
+      roll_back(x, n.forced_depth, 1, true);
+      if n.forced_asks then n.pend_asks := true; end;
+      n.forced := false;
+      n.forced_asks := false;
+      n.forced_depth := 0;
+    end;
     normalize();
   end;
 end;
@@ -650,7 +723,7 @@ end;
 -- Write the pending cut into the cut FIFO
 ruleset x : side_t do
   rule "write cut"
-    node[x].link = LINK_UP & node[x].pend & cuts[x].count < CUT_DEPTH
+    node[x].link = LINK_UP & node[x].pend & !node[x].forced & cuts[x].count < CUT_DEPTH
   ==>
   var c : cut_t;
   begin
@@ -678,7 +751,7 @@ end;
 -- Apply the head cut once every entry written ahead of it is visible
 ruleset x : side_t do
   rule "apply cut"
-    node[x].link = LINK_UP & cuts[other(x)].count > 0
+    node[x].link = LINK_UP & cuts[other(x)].count > 0 & !node[x].forced
     & stream[other(x)].seen >= cuts[other(x)].slot[0].old
   ==>
   begin

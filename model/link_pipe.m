@@ -4,9 +4,9 @@
 const
   WINDOW : 4;
   REACH : 2;
-  GUARD : 2;
-  PORT_SPAN : 5;
-  SPAN : 5;
+  GUARD : 3;
+  PORT_WINDOW : 8;
+  PORT_DEPTH : 9;
   CORE_PERIOD : 5;
   PORT_PERIOD : 8;
   LIMIT : 64;
@@ -14,23 +14,28 @@ const
 
 type
   side_t : enum { HUB, PORT };
-  span_t : 0..SPAN;
+  age_t : 0..PORT_WINDOW;
+  span_t : 0..PORT_WINDOW+2;
   stage_t : enum { IDLE, SYNC_WAIT, SYNC_FLOP, SEEN, TAKEN, DONE };
   gen_t : 0..2;
   time_t : 0..LIMIT;
+  count_t : 0..3;
 
   -- Tracked transaction of one stream. void and gen are observer fields.
+  -- waits counts the cuts written ahead of it that the consumer has not
+  -- applied, which its epoch stands for.
   item_t : record
     stage : stage_t;
     fresh : boolean;
     guard : 0..GUARD;
+    waits : 0..2;
     void : boolean;
     gen : gen_t;
   end;
 
   cut_t : record
     asks : boolean;
-    answers : boolean;
+    answers : count_t;
     voids : boolean;
     old : boolean;
     stage : stage_t;
@@ -47,9 +52,17 @@ type
     bcast_c : span_t;
     bcast_local : boolean;
     bcast_gen : gen_t;
-    sent_mon : array [0..SPAN-1] of boolean;
-    take_mon : array [0..SPAN-1] of boolean;
-    hold : boolean;
+    report : boolean;
+    report_c : span_t;
+    report_gen : gen_t;
+    sent_mon : array [0..PORT_WINDOW-1] of boolean;
+    take_mon : array [0..PORT_WINDOW-1] of boolean;
+    pend : boolean;
+    pend_asks : boolean;
+    pend_answers : count_t;
+    pend_voids : boolean;
+    unanswered : count_t;
+    void_q : boolean;
     local_used : boolean;
     episode : boolean;
     elapsed : time_t;
@@ -81,6 +94,16 @@ begin
   if x = HUB then return GUARD; else return 0; end;
 end;
 
+function monitor_size(x : side_t) : age_t;
+begin
+  if x = HUB then return WINDOW; else return PORT_WINDOW; end;
+end;
+
+function held(x : side_t) : boolean;
+begin
+  return side[x].unanswered > 0 | (side[x].pend & side[x].pend_asks);
+end;
+
 -- Test whether the head cut from the other side and every entry written
 -- ahead of it are visible
 function cut_ready(x : side_t) : boolean;
@@ -95,7 +118,7 @@ begin
   return true;
 end;
 
-procedure write_cut(x : side_t; asks : boolean; answers : boolean; voids : boolean);
+procedure write_cut(x : side_t; asks : boolean; answers : count_t; voids : boolean);
 var c : cut_t;
 begin
   assert cuts[x].count < 2 "cut FIFO overflow";
@@ -114,17 +137,28 @@ begin
   if cuts[y].count = 2 then cuts[y].slot[0] := cuts[y].slot[1]; end;
   undefine cuts[y].slot[cuts[y].count-1];
   cuts[y].count := cuts[y].count - 1;
+  if item[y].waits > 0 then item[y].waits := item[y].waits - 1; end;
 end;
 
 procedure shift_monitors(x : side_t; sent : boolean; taken : boolean);
 begin
   alias s : side[x] do
-    for i := SPAN-1 to 1 by -1 do
+    for i := PORT_WINDOW-1 to 1 by -1 do
       s.sent_mon[i] := s.sent_mon[i-1];
       s.take_mon[i] := s.take_mon[i-1];
     end;
     s.sent_mon[0] := sent;
     s.take_mon[0] := taken;
+
+    -- Drop what leaves the side's own monitor
+    if monitor_size(x) < PORT_WINDOW then
+      for i := 0 to PORT_WINDOW-1 do
+        if i >= monitor_size(x) then
+          s.sent_mon[i] := false;
+          s.take_mon[i] := false;
+        end;
+      end;
+    end;
   end;
 end;
 
@@ -167,45 +201,52 @@ begin
   end;
 end;
 
-procedure finish_episode(x : side_t);
-begin
-  if side[x].episode then
-    assert side[x].elapsed <= LIMIT "cross-domain rollback took longer than 8 port cycles";
-    side[x].episode := false;
-    side[x].elapsed := 0;
-  end;
-end;
-
 -- Run one clock edge of side x, the end of its current cycle
 procedure edge(x : side_t; send : boolean; take : boolean; local_c : span_t;
                late_item : boolean; late_cut : boolean);
 var y : side_t;
-var local_voided : boolean;
-var tcu_voided : boolean;
-var answer : boolean;
-var busy : boolean;
+var was_held : boolean;
+var was_pend : boolean;
+var rollback : boolean;
+var rollback_voids : boolean;
+var rollback_asks : boolean;
+var apply : boolean;
+var void_any : boolean;
+var forced_now : boolean;
+var answer_now : boolean;
+var cut_asks_in : boolean;
+var cut_answers_in : count_t;
+var cut_asks : boolean;
+var written : boolean;
 var sent : boolean;
 var taken : boolean;
-var age : span_t;
+var age : age_t;
 var found : boolean;
 begin
   y := other(x);
+  was_held := held(x);
+  was_pend := side[x].pend;
+  rollback := side[x].bcast;
+  rollback_voids := false;
+  rollback_asks := false;
+  apply := false;
+  void_any := false;
+  forced_now := false;
+  answer_now := false;
+  cut_asks_in := false;
+  cut_answers_in := 0;
+  written := false;
   sent := false;
   taken := false;
-  local_voided := false;
-  tcu_voided := false;
-  answer := false;
-  busy := false;
 
   alias s : side[x] do
     -- Undo own sends and consumptions of the last C cycles
     if s.bcast then
-      busy := true;
-      for i := 0 to SPAN-1 do
+      for i := 0 to PORT_WINDOW-1 do
         if i < s.bcast_c then
           if s.sent_mon[i] then
             s.sent_mon[i] := false;
-            local_voided := true;
+            rollback_voids := true;
             item[x].void := true;
             item[x].gen := s.bcast_gen;
           end;
@@ -216,51 +257,68 @@ begin
           end;
         end;
       end;
-      if !s.bcast_local then
-        assert !local_voided "forced rollback voided a send its cut did not name";
+      if x = PORT & !s.bcast_local then
+        assert !rollback_voids "forced rollback voided a send its cut did not name";
       end;
-      if s.bcast_local & !local_voided then
-        s.episode := false;
-        s.elapsed := 0;
-      end;
+      rollback_asks := x = HUB | s.bcast_local;
       s.bcast := false;
+    end;
+
+    -- Turn last cycle's link report into the coordinator's broadcast
+    if s.report then
+      s.bcast := true;
+      s.bcast_c := s.report_c;
+      s.bcast_local := false;
+      s.bcast_gen := s.report_gen;
+      s.report := false;
     end;
 
     -- Apply a cut, also in a broadcast cycle
     if cut_ready(x) then
-      busy := true;
+      apply := true;
       alias c : cuts[y].slot[0] do
+        cut_asks_in := c.asks;
+        cut_answers_in := c.answers;
         if c.voids then
           assert item[y].void "cut voids a surviving entry";
           if item[y].stage = TAKEN then
             -- Find the distance to the void consumption (TCU)
             found := false;
-            for i := 0 to SPAN-1 do
+            for i := 0 to PORT_WINDOW-1 do
               if s.take_mon[i] & !found then
                 age := i + 1;
                 found := true;
+                s.take_mon[i] := false;
               end;
             end;
             if !found then error "void consumption left the transaction monitor"; end;
             assert item[y].gen = 0 "a rollback caused by this side's own cut came back to it";
+            void_any := true;
+            item[y].stage := DONE;
             if x = HUB then
-              assert age + 1 <= WINDOW "hub distance for a void response above N";
+              -- Report age + 1 now, broadcast C = age + 2 two cycles on
+              assert age + 2 <= WINDOW "hub distance for a void response above N";
+              s.report := true;
+              s.report_c := age + 2;
+              s.report_gen := item[y].gen + 1;
             else
-              assert age + 1 <= PORT_SPAN "coprocessor rollback command deeper than its span";
-            end;
-            s.bcast := true;
-            s.bcast_c := age + 1;
-            s.bcast_local := false;
-            s.bcast_gen := item[y].gen + 1;
+              -- Command the coprocessor back by age + 1 in the next cycle
+              assert age + 1 <= PORT_DEPTH "coprocessor rollback command deeper than its depth";
+              s.bcast := true;
+              s.bcast_c := age + 1;
+              s.bcast_local := false;
+              s.bcast_gen := item[y].gen + 1;
 
-            -- Count own sends that the coming broadcast voids (CTU)
-            for i := 0 to SPAN-1 do
-              if i + 1 < age + 1 then
-                if s.sent_mon[i] then
-                  s.sent_mon[i] := false;
-                  tcu_voided := true;
-                  item[x].void := true;
-                  item[x].gen := item[y].gen + 1;
+              -- Count own sends that the command voids, for the answer (CTU)
+              forced_now := true;
+              for i := 0 to PORT_WINDOW-1 do
+                if i + 1 <= age then
+                  if s.sent_mon[i] then
+                    s.sent_mon[i] := false;
+                    rollback_voids := true;
+                    item[x].void := true;
+                    item[x].gen := item[y].gen + 1;
+                  end;
                 end;
               end;
             end;
@@ -268,41 +326,72 @@ begin
             item[y].stage := DONE;
           end;
         end;
-        if c.asks then answer := true; end;
-        if c.answers then
-          s.hold := false;
-          finish_episode(x);
-        end;
       end;
       pop_cut(y);
+      assert cut_answers_in <= s.unanswered "answer without an open cut";
+      s.unanswered := s.unanswered - cut_answers_in;
+      answer_now := cut_asks_in & (x = PORT | !void_any);
     end;
 
-    -- Write one cut that names every void send and answers the peer
-    if local_voided | tcu_voided | answer then
-      write_cut(x, local_voided, answer, local_voided | tcu_voided);
-      if local_voided then s.hold := true; end;
+    -- Start timing a rollback that asks for an answer
+    if rollback_voids & rollback_asks & !s.episode then
+      s.episode := true;
+      s.elapsed := period(x);
     end;
 
-    -- Take, send or start a local rollback in a normal cycle
-    if !busy then
-      if take & !s.hold & item[y].stage = SEEN then
-        item[y].stage := TAKEN;
-        taken := true;
+    -- Write one cut with the answers and every void send
+    -- At the hub, a cut owed after a void consumption waits for the
+    -- broadcast that the report brings.
+    cut_asks := s.pend_asks | (rollback_voids & rollback_asks);
+    if (s.pend | rollback_voids | answer_now) & (x = PORT | rollback | !s.void_q) then
+      write_cut(x, cut_asks, s.pend_answers + (answer_now ? 1 : 0), s.pend_voids | rollback_voids);
+      if cut_asks then
+        assert s.unanswered < 3 "too many open cuts";
+        s.unanswered := s.unanswered + 1;
       end;
-      if send & !s.hold & item[x].stage = IDLE then
-        item[x].stage := SYNC_WAIT;
-        item[x].fresh := true;
-        sent := true;
-      end;
-      if local_c > 0 & !s.local_used then
-        s.local_used := true;
-        s.bcast := true;
-        s.bcast_c := local_c;
-        s.bcast_local := true;
-        s.bcast_gen := 0;
-        s.episode := true;
-        s.elapsed := 0;
-      end;
+      s.pend := false;
+      s.pend_asks := false;
+      s.pend_answers := 0;
+      s.pend_voids := false;
+      written := true;
+    elsif rollback_voids then
+      s.pend := true;
+      s.pend_asks := cut_asks;
+      s.pend_voids := true;
+    end;
+    if apply & cut_asks_in & !(written & answer_now) then
+      assert s.pend_answers < 3 "too many open cuts";
+      s.pend := true;
+      s.pend_answers := s.pend_answers + 1;
+    end;
+    s.void_q := void_any;
+
+    -- Stop timing once every own asking cut is answered
+    if s.episode & !held(x) then
+      assert s.elapsed <= LIMIT "cross-domain rollback took longer than 8 port cycles";
+      s.episode := false;
+      s.elapsed := 0;
+    end;
+
+    -- Take and send outside broadcast cycles
+    if take & !rollback & !apply & !was_held & item[y].stage = SEEN & item[y].waits = 0 then
+      item[y].stage := TAKEN;
+      taken := true;
+    end;
+    if send & !rollback & !forced_now & !was_pend & !was_held & item[x].stage = IDLE then
+      item[x].stage := SYNC_WAIT;
+      item[x].fresh := true;
+      item[x].waits := cuts[x].count;
+      sent := true;
+    end;
+
+    -- Present a local rollback for the next cycle
+    if local_c > 0 & !s.local_used & !rollback & !apply & !s.bcast & !s.report then
+      s.local_used := true;
+      s.bcast := true;
+      s.bcast_c := local_c;
+      s.bcast_local := true;
+      s.bcast_gen := 0;
     end;
 
     shift_monitors(x, sent, taken);
@@ -321,17 +410,26 @@ ruleset core_phase : 1..CORE_PERIOD; port_phase : 1..PORT_PERIOD do
       undefine side[x].bcast_c;
       side[x].bcast_local := false;
       side[x].bcast_gen := 0;
-      for i := 0 to SPAN-1 do
+      side[x].report := false;
+      undefine side[x].report_c;
+      side[x].report_gen := 0;
+      for i := 0 to PORT_WINDOW-1 do
         side[x].sent_mon[i] := false;
         side[x].take_mon[i] := false;
       end;
-      side[x].hold := false;
+      side[x].pend := false;
+      side[x].pend_asks := false;
+      side[x].pend_answers := 0;
+      side[x].pend_voids := false;
+      side[x].unanswered := 0;
+      side[x].void_q := false;
       side[x].local_used := false;
       side[x].episode := false;
       side[x].elapsed := 0;
       item[x].stage := IDLE;
       item[x].fresh := false;
       item[x].guard := 0;
+      item[x].waits := 0;
       item[x].void := false;
       item[x].gen := 0;
       undefine cuts[x].slot;
@@ -343,13 +441,14 @@ ruleset core_phase : 1..CORE_PERIOD; port_phase : 1..PORT_PERIOD do
 end;
 
 -- Advance time to the next edge of either clock
-ruleset x : side_t; send : boolean; take : boolean; local_c : span_t;
+ruleset x : side_t; send : boolean; take : boolean; local_c : 0..WINDOW;
         late_item : boolean; late_cut : boolean do
   rule "clock edge"
     to_edge[x] <= to_edge[other(x)]
     & local_c <= local_max(x)
     & (send -> item[x].stage = IDLE)
-    & (take -> (item[other(x)].stage = SEEN & item[other(x)].guard >= guard_of(x)))
+    & (take -> (item[other(x)].stage = SEEN & item[other(x)].guard >= guard_of(x)
+                & item[other(x)].waits = 0))
     & (local_c > 0 -> !side[x].local_used & (CROSSING | !side[other(x)].local_used))
     & (late_item -> item[other(x)].fresh)
     & (late_cut -> cuts[other(x)].count > 0)
