@@ -14,14 +14,7 @@ COV_EXCLUSIONS ?= $(ROOT)/dv/coverage/exclusions.txt
 COV_KNOWN ?= $(ROOT)/dv/coverage/known_differences.txt
 
 # Verilator messages that fail the test that was running, message in the last group
-# Verilator judges disable iff on the reset before the clock edge, so at time 0
-# and at the first edge of a top-level test (1000 ps) its assertions check the
-# random power-up state before the synchronized reset falls. Messages stamped at
-# these times are counted apart and do not fail the test, and the exit status
-# that they alone cause is taken as 0.
-COV_POWERUP ?= 0 1000
-cov_space := $(subst ,, )
-COV_ERRORS := '^(\[(?!($(subst $(cov_space),|,$(strip $(COV_POWERUP))))\])[0-9]+\] )?%(Error|Fatal)[^:]*: (.*)'
+COV_ERRORS := '^(\[[0-9]+\] )?%(Error|Fatal)[^:]*: (.*)'
 
 COV_VERILATE := verilator --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --coverage-line --assert --x-assign unique --x-initial unique \
@@ -54,7 +47,7 @@ coverage:
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(JOBS) coverage-jobs; \
 	status=0; \
 	$(RUN_TESTS) total --known $(COV_DIR)/known.txt $(TEST_JOBS:%=$(COV_DIR)/run/%) || status=1; \
-	$(COV_SCRIPT) report --root $(SRC) --out $(COV_DIR) --limit $(COV_LIMIT) --powerup '$(strip $(COV_POWERUP))' \
+	$(COV_SCRIPT) report --root $(SRC) --out $(COV_DIR) --limit $(COV_LIMIT) \
 	  --exclusions $(COV_EXCLUSIONS) $(foreach build,$(BUILDS),--build $(build)) $(TEST_JOBS:%=$(COV_DIR)/run/%) \
 	  || status=1; \
 	echo "coverage: $$( [ $$status -eq 0 ] && echo passed || echo FAILED ) in $$((SECONDS - start)) s"; \
@@ -107,7 +100,6 @@ $(COV_DIR)/run/%/rc: $$(COV_DIR)/model/$$(COV_MODEL_$$*)/Vtop FORCE
 	  +verilator+rand+reset+2 +verilator+seed+$(COV_SEED) +verilator+error+limit+100000 \
 	  +verilator+coverage+file+coverage.dat > sim.log 2>&1; \
 	status=$$?; \
-	if [ $$status -eq 1 ] && ! grep -qP $(COV_ERRORS) sim.log; then status=0; fi; \
 	echo $$((SECONDS - start)) > seconds; echo $$status > rc
 	@$(RUN_TESTS) job --known $(COV_DIR)/known.txt --errors $(COV_ERRORS) --set $(call job_set,$*) \
 	  --modules $(call job_module,$*) --name $* $(@D)
