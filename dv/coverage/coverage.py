@@ -292,22 +292,6 @@ def report_cover_points(root, folders, builds, out, problems):
         print("coverage: a point is 'not reported' when its test passed without printing it")
 
 
-# Count the assertion messages on the power-up state, which no test is failed for
-def report_powerup(folders, times, out):
-    if not times:
-        return
-    stamp = re.compile(r"^\[(%s)\] %%(Error|Fatal)" % "|".join(times))
-    jobs = defaultdict(int)
-    for folder in folders:
-        log = Path(folder) / "sim.log"
-        for line in log.read_text(errors="replace").splitlines() if log.is_file() else []:
-            if stamp.match(line):
-                jobs[str(Path(folder).relative_to(out / "run"))] += 1
-    if jobs:
-        print(f"coverage: {sum(jobs.values())} assertion messages at power-up (times {', '.join(times)} ps)"
-              f" in {len(jobs)} jobs, not counted as failures")
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("command", choices=["report"])
@@ -317,7 +301,6 @@ def main():
     parser.add_argument("--build", action="append", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--limit", type=float, default=90.0)
-    parser.add_argument("--powerup", default="", help="times of the power-up messages, in ps")
     arguments = parser.parse_intermixed_args()
     root = Path(arguments.root).resolve()
     out = Path(arguments.out).resolve()
@@ -342,7 +325,6 @@ def main():
             problems.add(f"exclusion on line {rule['number']} matches no point: "
                          f"{rule['file']} {rule['first']}-{rule['last']} {rule['kind']}")
 
-    report_powerup(folders, arguments.powerup.split(), out)
     report_cover_points(root, folders, arguments.build, out, problems)
     if problems:
         print(f"coverage: {len(problems)} problems")
