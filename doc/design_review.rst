@@ -129,11 +129,16 @@ it. The rules themselves are in the interface specification.
    * - S3
      - In the Small build a persistent upset re-reports every five cycles,
        while the retry count clears after four error-free cycles, so the core
-       loops forever.
+       loops forever. In either build the same happens when the replay waits
+       for a coprocessor port that answers the hub's cut slowly.
      - Hang
-     - A broadcast within N + 1 cycles of the previous one is a retry, and the
-       count clears only after N + 1 cycles without a broadcast.
-     - Coordinator unit test, ``test_lockstep`` (Small build)
+     - A broadcast within N + 1 counted cycles of the previous one is a retry,
+       and the count clears only after N + 1 counted cycles without a
+       broadcast. A cycle in which a link awaits the answer to a hub cut is
+       not counted.
+     - Coordinator unit test and its proof (``make formal``),
+       ``test_lockstep`` (Small build), ``test_retry`` (fast and slow answer,
+       both builds)
    * - S4
      - A TCM correction entry whose read is never replayed stays live, and a
        later read of that address, after a write through the egress, returns
@@ -145,11 +150,18 @@ it. The rules themselves are in the interface specification.
      - A single upset in a beat held in the commit buffer or the replay log
        leaves with no report, since these buffers exist once.
      - Silent data corruption
-     - W data in the commit buffer and R data in the replay log carry SECDED
-       check bits per 64-bit lane, corrected as they leave. A double upset
-       escalates and its W beat leaves with no strobes. The other held fields
-       are still unprotected, which the specification lists as a limitation.
-     - Commit unit test (upsets in held W beats), replay unit test
+     - Every field held in the commit queues, the burst lengths and the
+       replay logs carries SECDED check bits, the (72,64) code on each data
+       lane and one extended Hamming codeword over the other fields. A single
+       upset is corrected where the entry is used. A double upset escalates
+       with the held-data cause. An AW or AR that carries it is never
+       presented, a W beat leaves with no strobes and with WLAST counted from
+       its burst length, and each delivery of an R, B or interrupt entry
+       reports. The shadow ring stays unprotected, which the specification
+       lists as a limitation.
+     - Commit unit test (``test_upset_single``, ``test_upset_double_address``,
+       ``test_upset_double_w``, ``test_upset_burst_length``), replay unit test
+       (``test_upset_correction``, ``test_upset_double``), ``test_held_data``
    * - S6
      - A W beat leaves the egress before its AW, the block then escalates and
        drops the uncommitted AW, and the fabric holds data with no address.
@@ -158,3 +170,17 @@ it. The rules themselves are in the interface specification.
        state an AW already presented is held until accepted and its burst
        completed.
      - ``test_safe_state``, commit unit test
+   * - S7
+     - An upset in a request, response or cut held by a coprocessor link, in
+       an async FIFO or a replay log on either side, reaches the coprocessor
+       or the primary with no report. A flipped sequence number, epoch or cut
+       field voids or replays the wrong entries.
+     - Silent data corruption, lost transfer
+     - Every link entry carries SECDED check bits from its write to its use.
+       The header, the payload and the cut each have their own code, and the
+       replay log keeps the payload's check bits. A single upset is corrected
+       where the entry is used. An uncorrectable entry escalates with cause 6
+       (held data). The port never presents it, and the hub presents a bad
+       response as the replay buffer does, ahead of the safe state.
+     - Link unit test (single and double upsets in every field class of
+       every store)

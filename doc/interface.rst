@@ -417,17 +417,51 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   such a report almost always escalates. A retargeted report whose new target
   a later broadcast has already discarded is dropped.
 - A C above N escalates. A named cycle before cycle 0 escalates.
-- A broadcast at most N + 1 cycles after the previous broadcast is a retry.
-  The retry count clears when N + 1 cycles pass without a broadcast. A rollback
-  that would take the count above ``RETRY_LIMIT`` escalates instead, so with
-  the default limit of 2 the fourth rollback in a row escalates.
-- A sparse-buffer overflow escalates, and so does a double upset in the W or
-  R data held at the boundary. The overflow is registered, so the escalation is
-  decided in the cycle after the write that caused it.
+- A broadcast that follows the previous one within the retry window below is
+  a retry. A rollback that would take the count above ``RETRY_LIMIT``
+  escalates instead, so with the default limit of 2 the fourth rollback in a
+  row escalates.
+- A sparse-buffer overflow escalates, and so does an uncorrectable entry in
+  the commit or replay buffer (see Held-data protection) or in a link (see
+  Link check bits). The overflow is registered, so the escalation is decided
+  in the cycle after the write that caused it.
 
-Retries are counted across N + 1 cycles, not N, because a fault that repeats on
-every replay is reported five cycles after each broadcast. In the Small build a
+Retry window
+~~~~~~~~~~~~
+
+The retry window is measured in counted cycles. Every cycle is counted except
+one in which a link awaits the answer to a hub cut. A link awaits the answer
+from the cycle after the broadcast whose cut it carries up to and including
+the cycle in which the hub applies the port's answer, so the answer counts as
+arrived at the end of that cycle. A link that goes down awaits nothing from
+then on.
+
+Let k be the last broadcast cycle and let a report in cycle r lead to a
+broadcast in cycle r + 1.
+
+- The broadcast is a retry when fewer than N + 1 of the cycles k to r - 1 were
+  counted. Its retry count is then the previous count plus 1, otherwise it
+  is 0. The first broadcast after reset is not a retry.
+- The retry-limit check uses the same window. The report escalates with
+  cause 2 (retry limit) when the broadcast would be a retry and the count
+  already equals the limit or exceeds it. The other escalation causes do not
+  depend on the window.
+- When N + 1 of the cycles k to r - 1 were counted and cycle r decides no
+  broadcast, the count clears at the end of cycle r.
+
+With no link waiting, a broadcast at most N + 1 cycles after the previous one
+is a retry, and the count clears after N + 1 cycles without a broadcast. As an
+example, in the Small build (N = 4) a broadcast in cycle 100 whose link awaits
+the answer in cycles 101 to 108 is followed by a retry up to cycle 113, where
+105 would be the last without the wait. A count that no broadcast uses reads 0
+from cycle 114.
+
+The window is N + 1 cycles, not N, because a fault that repeats on every
+replay is reported five cycles after each broadcast. In the Small build a
 count that cleared after N error-free cycles would then never reach the limit.
+The wait is left out because a replay that needs the coprocessor stalls until
+the answer arrives, and a slow answer could otherwise clear the count between
+two reports of the same fault.
 
 Safe state
 ~~~~~~~~~~
@@ -440,7 +474,8 @@ never broadcasts again until core reset. In the safe state:
   AR is presented (one already presented stays valid until accepted, as AXI4
   requires);
 - each write burst whose AW has been presented is completed with beats whose
-  data and strobes are all zero, through WLAST;
+  data and strobes are all zero, through WLAST, which comes from the held
+  burst length;
 - R and B responses from the SoC are accepted and discarded, and nothing is
   presented to either channel;
 - ``o_safe_state_req`` rises once the egress is idle (no burst in progress and
@@ -538,6 +573,202 @@ the primary from it. The checker gets each presentation two cycles later.
 - The SoC-side ready of a log falls only when the log is full.
 - Each log keeps its own order. The order between R, B and interrupts is free.
 
+Held-data protection
+--------------------
+
+Every entry that the commit buffer or the replay buffer holds carries check
+bits from the cycle it is written until it leaves. W and R data use the
+(72,64) code of the TCM on each 64-bit lane. Every other field group is one
+codeword of the extended Hamming code described under Link check bits.
+
+.. list-table:: Boundary fields and their codes
+   :header-rows: 1
+
+   * - Structure
+     - Codeword
+     - Data bits (Large, Small)
+     - Check bits (Large, Small)
+   * - AW queue, AR queue
+     - id, addr, len, size, burst, lock, cache, prot, qos
+     - 61, 61
+     - 8, 8
+   * - W queue
+     - Each 64-bit lane of wdata
+     - 64, 64
+     - 8, 8
+   * - W queue
+     - wstrb and wlast
+     - 17, 9
+     - 6, 5
+   * - Burst lengths
+     - awlen of a presented AW whose WLAST has not left
+     - 8, 8
+     - 5, 5
+   * - R log
+     - Each 64-bit lane of rdata
+     - 64, 64
+     - 8, 8
+   * - R log
+     - rid, rresp and rlast
+     - 7, 7
+     - 5, 5
+   * - B log
+     - bid and bresp
+     - 6, 6
+     - 5, 5
+   * - Interrupt log
+     - Interrupt identifier
+     - 8, 8
+     - 5, 5
+
+A single flipped bit in a codeword, in data or check bits, is corrected where
+the entry is used, and nothing is reported. Flips in two different codewords of
+one entry are two single errors and are both corrected. The stored copy is
+never rewritten. A codeword with two flipped bits, or an odd count that names
+no position, is uncorrectable, and the escalation that follows is the held-data
+escalation of the coordinator (cause 6). The commit buffer keeps such an entry
+off the egress, while the replay buffer lets the core take it and stops the
+core before anything that depends on it can leave.
+
+Commit buffer
+~~~~~~~~~~~~~
+
+Each queue decodes the entry it will present next one cycle ahead, into an
+egress register that drives the payload. The presentation cycles, the latency
+of exactly N and the rate of one write beat per cycle are unchanged.
+
+- An uncorrectable AW or AR is never presented, and neither is any entry
+  behind it in its queue. The W beats of such a write are never presented
+  either, because the first beat of a burst waits for its AW.
+- An uncorrectable W beat is presented in its turn with all strobes low.
+  When a data lane is uncorrectable, the data leaves as read. When the strobe
+  and WLAST codeword is uncorrectable, WLAST is taken from the held length of
+  the burst (the beat is the last when awlen beats of the burst have already
+  been accepted), so the burst framing never depends on a corrupt field.
+- The held burst length is read only to frame the zero beats of the safe
+  state and the beats whose WLAST is uncorrectable. An uncorrectable length is
+  used as read.
+- An entry is found bad in every cycle in which it is at the head of its queue,
+  was handshaked N or more cycles earlier and is not discarded by a broadcast
+  in that cycle, has not been presented, and the block is not in the safe
+  state. A burst length is found bad in every cycle in which
+  its burst is the oldest one whose WLAST has not left.
+- A finding in cycle t raises the coordinator's held-data input in cycle t + 1.
+  The coordinator escalates at the end of that cycle, and the safe state, which
+  begins in cycle t + 2, drops the entry with everything else that has not been
+  presented.
+- An entry that has been presented keeps its payload until the handshake. Its
+  egress register is reloaded with the corrected entry every cycle, and is
+  left unchanged when the stored copy has become uncorrectable. That case is
+  not reported, because the payload on the egress is still good.
+
+Replay buffer
+~~~~~~~~~~~~~
+
+Each log decodes the presented entry in the cycle of the presentation.
+
+- An uncorrectable entry is presented as read, with the uncorrectable
+  codeword passed on uncorrected.
+- A delivery of it in cycle t raises the coordinator's held-data input in cycle
+  t + 1, so the safe state begins in cycle t + 2. Every delivery reports,
+  including one after a rollback. An entry that is never delivered is never
+  reported.
+- Whatever the core does with the entry stays inside the rollback window. An
+  egress request handshaked in cycle t or later cannot be presented before
+  cycle t + N, and N is at least 4, so the safe state drops it first.
+
+The SoC therefore never receives a request built from a corrupt field, and
+both channels receive the same presentations, so the comparator does not
+report an upset in the boundary buffers.
+
+The coprocessor links protect their FIFO entries, cuts and replay logs in the
+same way, as described under Link check bits. An uncorrectable link entry is
+never presented, and it raises the same held-data input.
+
+Fault injection
+~~~~~~~~~~~~~~~
+
+The table below gives the storage of each protected structure, for tests that
+flip stored bits from outside. Paths are below ``pml_top_large.u_top`` or
+``pml_top_small.u_top``. Bits not listed in an entry do not exist. Each field
+keeps its AXI4 bit order.
+
+.. list-table:: Boundary storage
+   :header-rows: 1
+
+   * - Structure
+     - Storage
+     - Slots (Large, Small)
+     - Entry bits
+   * - AW queue
+     - ``u_commit.u_aw.u_ram.mem_r[s]``
+     - 16, 8
+     - [3:0] qos, [6:4] prot, [10:7] cache, [11] lock, [13:12] burst,
+       [16:14] size, [24:17] len, [56:25] addr, [60:57] id, [68:61] check
+       bits over [60:0]
+   * - AR queue
+     - ``u_commit.u_ar.u_ram.mem_r[s]``
+     - 16, 8
+     - as the AW queue
+   * - W queue, Large
+     - ``u_commit.u_w.u_ram.mem_r[s]``
+     - 16
+     - [127:0] wdata, [128] wlast, [144:129] wstrb, [152:145] check bits of
+       lane 0 ([63:0]), [160:153] check bits of lane 1 ([127:64]), [166:161]
+       check bits over [144:128]
+   * - W queue, Small
+     - ``u_commit.u_w.u_ram.mem_r[s]``
+     - 8
+     - [63:0] wdata, [64] wlast, [72:65] wstrb, [80:73] lane check bits,
+       [85:81] check bits over [72:64]
+   * - Burst lengths
+     - ``u_commit.u_burst.mem_r[s]``
+     - 16, 8
+     - [7:0] awlen, [12:8] check bits over [7:0]
+   * - R log, Large
+     - ``u_replay.u_r.u_ram.mem_r[s]``
+     - 16
+     - [127:0] rdata, [128] rlast, [130:129] rresp, [134:131] rid, [142:135]
+       check bits of lane 0, [150:143] check bits of lane 1, [155:151] check
+       bits over [134:128]
+   * - R log, Small
+     - ``u_replay.u_r.u_ram.mem_r[s]``
+     - 16
+     - [63:0] rdata, [64] rlast, [66:65] rresp, [70:67] rid, [78:71] lane
+       check bits, [83:79] check bits over [70:64]
+   * - B log
+     - ``u_replay.u_b.u_ram.mem_r[s]``
+     - 8
+     - [1:0] bresp, [5:2] bid, [10:6] check bits over [5:0]
+   * - Interrupt log
+     - ``u_replay.u_irq.u_ram.mem_r[s]``
+     - 4
+     - [7:0] identifier, [12:8] check bits over [7:0]
+
+To find an entry's slot:
+
+- In each commit queue, the entry handshaked in cycle h is written at the end
+  of cycle h into slot ``wr_ptr_r`` of the queue (``u_commit.u_aw``,
+  ``u_commit.u_w`` or ``u_commit.u_ar``), read in cycle h. The oldest entry is
+  in slot ``rd_ptr_r`` and the i-th one behind it in slot ``rd_ptr_r`` + i
+  modulo the slot count. A rollback moves ``wr_ptr_r`` back, so the slots of
+  discarded entries are written again.
+- The egress register is loaded at the end of every cycle, so a flip deposited
+  in cycle t is first seen on the egress, and first found, in cycle t + 1.
+  A flip deposited into the slot of an entry that is being presented (valid
+  high, not yet accepted) never reaches the egress.
+- The length of a presented AW is written into slot ``burst_wr_ptr_r`` of
+  ``u_commit`` at the end of the cycle in which the AW is first presented. The
+  burst whose W beats are leaving, or are next to leave, is in slot
+  ``burst_rd_ptr_r``, decoded in the same cycle.
+- In each replay log (``u_replay.u_r``, ``u_replay.u_b``, ``u_replay.u_irq``),
+  the arrival accepted in cycle a is written at the end of cycle a into slot
+  ``wr_ptr_r`` modulo the slot count. The presented entry is in slot
+  ``deliver_ptr_r`` modulo the slot count. Both counters carry a wrap bit above
+  the slot index. An entry keeps its slot until it is freed, N cycles after its
+  last delivery. A flip deposited into the presented entry is seen in the same
+  cycle.
+
 TCM
 ---
 
@@ -593,9 +824,12 @@ cycles later like every other input.
   presentation is stable within the core cycle.
 - On the port side the usual valid and ready rules hold on ``o_cop_req_*`` and
   ``i_cop_rsp_*``.
-- A hub rollback sends a cut to every port. From that cycle until the port's
-  answer arrives, the hub delivers no response from that port and accepts no
-  request.
+- A hub rollback that voids requests the hub has sent on a port sends that
+  port a cut that asks for an answer. From the broadcast until the hub applies
+  the port's answer, the hub delivers no response from that port and accepts
+  no request. A rollback that voids no request on a port sends it no cut, and
+  the hub presents again from the next cycle, replayed responses first. The
+  retry window's wait follows this rule.
 - A hub rollback that voids requests the coprocessor has already taken makes
   the port command a coprocessor rollback on ``o_cop_rollback_valid`` with a
   distance in port cycles. A coprocessor must be able to roll back up to 9 port
@@ -615,9 +849,163 @@ cycles later like every other input.
   response whose data is all ones, accepts no new request, and the port side
   accepts and discards the coprocessor's late responses. The link comes up
   again once both sides have left reset and nothing is owed.
+- The hub watches each port's reset pin through a synchronizer and keeps
+  the link down while it is asserted, so a port whose reset is held leaves
+  the block quiet whether or not its clock runs. The port side itself is
+  reset synchronously, so its clock must run for at least three rising edges
+  before its reset is released. An unused port can therefore have its clock
+  stopped and its reset held.
 
 The messages, the state each side keeps and the rules of the protocol are
 specified in the link protocol document, ``doc/link_protocol.rst``.
+
+Link check bits
+~~~~~~~~~~~~~~~
+
+Every entry that a link stores carries SECDED check bits from the cycle it is
+written until it is used. The sender encodes each stream entry and each cut as
+it writes them into the async FIFO. The consumer decodes the header of the
+stream entry and the cut at the head of their FIFOs, and decodes the payload
+each time it is presented, from the FIFO or from the replay log. The replay log
+keeps the payload with the check bits it arrived with, so nothing is stored
+without them.
+
+.. list-table:: Link fields and their codes
+   :header-rows: 1
+
+   * - Field
+     - Data bits
+     - Check bits
+   * - Stream entry header (sequence number and epoch)
+     - 8
+     - 5
+   * - Stream entry payload, request or response
+     - 64
+     - 8
+   * - Cut
+     - 15
+     - 6
+   * - Replay-log entry (payload)
+     - 64
+     - 8, those of the stream entry
+
+Each code is the extended Hamming code of the held-field encoder
+(``pml_ecc_enc``). Data bit i takes the i-th Hamming position that is not a
+power of two, counting from position 3. Check bit j, below the top one, is the
+XOR of the data bits whose position has bit j set, and the top check bit is the
+parity of the data bits and the other check bits.
+
+A single flipped bit in an entry, in data or check bits, is corrected where the
+entry is used. The primary and the coprocessor see the original payload, the
+protocol runs as if there had been no upset, and nothing is reported. The
+stored copy is not rewritten, so a second upset in the same entry makes it
+uncorrectable.
+
+An uncorrectable entry has two flipped bits, or an odd count that names no
+position. The side that holds it finds it as follows:
+
+- A header while its entry is at the head of the stream FIFO, from the first
+  cycle in which the entry is visible there, or from the second if the entry
+  became the head by a pop.
+- A payload while its entry is the next one that the side would present,
+  from the FIFO (during the guard included) or from the replay log.
+- A cut while it is at the head of its FIFO, from the first cycle in which it
+  is visible there, also when it became the head by a pop.
+
+A finding raises the link's data fault, and the coordinator escalates with
+cause 6 (held data). The safe state takes the link down, and the port then
+drains the coprocessor as on any link down. Until then:
+
+- After a bad header or a bad cut, the side delivers, drops and applies
+  nothing. The primary sees ``o_pri_cop_rsp_valid`` low on that port, or the
+  coprocessor sees ``o_cop_req_valid`` low. Requests and responses are still
+  accepted.
+- After a bad request payload, the port stops in the same way, so the
+  coprocessor does not receive the request.
+- A bad response payload does not stop the hub. It is presented as read, as
+  the replay buffer does, and the primary can take it. The data fault rises
+  in the cycle after the finding, and the safe state begins in the cycle
+  after that, before anything that depends on the response can leave.
+- A payload with an odd count of three or more flips that names no position
+  is reported in the same way but does not stop the port either, so the
+  coprocessor can take that request before the link goes down.
+- The payload of an entry that a cut has voided is checked like any other,
+  but the entry can be dropped before its header is checked.
+
+.. list-table:: Link outputs to the coordinator (core domain)
+   :header-rows: 1
+
+   * - Output
+     - Timing
+   * - ``o_data_fault``
+     - A hub-side finding in core cycle t raises it in cycle t + 1. A port-side
+       finding in port cycle p is registered at the end of p and passes a
+       two-flop synchronizer, so it rises at the second or third core edge
+       after that, and counts only while the hub side of the link is up. It
+       stays high while the bad entry waits, until the link goes down.
+   * - ``o_cut_wait``
+     - Registered. High from the cycle after a broadcast that voids requests
+       the hub has sent, for which the hub writes or queues an asking cut, up
+       to and including the cycle in which the hub applies the port's answer
+       to its last open cut. Low while the link is down, from the first such
+       cycle.
+
+The top level ORs the data faults of every link into the coordinator's held-data
+input and gives the cut-wait lines to the coordinator's retry window.
+
+The table below gives the storage of each protected structure, for tests that
+flip stored bits from outside. Paths are below ``pml_top_large.u_top`` or
+``pml_top_small.u_top``, and ``L`` stands for ``g_link[p].u_xdom`` of port p.
+Bits not listed in an entry do not exist.
+
+.. list-table:: Link storage
+   :header-rows: 1
+
+   * - Structure
+     - Storage
+     - Slots
+     - Entry bits
+   * - Request stream FIFO
+     - ``L.u_req_fifo.u_ram.mem_r[s]``
+     - 8
+     - [63:0] payload, [71:64] payload check bits, [73:72] epoch,
+       [79:74] sequence number, [84:80] header check bits over [79:72]
+   * - Response stream FIFO
+     - ``L.u_rsp_fifo.u_ram.mem_r[s]``
+     - 8
+     - as the request stream FIFO
+   * - Request cut FIFO
+     - ``L.u_req_cut_fifo.u_ram.mem_r[s]``
+     - 2
+     - [0] ``asks``, [2:1] ``answers``, [6:3] ``wptr``, [8:7] ``epoch``,
+       [14:9] ``last``, [20:15] check bits over [14:0]
+   * - Response cut FIFO
+     - ``L.u_rsp_cut_fifo.u_ram.mem_r[s]``
+     - 2
+     - as the request cut FIFO
+   * - Hub replay log (responses)
+     - ``L.u_hub.u_end.u_log.mem_r[s]``
+     - N
+     - [63:0] payload, [71:64] payload check bits
+   * - Port replay log (requests)
+     - ``L.u_port.u_end.u_log.mem_r[s]``
+     - 8
+     - as the hub replay log
+
+To find an entry's slot:
+
+- In each FIFO, the n-th entry written since the link last came up, counting
+  from 0, is in slot n modulo the slot count. The write and read counters are
+  ``wr_bin_r`` and ``rd_bin_r`` of the FIFO, and the entry at the head is in
+  slot ``rd_bin_r`` modulo the slot count. An entry stays in its slot from the
+  write until the read side pops it.
+- Each replay log writes the entry that its side takes from the stream into
+  slot ``tail_r`` modulo the slot count of its ``u_end``, in the cycle of the
+  delivery, and presents re-deliveries from slot ``head_r`` modulo the slot
+  count. Until a cut voids an entry that the side has taken, the n-th entry
+  taken from the stream since the link last came up is in slot n modulo the
+  slot count. A logged entry is presented again only after a rollback of its
+  side.
 
 Error management and registers
 ------------------------------
@@ -659,7 +1047,9 @@ are also in the C header ``sw/pml_regs.h``.
    * - 0x010
      - ``SELFTEST_PERIOD``
      - RW
-     - [15:0] cycles between self-tests, 0 (the reset value) turns them off
+     - [15:0] cycles between self-tests, 0 (the reset value) turns them off.
+       Values from 1 to 3 act as 4, so that a self-test never starts before
+       the previous one has ended. Reads return the value written.
    * - 0x014
      - ``STATUS``
      - RO
@@ -682,17 +1072,37 @@ are also in the C header ``sw/pml_regs.h``.
    * - 0x024
      - ``LOG_INDEX``
      - RW
-     - [2:0] log entry shown in ``LOG_DATA0`` to ``LOG_DATA2``
-   * - 0x028 to 0x030
-     - ``LOG_DATA0`` to ``LOG_DATA2``
+     - [2:0] log entry that a read of ``LOG_DATA0`` takes
+   * - 0x028
+     - ``LOG_DATA0``
      - RO
-     - The selected 96-bit log entry, low word first
+     - [31:0] of the log entry that ``LOG_INDEX`` selects. A read marks the
+       entry as read and copies the rest of it for ``LOG_DATA1`` and
+       ``LOG_DATA2``.
+   * - 0x02C, 0x030
+     - ``LOG_DATA1``, ``LOG_DATA2``
+     - RO
+     - [63:32] and [95:64] of the entry copied by the last read of
+       ``LOG_DATA0``, 0 after reset
    * - 0x040 + 4i
      - ``COUNT[i]``
      - RO
-     - [15:0] saturating counter i, from 0 to 8: comparator state reports,
+     - [31:0] saturating counter i, from 0 to 8: comparator state reports,
        comparator output reports, TCM single errors, TCM double errors, link
        reports, rollbacks, escalations, latent faults, self-tests run
+   * - 0x070
+     - ``COUNT_CLEAR``
+     - WO
+     - [8:0] write 1 to clear ``COUNT[i]``, [9] write 1 to clear
+       ``LOG_LOST``. Reads return 0.
+   * - 0x074
+     - ``LOG_UNREAD``
+     - RO
+     - [7:0] unread flag of log entry i
+   * - 0x078
+     - ``LOG_LOST``
+     - RO
+     - [31:0] saturating count of entries overwritten while unread
 
 The log is a ring of eight entries. An entry is written in every broadcast
 cycle and in the cycle an escalation is signalled, and holds the evidence of the
@@ -725,18 +1135,71 @@ report cycle.
    * - [18:0]
      - Zero
 
+Every counter holds 32 bits and stops at 0xFFFFFFFF. A counter steps one cycle
+after its event, so an event of cycle t is first seen by a read whose setup
+phase is in cycle t + 2. A write whose access phase completes in cycle w with
+bit i of ``COUNT_CLEAR`` set (bit 9 for ``LOG_LOST``) restarts the counter from
+the events of cycle w - 1, whose step falls in the clearing cycle. A single
+such event leaves the counter at 1, and two latent faults in that cycle (a
+disagreement of the compare trees and a failed TCM self-test) leave
+``COUNT[7]`` at 2. Events of cycle w - 2 and earlier are cleared
+and events from cycle w on are counted as usual, so no event is lost. A bit
+written as 0, or in a byte whose strobe is low, leaves its counter alone.
+Note that the read of a counter and its clearing write are two accesses, so
+events counted between them never reach software. Where every event matters,
+keep the last value read and take differences instead of clearing. At a
+thousand events a day a counter takes over 10,000 years to saturate.
+
+Every log entry has an unread flag in ``LOG_UNREAD``. The flag is set when the
+entry is written and cleared when the entry is read. An entry is read when a
+read of ``LOG_DATA0`` takes its data, in the setup phase, with ``LOG_INDEX``
+selecting the entry. The same read copies bits [95:32] of the entry for
+``LOG_DATA1`` and ``LOG_DATA2``, so the three words belong to one entry even
+when the log is written between the reads. No other access changes a flag.
+Overwriting an entry whose flag is set loses it, and ``LOG_LOST`` steps.
+
+When a read and a write of the log fall in the same cycle:
+
+- If both are for the same entry, the read returns the old entry, which counts
+  as read and is not lost. The new entry's flag is set.
+- Otherwise the written entry's flag is set and the read entry's flag is
+  cleared, and ``LOG_LOST`` steps if the written entry was unread.
+
+``o_apb_pready`` is low only while the error management unit is held in reset,
+so a running unit returns every read that takes an entry. Reset clears the
+counters, ``LOG_LOST``, the flags, ``LOG_STATUS`` and the copy. To drain the
+log, read ``LOG_UNREAD`` and, for every set flag from the entry at the next
+index of ``LOG_STATUS`` on, write ``LOG_INDEX`` and read ``LOG_DATA0`` to
+``LOG_DATA2``. ``LOG_LOST`` then gives the number of entries lost since it was
+last cleared.
+
 When ``SELFTEST_PERIOD`` is not zero, a self-test runs every that many cycles,
 alternating between the comparator and the TCM decoders. A comparator self-test
 flips one bit of one group's operand in one of the two compare trees for one
-cycle, walking through the groups and trees, while the other tree carries the
-traffic. A TCM self-test flips one or two codeword bits in the decoder that is
-not serving. Neither changes what the channels see. A self-test that does not
-see its flip, or a disagreement between the two compare trees in normal
-operation, is a latent fault. It is counted and raises ``IRQ_STATUS`` bit 2,
-and it never causes a rollback. A comparator self-test ends one cycle after it
-starts and a TCM self-test three cycles after. Every counter steps one cycle
-after its event, so a self-test started just before ``SELFTEST_PERIOD`` is
-cleared is still counted up to four cycles later.
+cycle, while the other tree carries the traffic. The tests take the groups in
+the order in which "Detectors and distances" lists the comparator groups, first
+in tree 0 and then in tree 1. Each group's flipped bit starts at bit 0 after
+reset and moves up by one once that bit has been tested in both trees, and it
+returns to bit 0 after the group's top bit. Any 16 times ``STATE_W``
+consecutive comparator self-tests (16,384 in Large, 8,192 in Small) therefore
+test every bit of every group in both trees, the narrower groups several times
+over. With a comparator self-test every second period, such a sweep takes 32
+times ``STATE_W`` periods (32,768 periods in Large and 16,384 in Small), where
+a period is ``SELFTEST_PERIOD`` cycles and at least 4. A TCM self-test flips
+one or two codeword bits in the decoder that is not serving. Neither changes
+what the channels see. A self-test that does not see its flip, or a
+disagreement between the two compare trees in normal operation, is a latent
+fault. It is counted and raises ``IRQ_STATUS`` bit 2, and it never causes a
+rollback. Note that a real mismatch in the flipped bit, in the cycle of the
+test, cancels the flip, so the tested tree sees no difference and a latent
+fault is counted, while the other tree still reports the mismatch and the
+rollback follows. A latent fault whose event is the report cycle of a
+comparator rollback can therefore come from a healthy tree, and software
+should look for a repeat before it treats a tree as broken. A comparator
+self-test ends one cycle after it starts and a TCM
+self-test three cycles after. Every counter steps one cycle after its event, so
+a self-test started just before ``SELFTEST_PERIOD`` is cleared is still counted
+up to four cycles later.
 
 Limitations
 -----------
@@ -745,9 +1208,13 @@ Limitations
   file is seen by the comparator when the word is read, but the rollback
   restores the same word. The error repeats on every replay until the retry
   limit escalates it. This release does not correct stored state.
-- The W data held in the commit buffer and the R data held in the replay log
-  carry SECDED check bits on every 64-bit lane. A single upset is corrected as
-  the beat leaves. A double upset escalates, and the W beat that carries it
-  leaves with all strobes low. The other held fields (AW and AR requests,
-  strobes, WLAST, R and B identifiers and responses, interrupt identifiers)
-  and the shadow ring hold no check bits, so an upset there is not detected.
+- The shadow ring holds no check bits, so an upset there is not detected.
+- The egress register of each commit queue, which holds one decoded entry, is
+  reloaded from the protected storage every cycle. An upset in it is presented
+  until the next clock edge, and leaves if the SoC accepts the entry in that
+  cycle.
+- An uncorrectable held burst length escalates, but the zero beats of the safe
+  state use it as read, so that burst can end early or late on the egress.
+- Single errors corrected in the boundary buffers and the coprocessor links
+  are not counted. The links' control state (pointers, void marks, monitors,
+  pending cuts and the guard stage) holds no check bits.

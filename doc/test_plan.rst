@@ -237,6 +237,23 @@ Top-level tests
      - ``test_checker_skew``
      - After each of a dozen rollbacks the checker is stalled in k + 1 and
        k + 2 only, and its state in k + 3 is the primary's of k + 1.
+   * - ``test_retry``
+     - ``test_retry_limit_slow_answer``
+     - Every delivery of one coprocessor response, on the first pass and on
+       each replay, is followed by a checker fault, so every replay waits for
+       the cut answer before the fault comes back. With the port clock at
+       10 MHz each wait lasts over a hundred cycles, and the block must still
+       give exactly ``RETRY_LIMIT`` + 1 rollbacks and escalate with the retry
+       cause at the next report.
+   * - ``test_retry``
+     - ``test_retry_limit_fast_answer``
+     - The same with the port clock at 250 MHz, where the re-delivery also
+       comes later than N + 1 cycles after the broadcast.
+   * - ``test_retry``
+     - ``test_retry_count_held_by_wait``
+     - Two faulted deliveries and a clean third. ``STATUS`` read 19 cycles
+       after the retry, while the link still waits, must show a retry count
+       of 1, and read after the clean replay must show 0.
    * - ``test_reset``
      - ``test_reset_mid_traffic``
      - Core-domain resets during an egress write burst, two cycles into a
@@ -262,6 +279,15 @@ Top-level tests
        refused there and replayed, and the control registers end equal to the
        golden run.
 
+The retry tests drive the coprocessor ports as the link tests do. The ports
+do not show when the hub applies the answer to its cut, so the reference
+model takes each wait to last from the cycle after the broadcast until the
+cycle before the hub first offers a response or takes a request again on
+every port. The fault of a replay is reported three cycles after the response
+is delivered again, so in the Small build the next broadcast is a retry only
+if the hub offers the response in the first cycle after it applies the
+answer.
+
 Cover points
 ------------
 
@@ -286,6 +312,20 @@ Cover points
        ``test_errors_after_reset``
    * - Retry count reaching the limit
      - ``test_retry_limit``
+   * - Retry window held while a link awaits the answer to a hub cut, to the
+       limit and past it, with a fast and a slow port clock
+     - ``test_retry_limit_fast_answer``, ``test_retry_limit_slow_answer``,
+       ``test_retry_count_held_by_wait``
+   * - Last retry and cleared count for every placement of a link wait
+       around the retry window
+     - Coordinator unit test (``retry_window_edges``)
+   * - Retry after a link wait longer than the retry window
+     - ``test_retry_limit_slow_answer``
+   * - ``STATUS`` read while a link awaits the answer after a retry
+     - ``test_retry_count_held_by_wait``
+   * - Comparator self-test flip walked past bit 0 of a group, with the two
+       trees tested in random order
+     - Lockstep unit test (``selftest_walk_order``)
    * - Control-register write refused by the throttle, and in a broadcast
        cycle
      - ``test_no_error_free_stalls``, ``test_csr_write_in_broadcast_cycle``
@@ -297,6 +337,191 @@ Cover points
 Rollbacks of C = 1 and C = 2 and the checker's distance of 0 come only from
 the coprocessor links, which are not built in this release, so no test reaches
 them yet.
+
+Random error stress
+-------------------
+
+``test_stress`` throws errors at the block the way a radiation environment
+does, without waiting for quiet between them. It drives both channels with the
+pseudo-core, the SoC agents and the coprocessor agents of the link tests, and
+it is checked only by the reference model and the invariants below. Each of its
+three tests runs on its own seed (the job seed times 1000, plus 0, 1 or 2) for
+``STRESS_CYCLES`` core cycles, 7,000 unless you set the variable in the
+environment, and prints its cycle, injection and broadcast counts every 1,000
+cycles. Set ``STRESS_TRACE=1`` to log every injection, broadcast, TCM transfer
+and change of the link readies as well. A run fails on any model mismatch,
+invariant failure or watchdog, and a cycle watchdog stops it at three times
+its cycle count plus 20,000.
+
+A run is a string of programs. Each program starts at a core reset with a new
+program seed, 350 to 800 operations at the control-register write mix as
+stated or twenty times faster, and its own backpressure on every SoC-side
+channel, interrupt rate and coprocessor speed. A program ends in one of three
+ways:
+
+- It reaches its end. Both channels are compared with the golden run, the
+  links are drained and the transaction counts of both sides compared.
+- The model predicts an escalation. The test checks the safe state, waits for
+  ``o_safe_state_req``, checks the cause in ``STATUS`` and resets the core.
+- A planned core reset arrives in mid-traffic, at any cycle, right after a
+  core-side AW handshake, or within three cycles of a broadcast.
+
+.. list-table:: Stress stimulus
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stimulus
+     - How it is applied
+   * - Gaps between injections
+     - From 0 cycles (two sources in one cycle) up to 260. A program is calm
+       (mostly 10 to 260 cycles) or a storm (0 to 2N cycles), which drives the
+       retry count to its limit.
+   * - Comparator faults
+     - State-list flips and every output group of either channel, as in the
+       fault table above. A coprocessor-group flip inverts one response ready
+       at the channel's port. One predicted broadcast cycle in four gets a
+       fault of its own.
+   * - Escalating faults
+     - A wrong restore, a value that is wrong on every replay, a checker state
+       flip in cycle 2 (target before cycle 0), and two flipped bits in one
+       codeword of a held AW, AR, R, B or interrupt entry, or in the payload
+       of the entry behind the head of a link's stream FIFO (held-data cause,
+       which must follow within 80 cycles).
+   * - TCM
+     - One or two flipped codeword bits on the next read, at most two armed at
+       a time.
+   * - Coprocessor
+     - Own rollbacks of 1 to the reach on either port, some placed within a
+       few port cycles of a hub broadcast. Requests and responses with random
+       readies on both sides, at most two requests outstanding per port.
+   * - Held entries
+     - One flipped bit in a random slot of every boundary and link store,
+       deposited in mid-cycle, never twice in one slot within 400 cycles.
+   * - Resets
+     - Core resets as above, and port resets of 4 to 40 cycles with requests
+       in flight.
+   * - Self-tests
+     - ``SELFTEST_PERIOD`` of 5, 37 or 200 cycles in three programs of five.
+   * - Counter clearing
+     - A write of all ones to ``COUNT_CLEAR`` in mid-traffic in half of the
+       programs.
+
+.. list-table:: Invariants
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - How it is checked
+   * - After a rollback of C, every covered register equals its value C
+       cycles earlier
+     - The restore checks and the read checks of every cycle against the
+       model's covered state.
+   * - Nothing leaves the commit buffer before its window closes, and nothing
+       rolled back ever leaves
+     - The boundary model's egress checks in every cycle, and the golden run
+       against the egress traffic at the end of each program.
+   * - The transaction counts across each link agree on both sides
+     - At the end of each program, the committed requests and responses of
+       the hub and of the coprocessor, since the last reset of either side.
+   * - Every R beat, B response and interrupt is delivered exactly once in
+       the committed execution
+     - At the end of each program, the deliveries outside discarded cycles
+       name every log entry once, in order.
+   * - The block counts every rollback and escalation
+     - ``COUNT`` of rollbacks and of escalations against the broadcasts since
+       reset or since cycle w - 1 of the last clear, at the end of each program
+       and after each escalation.
+
+The ports do not show when the hub applies the answer to a cut, so the model
+takes each link wait to end one cycle either side of the cycle before
+``o_pri_cop_req_ready`` rises again, and accepts either outcome of a retry
+decision that falls in that margin. It accepts a broadcast that it did not
+predict only when its target is a cycle in which the primary took a response
+that a coprocessor rollback voided, and an escalation that it did not predict
+only after such a rollback or after an uncorrectable link entry.
+
+.. list-table:: Stress cover points, each reached on the CI seed
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Cover point
+     - Builds
+   * - Two injections in one cycle
+     - Large, Small
+   * - An error reported during the replay of a rollback
+     - Large, Small
+   * - An error in a broadcast cycle
+     - Large, Small
+   * - A rollback after a TCM single error
+     - Large, Small
+   * - A rollback after a TCM double error
+     - Large, Small
+   * - A rollback of exactly N
+     - Large, Small
+   * - A retry that does not escalate
+     - Large, Small
+   * - Escalation by distance
+     - Large, Small
+   * - Escalation by the retry limit
+     - Large, Small
+   * - Escalation by a target before reset
+     - Large, Small
+   * - A coprocessor rollback voiding a consumed response
+     - Large
+   * - A hub broadcast and a coprocessor rollback within 3 port cycles
+     - Large, Small
+   * - A core reset with uncommitted writes in the egress
+     - Large, Small
+   * - A core reset within 3 cycles of a broadcast
+     - Large, Small
+   * - A port reset with requests outstanding
+     - Large, Small
+   * - A control-register write refused in a broadcast cycle
+     - Large, Small
+   * - A single upset in a held entry, corrected
+     - Large, Small
+   * - A single upset in a link entry, corrected
+     - Large, Small
+   * - Escalation by an uncorrectable held entry
+     - Large, Small
+   * - Escalation by an uncorrectable link entry
+     - Large, Small
+   * - Counters cleared in mid-traffic
+     - Large, Small
+   * - A program run to its end and checked against the golden run
+     - Large, Small
+
+The Small build's guard outlasts its reach, so only the Large build can void
+a response that the primary has taken.
+
+.. list-table:: Stress runs on seed 1, three tests per build
+   :header-rows: 1
+
+   * - Build
+     - Cycles per test
+     - Injections per test
+     - Programs checked at their end
+     - Escalations
+     - Wall clock of the job
+   * - Large
+     - 7,097, 7,319, 7,332
+     - 160, 148, 101
+     - 18
+     - 28
+     - 108 to 237 s
+   * - Small
+     - 7,387, 7,263, 7,486
+     - 155, 144, 189
+     - 13
+     - 43
+     - 88 to 214 s
+
+The wall clock depends on the load of the machine, because every job runs on
+one core. Two directed tests of the module keep cases that the stress found.
+``test_link_up_after_escalation`` checks that every link comes up after a core
+reset that follows crossing rollbacks and an escalation, and
+``test_tcm_copy_of_a_copy`` checks the TCM word of cycle k + 1 when cycle k - C
+itself followed a broadcast. Each takes a few seconds.
 
 Results
 -------

@@ -156,6 +156,53 @@ Tests
      - Resets the core domain under a beat per cycle of writes, then presents
        an AW, a W, an AR and a TCM read in cycle 0. The AW must leave in
        cycle N.
+   * - ``test_commit_upsets``
+     - Holds two write bursts of four beats and two reads behind a stalled
+       egress, flips one or two bits of the AW or AR entry behind the
+       presented one, or of the third W beat, and releases the egress. Every
+       field class is hit: address, length, identifier, data of each lane,
+       strobes, WLAST and the check bits of each codeword, and one beat gets
+       single flips in two codewords. An uncorrectable strobe and WLAST
+       codeword in the last beat must still end the burst. Two flips in the
+       AW and the W beat that are being presented must change nothing on the
+       egress.
+   * - ``test_burst_length_upsets``
+     - Lets two AWs leave and holds the first W beat, then flips the held
+       length of the first burst in a length bit and in check bits. The
+       uncorrectable cases flip only check bits, so that the length read for
+       the safe state's zero beats is still the burst's own.
+   * - ``test_replay_upsets``
+     - Holds two R bursts of two beats, two B responses and three interrupts
+       in their logs with the core not ready, flips one or two bits of the
+       second entry of a log, and lets the core take them. A last case leaves
+       an uncorrectable R beat in the log for 60 cycles before the core takes
+       it.
+
+Held-data upsets
+~~~~~~~~~~~~~~~~
+
+The held-data tests in ``test_held_data`` flip stored bits from outside, at
+the storage and slot that the specification's boundary storage table gives,
+while the entry is held and before it is presented. Each case starts from a
+core reset with the same program. The boundary model expects the original
+payload for a correctable flip. For an uncorrectable W beat it expects the
+data as read with all strobes low and the burst's own WLAST, and for an
+uncorrectable log entry the fields as read. A correctable flip must leave
+the traffic as the model gives it, with no rollback and no escalation. An
+uncorrectable one must start the safe state two cycles after the finding,
+with ``STATUS`` giving cause 6. A commit entry is found in the cycle after
+the entry ahead of it leaves, a log entry in the cycle of its delivery, and
+a burst length in the first cycle that holds the flip. An uncorrectable AW
+or AR must never be presented.
+
+The commit and replay unit tests flip the same storage at unit level, one
+flip and then two in every field class of every structure, and compare each
+egress transfer, each presentation and the held-data flag with the unit's
+model in every cycle. Before each flip they check the stored entry against
+their own encoders of the two codes, so a layout or code that differs from
+the specification's storage table fails there. The two flips of a case always
+fall in one codeword, and single flips in different codewords of one entry
+are covered by the correction cases.
 
 Cover points
 ~~~~~~~~~~~~
@@ -194,6 +241,29 @@ point is not reached.
      - ``safe_state_read_burst``, ``safe_state_timeout``
    * - Uncommitted writes dropped by a core reset
      - ``reset_with_uncommitted_writes``
+   * - Single upset in data and check bits corrected, in each structure
+     - ``test_commit_upsets``, ``test_burst_length_upsets``,
+       ``test_replay_upsets``
+   * - Uncorrectable held entry escalated with the held-data cause, in each
+       structure
+     - ``test_commit_upsets``, ``test_burst_length_upsets``,
+       ``test_replay_upsets``
+   * - Uncorrectable log entry reported only when delivered
+     - ``test_replay_upsets``
+   * - Single flip corrected in every field class of each commit structure
+     - Commit unit test (``test_upset_single``)
+   * - AW and AR held back for two flips in each field class
+     - Commit unit test (``test_upset_double_address``)
+   * - Presented entry unchanged after two flips in its stored copy
+     - Commit unit test (``test_upset_double_address``)
+   * - Uncorrectable W beat with WLAST counted from its burst length
+     - Commit unit test (``test_upset_double_w``)
+   * - Zero beats framed by corrected and by uncorrectable burst lengths
+     - Commit unit test (``test_upset_burst_length``)
+   * - Single flip corrected in every field class of each replay log
+     - Replay unit test (``test_upset_correction``)
+   * - Each delivery of an uncorrectable R, B and interrupt entry reported
+     - Replay unit test (``test_upset_double``)
 
 Running and debugging
 ~~~~~~~~~~~~~~~~~~~~~

@@ -116,10 +116,109 @@ Cover points
      - ``test_link_port_reset``
    * - A request in the first cycle after each reset
      - ``test_link_port_reset``, ``test_link_core_reset``
+   * - A single upset corrected in every field class of every link store
+     - link unit test, ``check_bits_single_upsets``
+   * - A double upset in every field class of every link store, held back
+       and reported
+     - link unit test, ``check_bits_double_upsets``
+   * - The hub waits for the answer to its cut, checked cycle by cycle
+     - link unit test, ``cut_wait_timing``
+   * - A port held in reset with its clock stopped leaves the link down
+     - link unit test, ``port_clock_stopped_in_reset``
+   * - Link entry upsets: single corrected, double escalated with the
+       held-data cause
+     - ``test_link_request_fifo``, ``test_link_response_fifo``,
+       ``test_link_cut_fifo``, ``test_link_answer_fifo``,
+       ``test_link_hub_log``, ``test_link_port_log``
 
 Note that in Small the response guard and the crossing take longer than the
 reach of 2 port cycles, so the primary has not consumed the voided response
 when the report arrives, and the second cover point is reached in Large only.
+
+Check bits and cut wait
+-----------------------
+
+The link unit test flips stored bits from outside, at the storage that the
+specification's link storage table gives. A FIFO entry is flipped in the
+falling edge after its write, before the consumer can see it, and a
+replay-log entry while it waits for re-delivery. The test first checks every
+fresh FIFO entry against its own SECDED model, and flips only entries that
+its model finds clean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``check_bits_single_upsets``
+     - Hub and coprocessor rollbacks as in ``crossing_rollbacks``, with one
+       flipped bit in 40% of the entries written or waiting, taking the field
+       classes (payload, payload check bits, header, header check bits, cut,
+       cut check bits) in turn
+     - The core and coprocessor models see every payload unchanged and in
+       order, ``o_data_fault`` never rises, and every field class of every
+       store was hit
+   * - ``check_bits_double_upsets``
+     - One case per field class of every store, with two flipped bits in one
+       entry
+     - ``o_data_fault`` rises. Except for a response payload, the FIFO never
+       pops the entry and the consumer is presented nothing more until the
+       safe state takes the link down. A corrupt response that the core takes
+       is reported by the next cycle. A replay-log entry is reported in the
+       next core cycle on the hub side, and after two or three core edges
+       past the port register on the port side.
+   * - ``cut_wait_timing``
+     - Hub rollbacks with requests in flight, as in ``hub_rollback_in_flight``,
+       then the safe state while a cut waits
+     - Every broadcast that voids a sent request writes an asking cut at its
+       end. In every core cycle ``o_cut_wait`` equals whether the hub side is
+       up and more asking cuts have been written than answers applied, where
+       an answer written at a port edge is applied in the core cycle that the
+       second core edge after it begins.
+
+At the top level, the module ``test_held_data`` flips the link storage of
+port 0 in the same way, on the testbench of the link tests. Each test first
+makes single flips, each followed by the usual checks of the committed
+traffic on every port and by a check that no rollback and no escalation
+followed, and ends with one uncorrectable flip. The reference model is told
+to expect the escalation only after that flip, and ``STATUS`` must then show
+cause 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - How an entry is held and flipped
+   * - ``test_link_request_fifo``
+     - The coprocessor stops taking requests until the request stream FIFO
+       holds four entries, and the entry two behind the head is flipped in
+       its payload, payload check bits, header and header check bits, then
+       in two payload bits. The coprocessor must never take the bad request.
+   * - ``test_link_response_fifo``
+     - The primary stops taking responses, and the response stream FIFO is
+       flipped in the same way, ending with two header bits. The primary
+       must never take the bad response.
+   * - ``test_link_cut_fifo``
+     - With the port clock at 10 MHz, the hub is rolled back to the cycle in
+       which it accepted a request, and its cut is
+       flipped in the request cut FIFO at the end of the broadcast cycle, in
+       ``last``, ``answers`` and a check bit, then in two bits of ``last``.
+   * - ``test_link_answer_fifo``
+     - As above, but the port's answer is flipped in the response cut FIFO
+       in the first core cycle that holds it, before the hub can apply it.
+   * - ``test_link_hub_log``
+     - With the port clock at 10 MHz, the hub is rolled back to the cycle in
+       which it delivered a response, and the response is
+       flipped in the hub's replay log at the end of the broadcast cycle,
+       once in the payload, once in the check bits and once in two payload
+       bits. The response is next to present from k + 1, so the safe state
+       must begin in k + 2 or k + 3.
+   * - ``test_link_port_log``
+     - The coprocessor rolls back by one port cycle right after it takes a
+       request, and the request is flipped in the port's replay log once the
+       port side has moved it back, with the primary taking no response
+       meanwhile so that no consumed response is voided.
 
 Counterexample cases
 --------------------
@@ -130,6 +229,6 @@ clocks: ``inband_cut_behind_busy_request``,
 ``inband_answer_behind_held_responses``, ``replayed_request_ahead_of_cut``,
 ``cut_applied_before_entry_visible``, ``open_cuts_unbounded``,
 ``small_guard_too_short`` (Small only), ``large_guard_zero`` (Large only),
-``answer_after_coprocessor_rollback_too_late`` and
-``coprocessor_command_depth``. The cases themselves are in
-``dv/tests/cases/link_counterexamples.txt``.
+``answer_after_coprocessor_rollback_too_late``,
+``coprocessor_command_depth`` and ``port_answer_behind_command``. The cases
+themselves are in ``dv/tests/cases/link_counterexamples.txt``.

@@ -67,7 +67,20 @@ given here.
        ``SAFE_TIMEOUT`` cycles after the escalation event.
    * - Self-test rate
      - Over a span of cycles, the self-test count steps by the span divided by
-       the period, give or take one.
+       the period, give or take one. The span starts a few periods after the
+       period is written, because the delay to the first self-test is not
+       given.
+   * - Counter events
+     - A detector report is an event of its report cycle r, and a rollback
+       an event of its broadcast cycle k = r + 1.
+   * - Latent faults under faults
+     - A comparator self-test whose flipped bit holds an injected mismatch in
+       the cycle it is compared cannot see its flip, which counts as a latent
+       fault. The self-test schedule is not visible at the ports, so under
+       faults a latent fault is expected exactly when its event, the cycle
+       before ``o_irq`` rises, is the report cycle of an injected output
+       mismatch. In one-bit groups such as the interrupt acknowledge this
+       happens about once in 64 faults.
 
 Tests
 ~~~~~
@@ -136,6 +149,68 @@ register traffic left the channels' work unchanged.
        run must be handled as usual. The period is then lowered from 16 to 4
        about ten cycles after a self-test, and a period of 0 stops them.
 
+The module ``test_counters`` checks the clearable counters and the unread
+log, and the module ``test_selftest`` the comparator self-test sweep. They
+use the same testbench, except that ``test_sweep_idle`` holds both channels
+at one constant state with no traffic, so that a whole sweep (65,536 cycles
+in Small and 131,072 in Large at a period of 4) runs in one or two minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it does
+   * - ``test_count_clear``
+     - Reads ``COUNT_CLEAR``, ``LOG_UNREAD``, ``LOG_LOST`` and the
+       ``LOG_DATA1`` and ``LOG_DATA2`` copy after reset. Writes to
+       ``COUNT_CLEAR`` with zero data and with the strobe of the data's byte
+       low must change nothing, and a set bit clears its counter alone. Then
+       the clearing write of ``COUNT[1]`` and ``COUNT[5]`` is placed from
+       r - 1 to r + 3 around an output report in r and its broadcast in
+       r + 1. Each counter must read 1 when its event falls in w - 1 or later
+       and 0 when it falls in w - 2 or earlier.
+   * - ``test_count_clear_self_tests``
+     - Writes a period of 2, which acts as 4, so self-tests end in two fixed
+       cycles of every eight. The test finds them from nine reads of
+       ``COUNT[8]``, which fails if the period is not stretched, then clears
+       the counter once with a self-test ending in w - 1, which must leave 1,
+       and once with one ending in w - 2, which must leave 0.
+   * - ``test_log_unread_and_lost``
+     - Ten rollbacks with no read give ``LOG_UNREAD`` and ``LOG_LOST`` after
+       each (two entries lost). Reads entry 2, then ``LOG_DATA1`` and
+       ``LOG_DATA2`` with ``LOG_INDEX`` moved, which must still show entry 2.
+       Overwrites the read entry 2 without a loss, reads entry 3 with its
+       setup phase in the broadcast cycle that overwrites it (old entry
+       returned, no loss, new flag set), and reads entry 6 in the cycle
+       that overwrites unread entry 4 (one loss). Then drains the log from
+       the next index as software would, clears ``LOG_LOST`` through bit 9
+       and checks what a reset clears.
+   * - ``test_sweep_idle``
+     - Runs 32 times ``STATE_W`` periods at a period of 4 with idle channels,
+       which is 16 times ``STATE_W`` comparator self-tests, one sweep over
+       every bit of every group in both trees. No latent fault, rollback,
+       stall, interrupt, log entry or ``STATUS`` bit may appear, and the
+       self-test count must follow the period. The coverage run, whose
+       simulator evaluates the whole block on every edge, runs an eighth of
+       the sweep and does not print its cover point.
+   * - ``test_sweep_under_traffic``
+     - A 32nd of a sweep at a period of 4 under traffic, backpressure
+       and SoC interrupts, with a fault every 150 to 300 cycles taken in turn
+       from the list of ``test_selftest_under_faults``. Every fault must roll
+       back alone, and no latent fault may appear other than the ones the
+       reading above allows. With ``PML_LONG=1`` in the
+       environment it runs a whole sweep, which takes about 10 minutes in
+       Small and 16 in Large, so ``TEST_TIMEOUT`` must be raised.
+   * - ``test_selftest_under_faults``
+     - Periods of 2 (acting as 4) and 5 under traffic, backpressure and SoC
+       interrupts, with eleven faults each: state and output groups of both
+       channels and TCM single errors. Every fault must roll back alone with its distance
+       (4, or 3 for the TCM), the counters must step by the reference
+       model's reports, the self-test count must follow the period, and no
+       latent fault may appear other than the ones the reading above allows. After ``SELFTEST_PERIOD`` is cleared the count
+       may step for four more cycles and then not at all.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -175,14 +250,31 @@ reached.
      - ``test_selftest``
    * - Reads and idle cycles with data on the bus, for every writable register
      - ``test_stray_bus_values``
+   * - Clearing write in the cycle a counter steps, for a report and for a rollback
+     - ``test_count_clear``
+   * - Log overwritten past eight unread entries, ``LOG_LOST`` stepping
+     - ``test_log_unread_and_lost``
+   * - ``LOG_DATA0`` read in the cycle its entry, and another entry, is written
+     - ``test_log_unread_and_lost``
+   * - Clearing write in the cycle after a self-test ends, and two cycles
+       after
+     - ``test_count_clear_self_tests``
+   * - Every compare bit flipped in both trees by one comparator self-test
+       sweep
+     - ``test_sweep_idle``
+   * - Rollbacks of every fault kind while self-tests run at a short period
+     - ``test_selftest_under_faults``
 
 Limits
 ~~~~~~
 
 - The latent-fault counter and ``IRQ_STATUS`` bit 2 are only checked to stay
-  at zero. A latent fault needs a broken compare tree or decoder, which
-  cannot be made from the ports.
-- Counter saturation at 0xFFFF is not reached within the cycle budget.
+  at zero, apart from the self-tests that an injected mismatch hides. A
+  latent fault of a broken compare tree or decoder cannot be made from the
+  ports.
+- Counter saturation at 0xFFFFFFFF is not reached at the top level. The unit
+  test of the error management unit reaches it by loading the counters close
+  to it.
 - Link reports are checked only to stay at zero here. The link tests cover
   them. Escalation causes other than the retry limit are checked through
   ``STATUS`` by the lockstep tests.
