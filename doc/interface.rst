@@ -1208,7 +1208,14 @@ Limitations
   file is seen by the comparator when the word is read, but the rollback
   restores the same word. The error repeats on every replay until the retry
   limit escalates it. This release does not correct stored state.
-- The shadow ring holds no check bits, so an upset there is not detected.
+- The shadow ring holds no check bits. An upset in a snapshot that a rollback
+  restores reaches one channel only, so the state comparator reports it in the
+  first cycle after the restore, which escalates in almost every case.
+- An uncorrectable R, B or interrupt entry, or a coprocessor response payload
+  with an uncorrectable upset, is presented to the primary before the safe
+  state begins. Coprocessor requests are not held for commit, so a request
+  that the core derives from such an entry within about two cycles can reach
+  the coprocessor before the link goes down.
 - The egress register of each commit queue, which holds one decoded entry, is
   reloaded from the protected storage every cycle. An upset in it is presented
   until the next clock edge, and leaves if the SoC accepts the entry in that
@@ -1216,5 +1223,6 @@ Limitations
 - An uncorrectable held burst length escalates, but the zero beats of the safe
   state use it as read, so that burst can end early or late on the egress.
 - Single errors corrected in the boundary buffers and the coprocessor links
-  are not counted. The links' control state (pointers, void marks, monitors,
-  pending cuts and the guard stage) holds no check bits.
+  are not counted. The control state of the boundary buffers (pointers,
+  occupancy counts and monitors) and of the links (pointers, void marks,
+  monitors, pending cuts and the guard stage) holds no check bits.

@@ -244,12 +244,15 @@ def report_cover_points(root, folders, builds, out, problems):
     results = {}
     printed = defaultdict(list)
     for folder in folders:
-        build = job_set(folder, out)
+        # A unit job on default parameters counts for every build
+        job_build = job_set(folder, out)
+        targets = builds if job_build == "default" else [job_build]
         tsv = Path(folder) / "results.tsv"
         for line in tsv.read_text().splitlines() if tsv.is_file() else []:
             name, status = line.split("\t")[:2]
             test = name.split("[")[0].split(".")[-1]
-            results.setdefault((test, build), status)
+            for build in targets:
+                results.setdefault((test, build), status)
         log = Path(folder) / "sim.log"
         current = None
         for line in log.read_text(errors="replace").splitlines() if log.is_file() else []:
@@ -258,7 +261,8 @@ def report_cover_points(root, folders, builds, out, problems):
                 current = match.group(1).split(".")[-1]
             match = COVER.search(line)
             if match and current:
-                printed[(current, build)].append((match.group(1), match.group(2)))
+                for build in targets:
+                    printed[(current, build)].append((match.group(1), match.group(2)))
 
     counts = defaultdict(int)
     print("coverage: cover points of the test plan")
