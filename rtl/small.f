@@ -1,4 +1,5 @@
 pkg/pml_pkg.sv
+common/pml_checks_on.sv
 common/pml_ram_ar.sv
 common/pml_sync.sv
 common/pml_reset_sync.sv

@@ -1,4 +1,5 @@
 ../../rtl/pkg/pml_pkg.sv
+../../rtl/common/pml_checks_on.sv
 ../../rtl/coord/pml_coord.sv
 ../pml_coord_check.sv
 -GWINDOW=8

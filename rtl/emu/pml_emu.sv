@@ -284,20 +284,13 @@ module pml_emu
 
   // Assertions
 `ifndef SYNTHESIS
-  // Enable the checks one edge after a reset has been seen
-  // The simulator of make test reads disable iff on current values, so an
-  // enable that rose in the reset edge itself would check the state from
-  // before the reset.
-  logic reset_seen;
   logic checks_on;
-  initial begin
-    reset_seen = 1'b0;
-    checks_on  = 1'b0;
-  end
-  always @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen <= 1'b1;
-    checks_on <= reset_seen;
-  end
+
+  pml_checks_on u_checks_on (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_on   (checks_on)
+  );
 
   a_fill_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -165,17 +165,13 @@ module pml_xdom_port
 
   // Assertions
 `ifndef SYNTHESIS
-  // Enable the checks one edge after a reset has been seen
-  logic reset_seen;
   logic checks_on;
-  initial begin
-    reset_seen = 1'b0;
-    checks_on  = 1'b0;
-  end
-  always @(posedge i_port_clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
-    checks_on <= reset_seen;
-  end
+
+  pml_checks_on u_checks_on (
+      .i_clk  (i_port_clk),
+      .i_rst_n(rst_n),
+      .o_on   (checks_on)
+  );
 
   a_own_rollback_reach :
   assert property (@(posedge i_port_clk) disable iff (!rst_n || !checks_on)

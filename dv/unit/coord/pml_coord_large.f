@@ -1,4 +1,5 @@
 ../../../rtl/pkg/pml_pkg.sv
+../../../rtl/common/pml_checks_on.sv
 ../../../rtl/coord/pml_coord.sv
 -GWINDOW=8
 -GLINK_PORTS=2

@@ -1,4 +1,5 @@
 ../../../rtl/pkg/pml_pkg.sv
+../../../rtl/common/pml_checks_on.sv
 ../../../rtl/lockstep/pml_bundle.sv
 -GXLEN=32
 -GISSUE=1

@@ -1,4 +1,5 @@
 ../../../rtl/pkg/pml_pkg.sv
+../../../rtl/common/pml_checks_on.sv
 ../../../rtl/lockstep/pml_cmp_tree.sv
 ../../../rtl/lockstep/pml_lockstep.sv
 -GSTATE_W=1024
