@@ -234,4 +234,7 @@ package pml_pkg;
     return position;
   endfunction
 
+  // Coprocessor response payload with its check bits
+  localparam int COP_RSP_CODE_W = COP_RSP_W + ecc_check_w(COP_RSP_W);
+
 endpackage
