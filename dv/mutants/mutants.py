@@ -121,13 +121,31 @@ def unit_files(units=None):
                   and (not units or unit_of(path) in units))
 
 
-def candidate_lines(build, units):
+def added_lines(path, since):
+    """Line numbers that the working tree adds to a file since a revision."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", since, "--", str(path)],
+                          check=True, capture_output=True, text=True).stdout
+    if not diff and subprocess.run(["git", "-C", str(ROOT), "cat-file", "-e", f"{since}:{path.relative_to(ROOT)}"],
+                                   capture_output=True, check=False).returncode != 0:
+        return set(range(1, len(path.read_text().splitlines()) + 1))
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(start)
+        numbers.update(range(first, first + (1 if count == "" else int(count))))
+    return numbers
+
+
+def candidate_lines(build, units, since=None):
     """Every line of the units' files, once, in the order that shuf draws."""
     listing = build / "lines.txt"
-    listing.write_text("".join(
-        f"{path.relative_to(ROOT)}:{number}\n"
-        for path in unit_files(units)
-        for number in range(1, len(path.read_text().splitlines()) + 1)))
+    entries = []
+    for path in unit_files(units):
+        numbers = range(1, len(path.read_text().splitlines()) + 1)
+        if since:
+            kept = added_lines(path, since)
+            numbers = [number for number in numbers if number in kept]
+        entries += [f"{path.relative_to(ROOT)}:{number}\n" for number in numbers]
+    listing.write_text("".join(entries))
     source = build / "random.bin"
     source.write_bytes(random.Random(SEED).randbytes(1 << 20))
     drawn = subprocess.run(["shuf", f"--random-source={source}", str(listing)],
@@ -162,12 +180,13 @@ def draw(arguments):
     units = sorted({unit_of(path) for path in unit_files(arguments.units)})
     unit_quota = math.ceil(count / max(1, len(units)))
     class_quota = {"control": math.ceil(count / 2), "data": count // 2}
-    print(f"mutants: drawing {count} rows across {len(units)} units: {' '.join(units)}")
+    print(f"mutants: drawing {count} rows across {len(units)} units: {' '.join(units)}"
+          + (f", from lines added since {arguments.since}" if arguments.since else ""))
 
     # Keep drawn lines that an operator applies to
     picks = []
     cache = {}
-    for path, number in candidate_lines(build, arguments.units):
+    for path, number in candidate_lines(build, arguments.units, arguments.since):
         if path not in cache:
             full = ROOT / path
             cache[path] = (full.read_text().splitlines(), assertion_lines(full))
@@ -345,6 +364,7 @@ def main():
     drawing = commands.add_parser("draw", help="add rows to the table")
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--units", nargs="*", help="draw from these units only")
+    drawing.add_argument("--since", help="draw only lines added since this revision")
     drawing.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     joining = commands.add_parser("join", help="mark a unit's rows as joined")
     joining.add_argument("unit")
