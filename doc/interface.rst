@@ -295,6 +295,11 @@ B and interrupt presentations, the control-register write ready, the TCM data
 and poison flag, and the coprocessor traffic. Only the register-file,
 control-register and restore data come from the checker's own copies.
 
+The R, B, interrupt and coprocessor response payloads cross the skew line as
+stored codewords with their check bits, next to the valids that the primary
+was shown. The checker decodes its own copy at the end of the skew line, so
+its payload never passes through the primary's decoder.
+
 A detector presents a report in cycle r with an age a. The age names cycle
 r - a, the oldest cycle whose work may have used suspect data. The state at the
 start of that cycle is the restore target. The coordinator registers its
