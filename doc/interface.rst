@@ -632,8 +632,7 @@ one entry are two single errors and are both corrected. The stored copy is
 never rewritten. A codeword with two flipped bits, or an odd count that names
 no position, is uncorrectable, and the escalation that follows is the held-data
 escalation of the coordinator (cause 6). The commit buffer keeps such an entry
-off the egress, while the replay buffer lets the core take it and stops the
-core before anything that depends on it can leave.
+off the egress, and the replay buffer never presents it to the core.
 
 Commit buffer
 ~~~~~~~~~~~~~
