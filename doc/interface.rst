@@ -669,21 +669,41 @@ of exactly N and the rate of one write beat per cycle are unchanged.
 Replay buffer
 ~~~~~~~~~~~~~
 
-Each log decodes the presented entry in the cycle of the presentation.
+Each log reads the entry that it would present from its storage in the cycle
+of the presentation and passes it on in two forms: decoded, to the primary,
+and as the stored codeword with its check bits, to the skew line. An arrival
+accepted in cycle a is still presented from cycle a + 1, and delivery, rewind
+and free follow the rules under Replay.
 
-- An uncorrectable entry is presented as read, with the uncorrectable
-  codeword passed on uncorrected.
-- A delivery of it in cycle t raises the coordinator's held-data input in cycle
-  t + 1, so the safe state begins in cycle t + 2. Every delivery reports,
-  including one after a rollback. An entry that is never delivered is never
-  reported.
-- Whatever the core does with the entry stays inside the rollback window. An
-  egress request handshaked in cycle t or later cannot be presented before
-  cycle t + N, and N is at least 4, so the safe state drops it first.
+- A log would present an entry in every cycle in which it holds an entry that
+  has not been delivered and the block is not in the safe state. A delivery
+  that a rollback discards does not count. The entry is the oldest such one.
+- An uncorrectable entry is found in every cycle in which it is the entry that
+  its log would present, whether or not the core is stalled, a broadcast is
+  under way or the core is ready. The primary's valid is low in such a cycle,
+  so the entry is never presented and never delivered, and no newer entry of
+  that log is presented either.
+- A finding in cycle t raises the coordinator's held-data input in cycle
+  t + 1. The coordinator escalates at the end of that cycle with cause 6, and
+  the safe state begins in cycle t + 2.
+- A single flipped bit is corrected on each side, and nothing is reported.
 
-The SoC therefore never receives a request built from a corrupt field, and
-both channels receive the same presentations, so the comparator does not
-report an upset in the boundary buffers.
+The checker receives the codeword and the primary's valid two cycles later and
+decodes the codeword with its own decoder. An uncorrectable word there can
+only come from an upset in the skew line. It is presented to the checker as
+read and is not reported by the log. The checker's outputs then differ from
+the primary's, the comparator reports it, and the log delivers the entry again
+after the rollback. An upset after either decoder, or a stuck correction term,
+reaches one channel only and is reported by the comparator in the same way.
+
+The SoC therefore never receives a request built from a corrupt field. An
+upset in the storage of a log is corrected or escalated by the log before
+either channel can use the entry, so the comparator does not report it.
+
+The response of each coprocessor port crosses the skew line in the same way,
+as the codeword of the response that the hub presents (payload in [63:0],
+check bits in [71:64]), and is zero while the link offers no response. A
+checker-side decoder for each port drives ``o_chk_cop_rsp_data``.
 
 The coprocessor links protect their FIFO entries, cuts and replay logs in the
 same way, as described under Link check bits. An uncorrectable link entry is
