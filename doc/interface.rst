@@ -793,6 +793,41 @@ To find an entry's slot:
   last delivery. A flip deposited into the presented entry is seen in the same
   cycle.
 
+Each presentation is decoded twice, once for each channel, by the decoders in
+the table below. Every decoder has a net ``correction`` as wide as its data,
+and its output is the received data XOR ``correction``, so a testbench can
+force a wrong or stuck correction term. The decoded payload net of the primary
+lies after its decoder and feeds only the primary's ports, so forcing one of
+its bits models an upset after the decoder. A force in cycle t changes what
+the primary or the checker sees in cycle t. The checker's cycle t carries the
+primary's presentation of cycle t - 2. The bits of each ``correction`` net are
+those of the entry's data, listed under Boundary storage, and those of a
+coprocessor response are the 64 payload bits.
+
+.. list-table:: Presentation decoders
+   :header-rows: 1
+
+   * - Presentation
+     - Primary's decoder
+     - Checker's decoder
+     - Primary's decoded payload
+   * - R
+     - ``u_replay.u_r.u_dec``
+     - ``u_chk_present.u_r_dec``
+     - ``replay_rid``, ``replay_rdata``, ``replay_rresp``, ``replay_rlast``
+   * - B
+     - ``u_replay.u_b.u_dec``
+     - ``u_chk_present.u_b_dec``
+     - ``replay_bid``, ``replay_bresp``
+   * - Interrupt
+     - ``u_replay.u_irq.u_dec``
+     - ``u_chk_present.u_irq_dec``
+     - ``replay_irq_id``
+   * - Coprocessor response, port p
+     - given by the link, see Link check bits
+     - ``u_chk_present.g_cop[p].u_dec``
+     - ``link_rsp_data[p]``
+
 TCM
 ---
 
