@@ -1270,11 +1270,10 @@ Limitations
 - The shadow ring holds no check bits. An upset in a snapshot that a rollback
   restores reaches one channel only, so the state comparator reports it in the
   first cycle after the restore, which escalates in almost every case.
-- An uncorrectable R, B or interrupt entry, or a coprocessor response payload
-  with an uncorrectable upset, is presented to the primary before the safe
-  state begins. Coprocessor requests are not held for commit, so a request
-  that the core derives from such an entry within about two cycles can reach
-  the coprocessor before the link goes down.
+- A coprocessor response payload with an uncorrectable upset is presented to
+  the primary before the safe state begins. Coprocessor requests are not held
+  for commit, so a request that the core derives from such a response within
+  about two cycles can reach the coprocessor before the link goes down.
 - The egress register of each commit queue, which holds one decoded entry, is
   reloaded from the protected storage every cycle. An upset in it is presented
   until the next clock edge, and leaves if the SoC accepts the entry in that
