@@ -61,9 +61,10 @@ module pml_xdom_end
     output logic                    o_peer_cut_pop,
 
     // Local consumer
-    output logic              o_deliver_valid,
-    input  logic              i_deliver_ready,
-    output logic [RECV_W-1:0] o_deliver_data,
+    output logic                   o_deliver_valid,
+    input  logic                   i_deliver_ready,
+    output logic [     RECV_W-1:0] o_deliver_data,
+    output logic [RECV_WORD_W-1:0] o_deliver_word,
 
     // Consumptions voided by a cut
     output logic              o_void_valid,
@@ -186,6 +187,7 @@ module pml_xdom_end
   logic [     DIST_W-1:0]              deliver_distance;
   logic                                trim;
   logic [RECV_WORD_W-1:0]              log_word;
+  logic [RECV_WORD_W-1:0]              lost_word;
   logic                                send_find_ok_unused;
   logic [     DIST_W-1:0]              send_find_age_unused;
 
@@ -334,6 +336,16 @@ module pml_xdom_end
   assign deliver_distance = (void_any && find_age > i_rollback_distance) ? find_age
       : i_rollback_distance;
 
+  // Encode the data offered while the link is down
+  pml_ecc_enc #(
+      .WIDTH(RECV_W)
+  ) u_lost_enc (
+      .i_data (LOST_DATA),
+      .o_check(lost_word[RECV_WORD_W-1:RECV_W])
+  );
+
+  assign lost_word[RECV_W-1:0] = LOST_DATA;
+
   // Deliver the replay log first, then the stream
   assign deliver_log = i_up & (head_r != tail_r);
 
@@ -349,12 +361,15 @@ module pml_xdom_end
     if (!i_up) begin
       o_deliver_valid = OWE_DELIVERIES & owing;
       o_deliver_data  = LOST_DATA;
+      o_deliver_word  = lost_word;
     end else if (deliver_log) begin
       o_deliver_valid = !held_r & !apply & !stop;
       o_deliver_data  = offer_data;
+      o_deliver_word  = log_word;
     end else begin
       o_deliver_valid = !held_r & !apply & !stop & head_visible & head_guarded & head_current;
       o_deliver_data  = offer_data;
+      o_deliver_word  = head_word;
     end
 
     // Offer nothing in reset, from its first cycle

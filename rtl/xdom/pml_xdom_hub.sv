@@ -33,12 +33,13 @@ module pml_xdom_hub
     output logic              o_cut_wait,
 
     // Primary channel
-    input  logic                 i_req_valid,
-    output logic                 o_req_ready,
-    input  logic [COP_REQ_W-1:0] i_req_data,
-    output logic                 o_rsp_valid,
-    input  logic                 i_rsp_ready,
-    output logic [COP_RSP_W-1:0] o_rsp_data,
+    input  logic                      i_req_valid,
+    output logic                      o_req_ready,
+    input  logic [     COP_REQ_W-1:0] i_req_data,
+    output logic                      o_rsp_valid,
+    input  logic                      i_rsp_ready,
+    output logic [     COP_RSP_W-1:0] o_rsp_data,
+    output logic [COP_RSP_CODE_W-1:0] o_rsp_word,
 
     // Link state
     output logic o_link_ready,
@@ -151,6 +152,7 @@ module pml_xdom_hub
       .o_deliver_valid     (o_rsp_valid),
       .i_deliver_ready     (i_rsp_ready),
       .o_deliver_data      (o_rsp_data),
+      .o_deliver_word      (o_rsp_word),
       .o_void_valid        (void_valid),
       .o_void_ok           (void_ok),
       .o_void_age          (void_age),

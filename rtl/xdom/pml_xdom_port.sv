@@ -58,17 +58,20 @@ module pml_xdom_port
     output logic [CUT_ENTRY_W-1:0] o_rsp_cut
 );
 
-  logic              rst_n;
-  logic              up;
-  logic              quiet;
-  logic              void_valid;
-  logic              void_ok;
-  logic [DIST_W-1:0] void_age;
-  logic              command_r;
-  logic [DIST_W-1:0] command_distance_r;
-  logic              rollback_valid;
-  logic [DIST_W-1:0] rollback_distance;
-  logic              held_unused;
+  localparam int REQ_WORD_W = ecc_check_w(COP_REQ_W) + COP_REQ_W;
+
+  logic                  rst_n;
+  logic                  up;
+  logic                  quiet;
+  logic                  void_valid;
+  logic                  void_ok;
+  logic [    DIST_W-1:0] void_age;
+  logic                  command_r;
+  logic [    DIST_W-1:0] command_distance_r;
+  logic                  rollback_valid;
+  logic [    DIST_W-1:0] rollback_distance;
+  logic                  held_unused;
+  logic [REQ_WORD_W-1:0] word_unused;
 
   pml_reset_sync #(
       .STAGES(2)
@@ -151,6 +154,7 @@ module pml_xdom_port
       .o_deliver_valid     (o_cop_req_valid),
       .i_deliver_ready     (i_cop_req_ready),
       .o_deliver_data      (o_cop_req_data),
+      .o_deliver_word      (word_unused),
       .o_void_valid        (void_valid),
       .o_void_ok           (void_ok),
       .o_void_age          (void_age),
