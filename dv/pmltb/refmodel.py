@@ -104,6 +104,7 @@ class RefModel:
         self.output_reports = {}
         self.retry_count = 0
         self.retry_counts = {0}
+        self.retry_history = {}
         self.last_broadcast = None
         self.safe_from = None
         self.safe_cause = None
@@ -253,6 +254,7 @@ class RefModel:
                         counts.add(count + 1)
             self.retry_counts = counts or {0}
             self.retry_count = max(self.retry_counts)
+            self.retry_history[t] = frozenset(self.retry_counts)
             self.last_broadcast = t
         else:
             for view in (pri, chk):
@@ -470,6 +472,57 @@ class RefModel:
             low, high = self.link_wait(first, last)
         options = {spread - high < self.window + 1, spread - low < self.window + 1}
         return tuple(sorted(options))
+
+    def retry_count_options(self, s):
+        """Retry counts that a STATUS read with its setup phase in cycle s may return."""
+        options = set()
+
+        # The count of broadcast k may be registered at the end of cycle k - 1 or of cycle k
+        for delay in (0, 1):
+            before = [k for k in self.retry_history if k + delay <= s]
+            if not before:
+                options.add(0)
+                continue
+            k = max(before)
+
+            # The count clears at the end of cycle s - 1 once N + 1 of the cycles k to s - 2 were counted
+            total = s - 1 - k
+            low = high = 0
+            if self.link_wait is not None and total > 0:
+                low, high = self.link_wait(k, s - 2)
+            if total - low >= self.window + 1:
+                options.add(0)
+            if total - high < self.window + 1:
+                options |= self.retry_history[k]
+        return options
+
+    def counter_ranges(self, first):
+        """Lowest and highest COUNT[0] to COUNT[6] for the events from cycle first on.
+
+        Every detector report counts, also one the coordinator drops, in its report cycle.
+        An output report registered in the cycle before an escalation is presented in the
+        safe state, where the model stops, so it may or may not be counted. The model sees
+        a link report only when it moves a broadcast or escalates, so it gives the lowest
+        link count alone.
+        """
+        index = {"state": 0, "output": 1, "tcm_single": 2, "tcm_double": 3}
+        low = [0] * 7
+        for r, source, _, _ in self.reports:
+            if r >= first and source in index:
+                low[index[source]] += 1
+        high = list(low)
+        if self.safe_from is not None:
+            for r, reports in self.output_reports.items():
+                if r >= max(first, self.safe_from):
+                    high[1] += len(reports)
+        links = [t for t, _ in self.link_broadcasts if t - 1 >= first]
+        if self.safe_codes != {6}:
+            links += [t for t in self.link_escalations if t - 1 >= first]
+        low[4] = len(links)
+        high[4] = None
+        low[5] = high[5] = len([k for k in self.broadcasts if k >= first])
+        low[6] = high[6] = int(self.safe_from is not None and self.safe_from >= first)
+        return list(zip(low, high))
 
     def _safe_request(self, t, sample):
         if sample is None or "o_safe_state_req" not in sample:
