@@ -104,8 +104,8 @@ module pml_xdom
   // FIFO outputs that the transducers do not need
   logic                   req_valid_unused;
   logic                   rsp_valid_unused;
-  logic [REQ_ENTRY_W-1:0] req_next_unused;
-  logic [RSP_ENTRY_W-1:0] rsp_next_unused;
+  logic [REQ_ENTRY_W-1:0] req_entry_next;
+  logic [RSP_ENTRY_W-1:0] rsp_entry_next;
   logic [  CUT_PTR_W-1:0] req_cut_wr_ptr_unused;
   logic [  CUT_PTR_W-1:0] req_cut_rd_ptr_unused;
   logic [  CUT_PTR_W-1:0] req_cut_seen_unused;
@@ -150,6 +150,7 @@ module pml_xdom
       .i_req_cut_space    (req_cut_space),
       .o_req_cut          (req_cut_in),
       .i_rsp_entry        (rsp_entry_out),
+      .i_rsp_entry_next   (rsp_entry_next),
       .i_rsp_rd_ptr       (rsp_rd_ptr),
       .i_rsp_wr_ptr       (rsp_wr_ptr_seen),
       .o_rsp_pop          (rsp_pop),
@@ -184,6 +185,7 @@ module pml_xdom
       .o_link_clear_n         (port_clear_n),
       .o_data_fault           (port_fault),
       .i_req_entry            (req_entry_out),
+      .i_req_entry_next       (req_entry_next),
       .i_req_rd_ptr           (req_rd_ptr),
       .i_req_wr_ptr           (req_wr_ptr_seen),
       .o_req_pop              (req_pop),
@@ -217,7 +219,7 @@ module pml_xdom
       .o_rd_valid (req_valid_unused),
       .i_rd_pop   (req_pop),
       .o_rd_data  (req_entry_out),
-      .o_rd_next_data(req_next_unused),
+      .o_rd_next_data(req_entry_next),
       .o_rd_ptr   (req_rd_ptr),
       .o_rd_wr_ptr(req_wr_ptr_seen)
   );
@@ -239,7 +241,7 @@ module pml_xdom
       .o_rd_valid (rsp_valid_unused),
       .i_rd_pop   (rsp_pop),
       .o_rd_data  (rsp_entry_out),
-      .o_rd_next_data(rsp_next_unused),
+      .o_rd_next_data(rsp_entry_next),
       .o_rd_ptr   (rsp_rd_ptr),
       .o_rd_wr_ptr(rsp_wr_ptr_seen)
   );

@@ -45,12 +45,15 @@ module pml_xdom_check
     output logic [      CUT_W-1:0] o_peer_cut,
     output logic                   o_peer_cut_bad,
 
-    // Payload about to be presented, from the stream head or the replay log
-    input  logic [RECV_WORD_W-1:0] i_log_word,
-    input  logic                   i_offer_log,
+    // Payload to present in the next cycle, without and with a delivery in
+    // this one, and the payload presented in this cycle
+    input  logic [RECV_WORD_W-1:0] i_offer_stay_word,
+    input  logic [RECV_WORD_W-1:0] i_offer_take_word,
+    input  logic                   i_offer_take,
+    output logic [RECV_WORD_W-1:0] o_offer_word,
     output logic [     RECV_W-1:0] o_offer_data,
     output logic                   o_offer_bad,
-    output logic                   o_offer_even_bad
+    output logic                   o_offer_word_bad
 );
 
   logic [HEAD_CHECK_W-1:0] send_head_check;
@@ -67,16 +70,16 @@ module pml_xdom_check
   logic                    cut_decoded_bad;
   logic [       CUT_W-1:0] cut_next_decoded;
   logic                    cut_next_decoded_bad;
-  logic [ RECV_WORD_W-1:0] offer_words            [2];
-  logic [      RECV_W-1:0] offer_data             [2];
-  logic [             1:0] offer_bad;
-  logic [             1:0] offer_even_bad;
-  logic [RECV_CHECK_W-2:0] offer_hamming          [2];
-  logic [             1:0] offer_parity_unused;
+  logic [ RECV_WORD_W-1:0] next_words             [2];
+  logic [             1:0] next_bad;
+  logic [      RECV_W-1:0] next_data_unused       [2];
+  logic [             1:0] next_single_unused;
+  logic [ RECV_WORD_W-1:0] offer_word_r;
+  logic                    offer_bad_r;
   logic                    head_single_unused;
   logic                    cut_single_unused;
   logic                    cut_next_single_unused;
-  logic [             1:0] offer_single_unused;
+  logic                    offer_single_unused;
 
   // Encode the outgoing entry
   // Both headers are encoded ahead of the late choice between them.
@@ -191,40 +194,50 @@ module pml_xdom_check
     end
   end
 
-  // Correct the payload on its way out
-  // The stream head and the replay log are decoded side by side, and the
-  // choice between them is made last, because the choice has a large fanout.
-  assign offer_words[0] = o_peer_word;
-  assign offer_words[1] = i_log_word;
+  // Check the payload of the next cycle ahead
+  // The full decode is too slow for the presentation valid, so both
+  // candidates are classified here and the delivery, which arrives late,
+  // picks one at the register. Presentation then works from the register,
+  // which keeps the data and its flag in step.
+  assign next_words[0] = i_offer_stay_word;
+  assign next_words[1] = i_offer_take_word;
 
-  for (genvar source = 0; source < 2; source++) begin : g_offer
+  for (genvar choice = 0; choice < 2; choice++) begin : g_next
     pml_ecc_dec #(
         .WIDTH(RECV_W)
     ) u_dec (
-        .i_data  (offer_words[source][RECV_W-1:0]),
-        .i_check (offer_words[source][RECV_WORD_W-1:RECV_W]),
-        .o_data  (offer_data[source]),
-        .o_single(offer_single_unused[source]),
-        .o_double(offer_bad[source])
+        .i_data  (next_words[choice][RECV_W-1:0]),
+        .i_check (next_words[choice][RECV_WORD_W-1:RECV_W]),
+        .o_data  (next_data_unused[choice]),
+        .o_single(next_single_unused[choice]),
+        .o_double(next_bad[choice])
     );
-
-    // Flag an even count of flips early
-    // The full decode also names an odd count that matches no position, but
-    // its position match is too slow for the core-side valid. This flag
-    // needs only the syndrome and the parity.
-    pml_ecc_enc #(
-        .WIDTH(RECV_W)
-    ) u_enc (
-        .i_data (offer_words[source][RECV_W-1:0]),
-        .o_check({offer_parity_unused[source], offer_hamming[source]})
-    );
-
-    assign offer_even_bad[source] = !(^offer_words[source])
-        & ((offer_hamming[source] ^ offer_words[source][RECV_WORD_W-2:RECV_W]) != '0);
   end
 
-  assign o_offer_data = offer_data[i_offer_log];
-  assign o_offer_bad = offer_bad[i_offer_log];
-  assign o_offer_even_bad = offer_even_bad[i_offer_log];
+  always_ff @(posedge i_clk) begin
+    offer_word_r <= i_offer_take ? i_offer_take_word : i_offer_stay_word;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_bad_r <= 1'b0;
+    end else begin
+      offer_bad_r <= i_offer_take ? next_bad[1] : next_bad[0];
+    end
+  end
+
+  // Correct the presented payload
+  pml_ecc_dec #(
+      .WIDTH(RECV_W)
+  ) u_offer_dec (
+      .i_data  (offer_word_r[RECV_W-1:0]),
+      .i_check (offer_word_r[RECV_WORD_W-1:RECV_W]),
+      .o_data  (o_offer_data),
+      .o_single(offer_single_unused),
+      .o_double(o_offer_word_bad)
+  );
+
+  assign o_offer_word = offer_word_r;
+  assign o_offer_bad  = offer_bad_r;
 
 endmodule

@@ -10,7 +10,6 @@ module pml_xdom_end
     parameter int GUARD = 0,
     parameter bit OWE_DELIVERIES = 1'b1,
     parameter bit EARLY_ANSWER = 1'b0,
-    parameter bit HOLD_BAD_PAYLOAD = 1'b1,
     parameter logic [RECV_W-1:0] LOST_DATA = '1,
     localparam int SEQ_W = 6,
     localparam int EPOCH_W = 2,
@@ -52,6 +51,7 @@ module pml_xdom_end
 
     // Incoming stream and cuts
     input  logic [RECV_ENTRY_W-1:0] i_peer_data,
+    input  logic [RECV_ENTRY_W-1:0] i_peer_next_data,
     input  logic [       PTR_W-1:0] i_peer_ptr,
     input  logic [       PTR_W-1:0] i_peer_wr_ptr,
     output logic                    o_peer_pop,
@@ -83,6 +83,7 @@ module pml_xdom_end
   localparam int TALLY_W = $clog2(WINDOW + 1);
   localparam int LOG_ADDR_W = $clog2(WINDOW);
   localparam int LOG_PTR_W = LOG_ADDR_W + 1;
+  localparam int HEAD_FULL_W = HEAD_CHECK_W + HEAD_W;
 
   typedef struct packed {
     logic [SEQ_W-1:0]    seq;
@@ -145,6 +146,8 @@ module pml_xdom_end
   logic [      SEQ_W-1:0]              head_seq;
   logic [    EPOCH_W-1:0]              head_epoch;
   logic [RECV_WORD_W-1:0]              head_word;
+  logic [RECV_WORD_W-1:0]              next_word;
+  logic [HEAD_FULL_W-1:0]              next_head_unused;
   logic                                head_visible;
   logic                                head_guarded;
   logic                                head_old;
@@ -186,7 +189,11 @@ module pml_xdom_end
   logic [     DIST_W-1:0]              find_age;
   logic [     DIST_W-1:0]              deliver_distance;
   logic                                trim;
-  logic [RECV_WORD_W-1:0]              log_word;
+  logic [  LOG_PTR_W-1:0]              head_stay;
+  logic [  LOG_PTR_W-1:0]              tail_stay;
+  logic [  LOG_PTR_W-1:0]              head_after;
+  logic [RECV_WORD_W-1:0]              log_stay_word;
+  logic [RECV_WORD_W-1:0]              log_after_word;
   logic [RECV_WORD_W-1:0]              lost_word;
   logic                                send_find_ok_unused;
   logic [     DIST_W-1:0]              send_find_age_unused;
@@ -196,10 +203,16 @@ module pml_xdom_end
   logic                                head_epoch_ok;
   logic                                head_found_bad;
   logic                                cut_bad;
+  logic                                log_stay;
+  logic                                log_after;
+  logic [RECV_WORD_W-1:0]              stream_word;
+  logic [RECV_WORD_W-1:0]              offer_stay_word;
+  logic [RECV_WORD_W-1:0]              offer_take_word;
+  logic [RECV_WORD_W-1:0]              offer_word;
   logic [     RECV_W-1:0]              offer_data;
   logic                                offer_bad;
+  logic                                offer_word_bad;
 
-  logic                                offer_even_bad;
   logic                                stop;
   logic                                fault_r;
   logic                                owing;
@@ -243,11 +256,13 @@ module pml_xdom_end
       .i_peer_cut_pop       (o_peer_cut_pop),
       .o_peer_cut           (cut_in),
       .o_peer_cut_bad       (cut_bad),
-      .i_log_word           (log_word),
-      .i_offer_log          (deliver_log),
+      .i_offer_stay_word    (offer_stay_word),
+      .i_offer_take_word    (offer_take_word),
+      .i_offer_take         (deliver & i_up),
+      .o_offer_word         (offer_word),
       .o_offer_data         (offer_data),
       .o_offer_bad          (offer_bad),
-      .o_offer_even_bad     (offer_even_bad)
+      .o_offer_word_bad     (offer_word_bad)
   );
 
   // Hold each arrival for the guard before it can be delivered
@@ -350,12 +365,10 @@ module pml_xdom_end
   assign deliver_log = i_up & (head_r != tail_r);
 
   // Stop at an uncorrectable entry
-  // Nothing is delivered, dropped or applied after a bad header or cut, so
-  // the bad entry waits at the head until the escalation takes the link
-  // down. A bad payload stops only a side that holds it back, and only when
-  // its count of flips is even, because the full decode is too slow here.
+  // Nothing is delivered, dropped or applied after a bad header, cut or
+  // payload, so the bad entry waits until the escalation takes the link down.
   assign stop = (head_visible & head_found_bad) | (cut_head & cut_bad)
-      | (HOLD_BAD_PAYLOAD & (deliver_log | head_visible) & offer_even_bad);
+      | ((deliver_log | head_visible) & offer_bad);
 
   always_comb begin
     if (!i_up) begin
@@ -365,11 +378,11 @@ module pml_xdom_end
     end else if (deliver_log) begin
       o_deliver_valid = !held_r & !apply & !stop;
       o_deliver_data  = offer_data;
-      o_deliver_word  = log_word;
+      o_deliver_word  = offer_word;
     end else begin
       o_deliver_valid = !held_r & !apply & !stop & head_visible & head_guarded & head_current;
       o_deliver_data  = offer_data;
-      o_deliver_word  = head_word;
+      o_deliver_word  = offer_word;
     end
 
     // Offer nothing in reset, from its first cycle
@@ -480,19 +493,32 @@ module pml_xdom_end
   );
 
   // Replay log of the consumed entries
+  // It is read where the log head will be in the next cycle, with and
+  // without a delivery from the log in this one.
   pml_ram_ar #(
       .WIDTH (RECV_WORD_W),
       .DEPTH (WINDOW),
-      .READS (1),
+      .READS (2),
       .WRITES(1)
   ) u_log (
       .i_clk    (i_clk),
       .i_wr_en  (deliver_stream),
       .i_wr_addr(tail_r[LOG_ADDR_W-1:0]),
       .i_wr_data(head_word),
-      .i_rd_addr(head_r[LOG_ADDR_W-1:0]),
-      .o_rd_data(log_word)
+      .i_rd_addr({head_after[LOG_ADDR_W-1:0], head_stay[LOG_ADDR_W-1:0]}),
+      .o_rd_data({log_after_word, log_stay_word})
   );
+
+  // Choose the payload of the next cycle
+  // A delivery from the stream always leaves the log empty, and one from the
+  // log pops nothing but a void entry behind it.
+  assign {next_head_unused, next_word} = i_peer_next_data;
+  assign stream_word = pop ? next_word : head_word;
+  assign head_after = head_r + LOG_PTR_W'(1);
+  assign log_stay = i_up & (head_stay != tail_stay);
+  assign log_after = head_after != tail_r;
+  assign offer_stay_word = log_stay ? log_stay_word : stream_word;
+  assign offer_take_word = !deliver_log ? next_word : log_after ? log_after_word : stream_word;
 
   // Sender update
   always_comb begin
@@ -529,17 +555,19 @@ module pml_xdom_end
   end
 
   // Consumer update
+  // Nothing is delivered in a rollback or cut cycle, so the log pointers
+  // without a delivery are worked out first and serve the log read.
   always_comb begin
     recv_next_nxt  = recv_next_r + SEQ_W'(deliver_stream);
     recv_epoch_nxt = recv_epoch_r;
     old_left_nxt   = old_left_r - PTR_W'(pop & head_old);
     void_nxt       = void_r;
     if (pop) void_nxt[head_slot] = 1'b0;
-    head_nxt = head_r + LOG_PTR_W'(deliver & i_up);
-    tail_nxt = tail_r + LOG_PTR_W'(deliver_stream);
+    head_stay = head_r;
+    tail_stay = tail_r;
 
     if (i_rollback_valid) begin
-      head_nxt = head_r - LOG_PTR_W'(rewind_deliveries);
+      head_stay = head_r - LOG_PTR_W'(rewind_deliveries);
     end
 
     if (apply) begin
@@ -548,10 +576,13 @@ module pml_xdom_end
       void_nxt       = void_r | void_mark;
       if (behind_any) begin
         recv_next_nxt = cut_next;
-        tail_nxt = tail_r - LOG_PTR_W'(behind);
-        if (void_any) head_nxt = tail_nxt;
+        tail_stay = tail_r - LOG_PTR_W'(behind);
+        if (void_any) head_stay = tail_stay;
       end
     end
+
+    head_nxt = head_stay + LOG_PTR_W'(deliver & i_up);
+    tail_nxt = tail_stay + LOG_PTR_W'(deliver_stream);
   end
 
   // Count the transfers owed while the link is down
@@ -582,7 +613,7 @@ module pml_xdom_end
     if (!i_rst_n) begin
       fault_r <= 1'b0;
     end else begin
-      fault_r <= i_up & (stop | ((deliver_log | head_visible) & offer_bad));
+      fault_r <= i_up & (stop | ((deliver_log | head_visible) & offer_word_bad));
     end
   end
 

@@ -58,6 +58,7 @@ module pml_xdom_hub
 
     // Response stream and cuts
     input  logic [RSP_ENTRY_W-1:0] i_rsp_entry,
+    input  logic [RSP_ENTRY_W-1:0] i_rsp_entry_next,
     input  logic [      PTR_W-1:0] i_rsp_rd_ptr,
     input  logic [      PTR_W-1:0] i_rsp_wr_ptr,
     output logic                   o_rsp_pop,
@@ -115,14 +116,13 @@ module pml_xdom_hub
   );
 
   pml_xdom_end #(
-      .WINDOW          (WINDOW),
-      .SEND_W          (COP_REQ_W),
-      .RECV_W          (COP_RSP_W),
-      .FIFO_DEPTH      (FIFO_DEPTH),
-      .GUARD           (GUARD),
-      .OWE_DELIVERIES  (1'b1),
-      .HOLD_BAD_PAYLOAD(1'b0),
-      .LOST_DATA       ('1)
+      .WINDOW        (WINDOW),
+      .SEND_W        (COP_REQ_W),
+      .RECV_W        (COP_RSP_W),
+      .FIFO_DEPTH    (FIFO_DEPTH),
+      .GUARD         (GUARD),
+      .OWE_DELIVERIES(1'b1),
+      .LOST_DATA     ('1)
   ) u_end (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -142,6 +142,7 @@ module pml_xdom_hub
       .i_cut_ready         (i_req_cut_space),
       .o_cut_data          (o_req_cut),
       .i_peer_data         (i_rsp_entry),
+      .i_peer_next_data    (i_rsp_entry_next),
       .i_peer_ptr          (i_rsp_rd_ptr),
       .i_peer_wr_ptr       (i_rsp_wr_ptr),
       .o_peer_pop          (o_rsp_pop),

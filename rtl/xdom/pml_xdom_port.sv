@@ -40,6 +40,7 @@ module pml_xdom_port
 
     // Request stream and cuts
     input  logic [REQ_ENTRY_W-1:0] i_req_entry,
+    input  logic [REQ_ENTRY_W-1:0] i_req_entry_next,
     input  logic [      PTR_W-1:0] i_req_rd_ptr,
     input  logic [      PTR_W-1:0] i_req_wr_ptr,
     output logic                   o_req_pop,
@@ -144,6 +145,7 @@ module pml_xdom_port
       .i_cut_ready         (i_rsp_cut_space),
       .o_cut_data          (o_rsp_cut),
       .i_peer_data         (i_req_entry),
+      .i_peer_next_data    (i_req_entry_next),
       .i_peer_ptr          (i_req_rd_ptr),
       .i_peer_wr_ptr       (i_req_wr_ptr),
       .o_peer_pop          (o_req_pop),
