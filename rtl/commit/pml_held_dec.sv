@@ -18,7 +18,9 @@ module pml_held_dec
   localparam int FIELD_CHECK_W = ecc_check_w(FIELDS_W);
   localparam int FIELD_CHECK_LSB = WIDTH + LANES * TCM_CHECK_W;
 
-  logic field_single;
+  logic [WIDTH-1:0] corrected;
+  logic [WIDTH-1:0] correction;
+  logic             field_single;
 
   // Correct the data lanes
   if (LANES > 0) begin : g_lanes
@@ -27,7 +29,7 @@ module pml_held_dec
     ) u_lanes (
         .i_data         (i_word[LANE_DATA_W-1:0]),
         .i_check        (i_word[FIELD_CHECK_LSB-1:WIDTH]),
-        .o_data         (o_data[LANE_DATA_W-1:0]),
+        .o_data         (corrected[LANE_DATA_W-1:0]),
         .o_uncorrectable(o_lane_bad)
     );
   end else begin : g_no_lanes
@@ -40,10 +42,15 @@ module pml_held_dec
   ) u_field (
       .i_data  (i_word[WIDTH-1:LANE_DATA_W]),
       .i_check (i_word[FIELD_CHECK_LSB+:FIELD_CHECK_W]),
-      .o_data  (o_data[WIDTH-1:LANE_DATA_W]),
+      .o_data  (corrected[WIDTH-1:LANE_DATA_W]),
       .o_single(field_single),
       .o_double(o_field_bad)
   );
+
+  // Apply the correction as one term over the whole entry
+  // Fault-injection tests force this net, so it must stay a separate term.
+  assign correction = corrected ^ i_word[WIDTH-1:0];
+  assign o_data = i_word[WIDTH-1:0] ^ correction;
 
   // A corrected single error needs no report
   logic unused_single;

@@ -19,6 +19,7 @@ module pml_ecc_dec
   logic [HAMMING_W-1:0] syndrome;
   logic                 parity;
   logic [    WIDTH-1:0] data_flip;
+  logic [    WIDTH-1:0] correction;
   logic [HAMMING_W-1:0] check_flip;
   logic                 known;
 
@@ -55,7 +56,8 @@ module pml_ecc_dec
   assign known    = (syndrome == '0) | (|data_flip) | (|check_flip);
   assign o_single = parity & known;
   assign o_double = (parity | (|syndrome)) & ~o_single;
-  assign o_data   = i_data ^ data_flip;
+  assign correction = data_flip;
+  assign o_data   = i_data ^ correction;
 
   // Assertions
 `ifndef SYNTHESIS
