@@ -13,6 +13,7 @@ chan/pml_chan.sv
 lockstep/pml_bundle.sv
 lockstep/pml_cmp_tree.sv
 lockstep/pml_lockstep.sv
+lockstep/pml_chk_present.sv
 coord/pml_coord.sv
 commit/pml_secded_correct.sv
 commit/pml_held_enc.sv

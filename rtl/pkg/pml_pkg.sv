@@ -86,12 +86,6 @@ package pml_pkg;
     return read_ports * REG_ADDR_W + CSR_ADDR_W;
   endfunction
 
-  // Primary inputs that the skew line repeats to the checker
-  function automatic int skew_w(input int data_w, input int ports);
-    return 1 + 3 + (1 + AXI_ID_W + AXI_RESP_W) + (1 + AXI_ID_W + data_w + AXI_RESP_W + 1)
-        + (TCM_DATA_W + 1) + (1 + IRQ_ID_W) + ports * (2 + COP_RSP_W);
-  endfunction
-
   // Error management widths
   localparam int RETRY_W = 4;
   localparam int TIMEOUT_W = 16;
@@ -236,5 +230,27 @@ package pml_pkg;
 
   // Coprocessor response payload with its check bits
   localparam int COP_RSP_CODE_W = COP_RSP_W + ecc_check_w(COP_RSP_W);
+
+  // Stored replay entries: 64-bit lanes, then the other fields, then check bits
+  localparam int R_FIELDS_W = AXI_ID_W + AXI_RESP_W + 1;
+  localparam int B_FIELDS_W = AXI_ID_W + AXI_RESP_W;
+
+  function automatic int held_word_w(input int lanes, input int fields_w);
+    return lanes * TCM_CODE_W + fields_w + ecc_check_w(fields_w);
+  endfunction
+
+  function automatic int r_word_w(input int data_w);
+    return held_word_w(data_w / TCM_DATA_W, R_FIELDS_W);
+  endfunction
+
+  localparam int B_WORD_W = held_word_w(0, B_FIELDS_W);
+  localparam int IRQ_WORD_W = held_word_w(0, IRQ_ID_W);
+
+  // Primary inputs that the skew line repeats to the checker
+  // Presented entries travel as stored codewords, which the checker decodes.
+  function automatic int skew_w(input int data_w, input int ports);
+    return 1 + 3 + (1 + B_WORD_W) + (1 + r_word_w(data_w)) + (TCM_DATA_W + 1) + (1 + IRQ_WORD_W) +
+        ports * (2 + COP_RSP_CODE_W);
+  endfunction
 
 endpackage

@@ -3,11 +3,12 @@
 module pml_replay
   import pml_pkg::*;
 #(
-    parameter int WINDOW     = 8,
-    parameter int AXI_DATA_W = 128,
-    parameter int R_DEPTH    = 16,
-    parameter int B_DEPTH    = 8,
-    parameter int IRQ_DEPTH  = 4
+    parameter  int WINDOW     = 8,
+    parameter  int AXI_DATA_W = 128,
+    parameter  int R_DEPTH    = 16,
+    parameter  int B_DEPTH    = 8,
+    parameter  int IRQ_DEPTH  = 4,
+    localparam int R_WORD_W   = r_word_w(AXI_DATA_W)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,12 +40,15 @@ module pml_replay
     output logic [AXI_DATA_W-1:0] o_axi_rdata,
     output logic [AXI_RESP_W-1:0] o_axi_rresp,
     output logic                  o_axi_rlast,
+    output logic [  R_WORD_W-1:0] o_axi_r_word,
     output logic                  o_axi_bvalid,
     input  logic                  i_axi_bready,
     output logic [  AXI_ID_W-1:0] o_axi_bid,
     output logic [AXI_RESP_W-1:0] o_axi_bresp,
+    output logic [  B_WORD_W-1:0] o_axi_b_word,
     output logic                  o_irq_valid,
     output logic [  IRQ_ID_W-1:0] o_irq_id,
+    output logic [IRQ_WORD_W-1:0] o_irq_word,
     input  logic                  i_irq_ack,
     output logic                  o_uncorrectable
 );
@@ -63,18 +67,13 @@ module pml_replay
     logic [AXI_RESP_W-1:0] resp;
   } b_entry_t;
 
-  localparam int R_FIELDS_W = $bits(r_entry_t) - AXI_DATA_W;
-  localparam int B_W = $bits(b_entry_t);
-
   r_entry_t r_in;
   r_entry_t r_out;
   b_entry_t b_in;
   b_entry_t b_out;
-  logic     r_uncorrectable;
+  logic     r_bad;
   logic     b_bad;
-  logic     b_fault;
   logic     irq_bad;
-  logic     irq_fault;
   logic     uncorrectable_r;
 
   // R log
@@ -103,7 +102,8 @@ module pml_replay
       .o_out_valid        (o_axi_rvalid),
       .i_out_ready        (i_axi_rready),
       .o_out_data         (r_out),
-      .o_out_bad          (r_uncorrectable)
+      .o_out_word         (o_axi_r_word),
+      .o_out_bad          (r_bad)
   );
 
   assign o_axi_rid = r_out.id;
@@ -117,7 +117,7 @@ module pml_replay
   pml_replay_log #(
       .WINDOW  (WINDOW),
       .LANES   (0),
-      .FIELDS_W(B_W),
+      .FIELDS_W(B_FIELDS_W),
       .DEPTH   (B_DEPTH)
   ) u_b (
       .i_clk              (i_clk),
@@ -132,6 +132,7 @@ module pml_replay
       .o_out_valid        (o_axi_bvalid),
       .i_out_ready        (i_axi_bready),
       .o_out_data         (b_out),
+      .o_out_word         (o_axi_b_word),
       .o_out_bad          (b_bad)
   );
 
@@ -157,19 +158,16 @@ module pml_replay
       .o_out_valid        (o_irq_valid),
       .i_out_ready        (i_irq_ack),
       .o_out_data         (o_irq_id),
+      .o_out_word         (o_irq_word),
       .o_out_bad          (irq_bad)
   );
 
-  // Report each delivery of an uncorrectable entry
-  assign b_fault   = o_axi_bvalid & i_axi_bready & ~i_rollback_valid & ~i_hold & b_bad;
-  assign irq_fault = o_irq_valid & i_irq_ack & ~i_rollback_valid & ~i_hold & irq_bad;
-
+  // Report every cycle in which a log holds back an uncorrectable entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       uncorrectable_r <= 1'b0;
     end else begin
-      uncorrectable_r <= o_axi_rvalid & i_axi_rready & ~i_rollback_valid & ~i_hold &
-          r_uncorrectable | b_fault | irq_fault;
+      uncorrectable_r <= r_bad | b_bad | irq_bad;
     end
   end
 
@@ -177,6 +175,10 @@ module pml_replay
 
   // Assertions
 `ifndef SYNTHESIS
+  if ($bits(r_entry_t) != AXI_DATA_W + R_FIELDS_W) begin : g_r_fields_check
+    $error("R entry fields are %0d bits, not %0d", $bits(r_entry_t) - AXI_DATA_W, R_FIELDS_W);
+  end
+
   logic checks_on;
 
   pml_checks_on u_checks_on (

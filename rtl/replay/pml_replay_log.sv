@@ -8,6 +8,7 @@ module pml_replay_log
     parameter  int FIELDS_W  = 64,
     parameter  int DEPTH    = 16,
     localparam int WIDTH    = LANES * TCM_DATA_W + FIELDS_W,
+    localparam int STORE_W  = held_word_w(LANES, FIELDS_W),
     localparam int PTR_W    = $clog2(DEPTH),
     localparam int COUNT_W  = PTR_W + 1,
     localparam int REWIND_W = $clog2(WINDOW + 1)
@@ -24,10 +25,11 @@ module pml_replay_log
     output logic             o_in_ready,
     input  logic [WIDTH-1:0] i_in_data,
 
-    output logic             o_out_valid,
-    input  logic             i_out_ready,
-    output logic [WIDTH-1:0] o_out_data,
-    output logic             o_out_bad
+    output logic               o_out_valid,
+    input  logic               i_out_ready,
+    output logic [  WIDTH-1:0] o_out_data,
+    output logic [STORE_W-1:0] o_out_word,
+    output logic               o_out_bad
 );
 
   // Pointers carry a wrap bit
@@ -47,17 +49,17 @@ module pml_replay_log
   logic [    WINDOW:1] rewind_bits;
   logic [REWIND_W-1:0] rewind_count;
   logic                full_gate;
+  logic                pending;
   logic                accept;
   logic                deliver;
   logic                free;
 
   // Stored entries with their check bits
-  localparam int STORE_W = LANES * TCM_CODE_W + FIELDS_W + ecc_check_w(FIELDS_W);
-
-  logic [STORE_W-1:0] word_in;
-  logic [STORE_W-1:0] word_out;
-  logic               out_lane_bad;
-  logic               out_field_bad;
+  logic [ STORE_W-1:0] word_in;
+  logic [ STORE_W-1:0] word_out;
+  logic                out_lane_bad;
+  logic                out_field_bad;
+  logic                out_uncorrectable;
 
   // Decode the discarded cycles of a broadcast
   for (genvar age = 1; age <= WINDOW; age++) begin : g_discard
@@ -79,8 +81,10 @@ module pml_replay_log
   // Arrivals are dropped in the safe state
   assign accept = i_in_valid & ready_r & ~i_safe_state;
 
-  // Present the entry at the delivery pointer
-  assign o_out_valid = (deliver_ptr_r != wr_ptr_r) & ~i_safe_state;
+  // Present the entry at the delivery pointer unless it is uncorrectable
+  assign pending = (deliver_ptr_r != wr_ptr_r) & ~i_safe_state;
+  assign o_out_valid = pending & ~out_uncorrectable;
+  assign o_out_bad = pending & out_uncorrectable;
   assign deliver = o_out_valid & i_out_ready & ~i_rollback_valid & ~i_hold;
 
   // Free the delivery leaving the window unless this broadcast rewinds it
@@ -149,7 +153,8 @@ module pml_replay_log
       .o_field_bad(out_field_bad)
   );
 
-  assign o_out_bad  = out_lane_bad | out_field_bad;
+  assign out_uncorrectable = out_lane_bad | out_field_bad;
+  assign o_out_word = word_out;
 
   assign o_in_ready = ready_r;
 
@@ -205,13 +210,35 @@ module pml_replay_log
   ))
   else $error("arrival ready low with room in the log");
 
+  // Check the presented value with a decoder of its own
+  // Fault-injection tests force the correction term of u_dec, which must
+  // reach the core without tripping this check.
+  logic [WIDTH-1:0] check_data;
+  logic             check_lane_bad;
+  logic             check_field_bad;
+
+  pml_held_dec #(
+      .LANES   (LANES),
+      .FIELDS_W(FIELDS_W)
+  ) u_check_dec (
+      .i_word     (word_out),
+      .o_data     (check_data),
+      .o_lane_bad (check_lane_bad),
+      .o_field_bad(check_field_bad)
+  );
+
   a_presentation_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_out_valid && !i_out_ready && !i_rollback_valid && !i_safe_state
-    |=> i_safe_state || (o_out_valid && ($stable(
-      o_out_data
-  ) || o_out_bad)))
+    |=> i_safe_state || o_out_bad || (o_out_valid && $stable(
+      check_data
+  )))
   else $error("presentation dropped or changed before its handshake");
+
+  a_uncorrectable_hidden :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_out_valid |-> !check_lane_bad && !check_field_bad)
+  else $error("uncorrectable entry presented");
 
   a_hold_no_delivery :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_hold |-> !deliver)

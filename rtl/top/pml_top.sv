@@ -254,6 +254,7 @@ module pml_top
 );
 
   localparam int SKEW_W = skew_w(AXI_DATA_W, COP_PORTS);
+  localparam int R_WORD_W = r_word_w(AXI_DATA_W);
   localparam int RFW_W = rf_write_group_w(ISSUE, XLEN);
   localparam int CSRW_W = csr_write_group_w(XLEN);
   localparam int AXI_W = axi_group_w(AXI_DATA_W);
@@ -353,6 +354,9 @@ module pml_top
   logic      [       AXI_RESP_W-1:0]                    replay_rresp;
   logic                                                 replay_rlast;
   logic      [         IRQ_ID_W-1:0]                    replay_irq_id;
+  logic      [         R_WORD_W-1:0]                    replay_r_word;
+  logic      [         B_WORD_W-1:0]                    replay_b_word;
+  logic      [       IRQ_WORD_W-1:0]                    replay_irq_word;
   logic      [       TCM_DATA_W-1:0]                    tcm_pri_data;
   logic                                                 tcm_pri_poison;
 
@@ -428,14 +432,16 @@ module pml_top
   assign o_pri_irq_id = replay_irq_id;
 
   // Coprocessor presentations to the primary
-  logic [COP_PORTS-1:0]                link_valid;
-  logic [COP_PORTS-1:0][    AGE_W-1:0] link_age;
-  logic [COP_PORTS-1:0]                link_req_ready;
-  logic [COP_PORTS-1:0]                link_rsp_valid;
-  logic [COP_PORTS-1:0][COP_RSP_W-1:0] link_rsp_data;
-  logic [COP_PORTS-1:0]                link_up_unused;
-  logic [COP_PORTS-1:0]                link_data_fault;
-  logic [COP_PORTS-1:0]                link_cut_wait;
+  logic [COP_PORTS-1:0]                     link_valid;
+  logic [COP_PORTS-1:0][         AGE_W-1:0] link_age;
+  logic [COP_PORTS-1:0]                     link_req_ready;
+  logic [COP_PORTS-1:0]                     link_rsp_valid;
+  logic [COP_PORTS-1:0][     COP_RSP_W-1:0] link_rsp_data;
+  logic [COP_PORTS-1:0][COP_RSP_CODE_W-1:0] link_rsp_word;
+  logic [COP_PORTS-1:0][COP_RSP_CODE_W-1:0] pri_cop_rsp_word;
+  logic [COP_PORTS-1:0]                     link_up_unused;
+  logic [COP_PORTS-1:0]                     link_data_fault;
+  logic [COP_PORTS-1:0]                     link_cut_wait;
 
   assign o_pri_cop_req_ready = link_req_ready & {COP_PORTS{pri_present}};
   assign o_pri_cop_rsp_valid = link_rsp_valid & {COP_PORTS{pri_present}};
@@ -446,6 +452,7 @@ module pml_top
   // stable within the core cycle, as the skew line expects.
   for (genvar port = 0; port < COP_PORTS; port++) begin : g_rsp_data
     assign o_pri_cop_rsp_data[port] = link_rsp_valid[port] ? link_rsp_data[port] : '0;
+    assign pri_cop_rsp_word[port]   = link_rsp_valid[port] ? link_rsp_word[port] : '0;
   end
 
   // Clear the checker's presentations in reset
@@ -454,27 +461,30 @@ module pml_top
   assign chk_inputs_live = chk_inputs & {SKEW_W{late_rst_n}};
 
   // Pack the primary's inputs for the checker
+  // Presented entries go as stored codewords, so that an upset in or after
+  // the primary's decoder reaches one channel only.
   assign pri_inputs = {
     o_pri_csr_wr_ready,
     o_pri_axi_awready,
     o_pri_axi_wready,
     o_pri_axi_arready,
     o_pri_axi_bvalid,
-    o_pri_axi_bid,
-    o_pri_axi_bresp,
+    replay_b_word,
     o_pri_axi_rvalid,
-    o_pri_axi_rid,
-    o_pri_axi_rdata,
-    o_pri_axi_rresp,
-    o_pri_axi_rlast,
+    replay_r_word,
     o_pri_tcm_data,
     o_pri_tcm_poison,
     o_pri_irq_valid,
-    o_pri_irq_id,
+    replay_irq_word,
     o_pri_cop_req_ready,
     o_pri_cop_rsp_valid,
-    o_pri_cop_rsp_data
+    pri_cop_rsp_word
   };
+
+  logic [  R_WORD_W-1:0]                     chk_r_word;
+  logic [  B_WORD_W-1:0]                     chk_b_word;
+  logic [IRQ_WORD_W-1:0]                     chk_irq_word;
+  logic [ COP_PORTS-1:0][COP_RSP_CODE_W-1:0] chk_cop_rsp_word;
 
   assign {
     o_chk_csr_wr_ready,
@@ -482,21 +492,36 @@ module pml_top
     o_chk_axi_wready,
     o_chk_axi_arready,
     o_chk_axi_bvalid,
-    o_chk_axi_bid,
-    o_chk_axi_bresp,
+    chk_b_word,
     o_chk_axi_rvalid,
-    o_chk_axi_rid,
-    o_chk_axi_rdata,
-    o_chk_axi_rresp,
-    o_chk_axi_rlast,
+    chk_r_word,
     o_chk_tcm_data,
     o_chk_tcm_poison,
     o_chk_irq_valid,
-    o_chk_irq_id,
+    chk_irq_word,
     o_chk_cop_req_ready,
     o_chk_cop_rsp_valid,
-    o_chk_cop_rsp_data
+    chk_cop_rsp_word
   } = chk_inputs_live;
+
+  // Decode the checker's own copies
+  pml_chk_present #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .COP_PORTS (COP_PORTS)
+  ) u_chk_present (
+      .i_r_word      (chk_r_word),
+      .i_b_word      (chk_b_word),
+      .i_irq_word    (chk_irq_word),
+      .i_cop_rsp_word(chk_cop_rsp_word),
+      .o_axi_rid     (o_chk_axi_rid),
+      .o_axi_rdata   (o_chk_axi_rdata),
+      .o_axi_rresp   (o_chk_axi_rresp),
+      .o_axi_rlast   (o_chk_axi_rlast),
+      .o_axi_bid     (o_chk_axi_bid),
+      .o_axi_bresp   (o_chk_axi_bresp),
+      .o_irq_id      (o_chk_irq_id),
+      .o_cop_rsp_data(o_chk_cop_rsp_data)
+  );
 
   // Rollback commands and stalls
   // A decision registered in the cycle before reset still reaches the
@@ -908,12 +933,15 @@ module pml_top
       .o_axi_rdata        (replay_rdata),
       .o_axi_rresp        (replay_rresp),
       .o_axi_rlast        (replay_rlast),
+      .o_axi_r_word       (replay_r_word),
       .o_axi_bvalid       (replay_bvalid),
       .i_axi_bready       (i_pri_axi_bready),
       .o_axi_bid          (replay_bid),
       .o_axi_bresp        (replay_bresp),
+      .o_axi_b_word       (replay_b_word),
       .o_irq_valid        (replay_irq_valid),
       .o_irq_id           (replay_irq_id),
+      .o_irq_word         (replay_irq_word),
       .i_irq_ack          (i_pri_irq_ack),
       .o_uncorrectable    (replay_uncorrectable)
   );
@@ -936,6 +964,7 @@ module pml_top
         .o_rsp_valid            (link_rsp_valid[port]),
         .i_rsp_ready            (i_pri_cop_rsp_ready[port]),
         .o_rsp_data             (link_rsp_data[port]),
+        .o_rsp_word             (link_rsp_word[port]),
         .o_report_valid         (link_valid[port]),
         .o_report_age           (link_age[port]),
         .o_link_up              (link_up_unused[port]),

@@ -1,0 +1,124 @@
+// Checker presentation decoders
+
+module pml_chk_present
+  import pml_pkg::*;
+#(
+    parameter  int AXI_DATA_W = 128,
+    parameter  int COP_PORTS  = 2,
+    localparam int R_WORD_W   = r_word_w(AXI_DATA_W)
+) (
+    // Codewords from the end of the skew line
+    input logic [  R_WORD_W-1:0]                     i_r_word,
+    input logic [  B_WORD_W-1:0]                     i_b_word,
+    input logic [IRQ_WORD_W-1:0]                     i_irq_word,
+    input logic [ COP_PORTS-1:0][COP_RSP_CODE_W-1:0] i_cop_rsp_word,
+
+    // Checker presentations
+    output logic [  AXI_ID_W-1:0]                o_axi_rid,
+    output logic [AXI_DATA_W-1:0]                o_axi_rdata,
+    output logic [AXI_RESP_W-1:0]                o_axi_rresp,
+    output logic                                 o_axi_rlast,
+    output logic [  AXI_ID_W-1:0]                o_axi_bid,
+    output logic [AXI_RESP_W-1:0]                o_axi_bresp,
+    output logic [  IRQ_ID_W-1:0]                o_irq_id,
+    output logic [ COP_PORTS-1:0][COP_RSP_W-1:0] o_cop_rsp_data
+);
+
+  localparam int LANES = AXI_DATA_W / TCM_DATA_W;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_RESP_W-1:0] resp;
+    logic                  last;
+    logic [AXI_DATA_W-1:0] data;
+  } r_entry_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_RESP_W-1:0] resp;
+  } b_entry_t;
+
+  r_entry_t r_out;
+  b_entry_t b_out;
+
+  // An uncorrectable word is presented as read
+  // Only the skew line can corrupt a word that the primary's log passed as
+  // good, and the comparator then sees the channels differ.
+  logic     r_lane_bad;
+  logic     r_field_bad;
+  logic     b_lane_bad;
+  logic     b_field_bad;
+  logic     irq_lane_bad;
+  logic     irq_field_bad;
+
+  // R
+  pml_held_dec #(
+      .LANES   (LANES),
+      .FIELDS_W(R_FIELDS_W)
+  ) u_r_dec (
+      .i_word     (i_r_word),
+      .o_data     (r_out),
+      .o_lane_bad (r_lane_bad),
+      .o_field_bad(r_field_bad)
+  );
+
+  assign o_axi_rid   = r_out.id;
+  assign o_axi_rdata = r_out.data;
+  assign o_axi_rresp = r_out.resp;
+  assign o_axi_rlast = r_out.last;
+
+  // B
+  pml_held_dec #(
+      .LANES   (0),
+      .FIELDS_W(B_FIELDS_W)
+  ) u_b_dec (
+      .i_word     (i_b_word),
+      .o_data     (b_out),
+      .o_lane_bad (b_lane_bad),
+      .o_field_bad(b_field_bad)
+  );
+
+  assign o_axi_bid   = b_out.id;
+  assign o_axi_bresp = b_out.resp;
+
+  // Interrupt
+  pml_held_dec #(
+      .LANES   (0),
+      .FIELDS_W(IRQ_ID_W)
+  ) u_irq_dec (
+      .i_word     (i_irq_word),
+      .o_data     (o_irq_id),
+      .o_lane_bad (irq_lane_bad),
+      .o_field_bad(irq_field_bad)
+  );
+
+  // Coprocessor responses
+  for (genvar port = 0; port < COP_PORTS; port++) begin : g_cop
+    logic single;
+    logic double;
+
+    pml_ecc_dec #(
+        .WIDTH(COP_RSP_W)
+    ) u_dec (
+        .i_data  (i_cop_rsp_word[port][COP_RSP_W-1:0]),
+        .i_check (i_cop_rsp_word[port][COP_RSP_CODE_W-1:COP_RSP_W]),
+        .o_data  (o_cop_rsp_data[port]),
+        .o_single(single),
+        .o_double(double)
+    );
+
+    logic unused_flags;
+    assign unused_flags = single ^ double;
+  end
+
+  logic unused_bad;
+  assign unused_bad = ^{r_lane_bad, r_field_bad, b_lane_bad, b_field_bad, irq_lane_bad, irq_field_bad};
+
+  // Assertions
+`ifndef SYNTHESIS
+  if ($bits(r_entry_t) != AXI_DATA_W + R_FIELDS_W) begin : g_r_fields_check
+    $error("R entry fields are %0d bits, not %0d", $bits(r_entry_t) - AXI_DATA_W, R_FIELDS_W);
+  end
+`endif
+
+endmodule
