@@ -8,7 +8,9 @@ class LogModel:
     is neither a broadcast nor held. A rollback of C in cycle k presents again
     the deliveries of cycles k - C .. k - 1, in order, before anything newer.
     A delivery frees its entry when it is N cycles old, unless the broadcast
-    of that cycle discards it.
+    of that cycle discards it. An uncorrectable entry is never presented, and
+    it is found in every cycle in which it is the entry the log would present,
+    outside the safe state.
     """
 
     def __init__(self, name, window, depth):
@@ -27,12 +29,19 @@ class LogModel:
         self.consumed = []
         self.redeliveries = 0
         self.full_cycles = 0
+        self.bad = set()
 
     def held(self):
         return len(self.arrivals) - self.freed
 
+    def pending(self, safe):
+        return not safe and self.next < len(self.arrivals)
+
+    def found(self, safe):
+        return self.pending(safe) and self.next in self.bad
+
     def expect(self, safe):
-        if safe or self.next >= len(self.arrivals):
+        if not self.pending(safe) or self.next in self.bad:
             return None
         return self.arrivals[self.next]
 

@@ -60,9 +60,12 @@ class ReplayBench:
         self.forced = {}
         self.cycle = 0
         self.release = False
-        self.double = {name: set() for name in STREAMS}
+        self.layouts = {"r": r_layout(self.data_w), "b": B, "irq": IRQ}
+        self.flips = {name: {} for name in STREAMS}
         self.uncorrectable_next = False
         self.uncorrectable_seen = 0
+        self.words_checked = 0
+        self.found_during = {"hold": 0, "rollback": 0}
         dut._log.info("window %d, data width %d, depths %s", self.window, self.data_w, depths)
 
     def drive_idle(self):
@@ -96,7 +99,7 @@ class ReplayBench:
         self.release = True
         for model in self.models.values():
             model.reset()
-        self.double = {name: set() for name in STREAMS}
+        self.flips = {name: {} for name in STREAMS}
         self.uncorrectable_next = False
 
     def drive_incoming(self, offers):
@@ -123,6 +126,31 @@ class ReplayBench:
         if int(dut.o_irq_valid.value):
             seen["irq"] = int(dut.o_irq_id.value)
         return seen
+
+    def stored_word(self, name, index):
+        """Codeword of an arrival as the specification stores it, with deposited flips."""
+        payload = self.models[name].arrivals[index]
+        if name == "r":
+            values = dict(zip(("id", "data", "resp", "last"), payload))
+        elif name == "b":
+            values = dict(zip(("id", "resp"), payload))
+        else:
+            values = {"id": payload}
+        return self.layouts[name].pack(values) ^ self.flips[name].get(index, 0)
+
+    def check_words(self, cycle):
+        """The raw codeword of the entry each log would present, check bits included."""
+        ports = {"r": self.dut.o_axi_r_word, "b": self.dut.o_axi_b_word,
+                 "irq": self.dut.o_irq_word}
+        for name in STREAMS:
+            model = self.models[name]
+            if not model.pending(self.safe):
+                continue
+            word = int(ports[name].value)
+            expected = self.stored_word(name, model.next)
+            assert word == expected, (f"cycle {cycle}: {name} word {word:#x}, "
+                                      f"expected {expected:#x}")
+            self.words_checked += 1
 
     async def step(self, core_ready=None):
         dut = self.dut
@@ -160,9 +188,15 @@ class ReplayBench:
         flagged = int(dut.o_uncorrectable.value)
         assert flagged == int(self.uncorrectable_next), f"cycle {cycle}: o_uncorrectable {flagged}"
         self.uncorrectable_seen += flagged
-        self.uncorrectable_next = any(
-            seen[name] is not None and core_ready[name] and not rollback and not hold
-            and self.models[name].next in self.double[name] for name in STREAMS)
+        for name in STREAMS:
+            finding = int(getattr(dut, f"u_{name}").o_out_bad.value)
+            expected = int(self.models[name].found(self.safe))
+            assert finding == expected, f"cycle {cycle}: {name} finding {finding}, model {expected}"
+        self.uncorrectable_next = any(model.found(self.safe) for model in self.models.values())
+        if self.uncorrectable_next:
+            self.found_during["hold"] += int(hold)
+            self.found_during["rollback"] += int(rollback)
+        self.check_words(cycle)
         delivered = {}
         for name in STREAMS:
             model = self.models[name]
@@ -351,6 +385,16 @@ async def test_reset_in_flight(dut):
     bench.check_exactly_once()
 
 
+def uncorrectable(layout, mask):
+    """Whether deposited flips leave a codeword of the entry uncorrectable."""
+    result = False
+    for codeword in list(range(layout.lanes)) + ["fields"]:
+        count = sum((mask >> bit) & 1 for bit in layout.bits_of_codeword(codeword))
+        assert count <= 2, "the model classifies at most two flips in a codeword"
+        result |= count == 2
+    return result
+
+
 class HeldLog:
     """Stored entries of one replay log, written from outside the design."""
 
@@ -361,43 +405,38 @@ class HeldLog:
         self.ram = log.u_ram.mem_r
         self.pointer = log.deliver_ptr_r
         self.model = bench.models[name]
-        self.layout = {"r": r_layout(bench.data_w), "b": B, "irq": IRQ}[name]
-
-    def values(self, payload):
-        if self.name == "r":
-            return dict(zip(("id", "data", "resp", "last"), payload))
-        if self.name == "b":
-            return dict(zip(("id", "resp"), payload))
-        return {"id": payload}
-
-    def payload(self, values):
-        if self.name == "r":
-            return (values["id"], values["data"], values["resp"], values["last"])
-        if self.name == "b":
-            return (values["id"], values["resp"])
-        return values["id"]
+        self.layout = bench.layouts[name]
 
     def held(self):
         """Arrivals not yet delivered, from the presented one on."""
         return len(self.model.arrivals) - self.model.next
 
-    def flip(self, offset, mask, check=True):
-        """Deposit flips into an undelivered entry; two flips leave it as read."""
+    def flip(self, offset, mask):
+        """Deposit flips into an undelivered entry, between two clock edges."""
+        pointer = int(self.pointer.value)
+        assert pointer == self.model.next % (2 * self.model.depth), "log moved since the model"
         index = self.model.next + offset
-        row = (int(self.pointer.value) + offset) % self.model.depth
+        row = (pointer + offset) % self.model.depth
         stored = int(self.ram[row].value)
-        expected = self.layout.pack(self.values(self.model.arrivals[index]))
-        assert not check or stored == expected, (f"{self.name} entry {index}: stored "
-                                                 f"{stored:#x}, expected {expected:#x}")
+        expected = self.bench.stored_word(self.name, index)
+        assert stored == expected, (f"{self.name} entry {index}: stored {stored:#x}, "
+                                    f"expected {expected:#x}")
         self.ram[row].value = stored ^ mask
-        if bin(mask).count("1") > 1:
-            self.model.arrivals[index] = self.payload(self.layout.unpack(stored ^ mask))
-            self.bench.double[self.name].add(index)
+        flips = self.bench.flips[self.name].get(index, 0) ^ mask
+        self.bench.flips[self.name][index] = flips
+        if uncorrectable(self.layout, flips):
+            self.model.bad.add(index)
+
+        # A flip into the entry that the log would present is found in this cycle
+        if offset == 0 and self.model.found(self.bench.safe):
+            self.bench.uncorrectable_next = True
 
 
 async def fill_logs(bench):
     """Fill every log while the core takes nothing."""
     closed = {name: False for name in STREAMS}
+    bench.rollback_rate = 0.0
+    bench.hold_rate = 0.0
     for source in bench.sources.values():
         source.rate = 1.0
         source.limit = None
@@ -425,8 +464,10 @@ async def test_upset_correction(dut):
                       classes)
 
     # One more single flip in another codeword of an R beat
+    # Let the first deposit into that entry land before reading it back.
+    await Timer(1, unit="ps")
     log = HeldLog(bench, "r")
-    log.flip(1, log.layout.one_flip(rng, "check"), check=False)
+    log.flip(1, log.layout.one_flip(rng, "check"))
     dut._log.info("r: entry 1 holds single flips in two codewords")
 
     # Deliver everything, rewinding over some deliveries once
@@ -442,40 +483,77 @@ async def test_upset_correction(dut):
 
 @cocotb.test()
 async def test_upset_double(dut):
-    """Two flips in each field class of a held R, B and interrupt entry: reported per delivery."""
+    """Two flips in each field class of an R, B and interrupt entry: never presented, found."""
     bench = ReplayBench(dut, 181)
     await bench.start()
     rng = bench.rng
-    rounds = max(len(HeldLog(bench, name).layout.classes()) for name in STREAMS)
+    rounds = max(len(layout.classes()) for layout in bench.layouts.values())
     for round_index in range(rounds):
         await fill_logs(bench)
         kinds = {}
-        target = {name: bench.models[name].next + 4 for name in STREAMS}
+        bad = {}
         for offset, name in enumerate(STREAMS, start=1):
             log = HeldLog(bench, name)
             classes = log.layout.classes()
             kinds[name] = classes[round_index % len(classes)]
             log.flip(0, log.layout.one_flip(rng, kinds[name]))
             log.flip(offset, log.layout.two_flips(rng, kinds[name]))
+            bad[name] = bench.models[name].next + offset
 
-        # Deliver through the bad entries, then rewind over them once
+        # Run into the bad entries with rollbacks and holds, then settle on them
         seen_before = bench.uncorrectable_seen
         bench.core_rate = {name: 1.0 for name in STREAMS}
-        for _ in range(100):
-            if all(bench.models[name].next >= target[name] for name in STREAMS):
-                break
-            await bench.step()
-        assert all(bench.models[name].next >= target[name] for name in STREAMS)
-        bench.forced[bench.cycle] = bench.window
-        await bench.drain()
-        bench.check_exactly_once()
+        bench.rollback_rate = 0.1
+        bench.hold_rate = 0.1
+        await bench.run(60)
+        bench.rollback_rate = 0.0
+        bench.hold_rate = 0.0
+        await bench.run(bench.window + 4)
+        for name in STREAMS:
+            model = bench.models[name]
+            assert model.next == bad[name], f"{name} stopped at entry {model.next}, not {bad[name]}"
+            assert model.found(False)
         reports = bench.uncorrectable_seen - seen_before
-        dut._log.info("two flips in %s: presented as read, %d reported deliveries", kinds,
-                      reports)
-        assert reports >= 2 * len(STREAMS), "bad deliveries not reported"
+        dut._log.info("two flips in %s: held back, found in %d cycles", kinds, reports)
+
+        # Escalate as the coordinator would, two cycles after a finding
+        bench.safe = True
+        for _ in range(4):
+            seen, _, _, _ = await bench.step()
+            assert all(value is None for value in seen.values())
+        bench.safe = False
         await bench.reset(3)
-    cover(dut._log, "Each delivery of an uncorrectable R, B and interrupt entry reported",
-          rounds == len(r_layout(bench.data_w).classes()))
+    dut._log.info("found during a hold in %d cycles, during a broadcast in %d",
+                  bench.found_during["hold"], bench.found_during["rollback"])
+    cover(dut._log, "Uncorrectable R, B and interrupt entries held back and found every cycle",
+          rounds == len(bench.layouts["r"].classes()))
+    cover(dut._log, "Uncorrectable entry found in a held cycle and in a broadcast cycle",
+          bench.found_during["hold"] > 0 and bench.found_during["rollback"] > 0)
+
+
+@cocotb.test()
+async def test_upset_presented(dut):
+    """Two flips deposited into the presented entry: valid falls, found in the same cycle."""
+    bench = ReplayBench(dut, 191)
+    await bench.start()
+    rng = bench.rng
+    for name in STREAMS:
+        await fill_logs(bench)
+        log = HeldLog(bench, name)
+        kind = rng.choice(log.layout.classes())
+        log.flip(0, log.layout.two_flips(rng, kind))
+        assert bench.uncorrectable_next, "finding not expected in the cycle of the deposit"
+        opened = {other: other != name for other in STREAMS}
+        for _ in range(3):
+            seen, _, _, _ = await bench.step(core_ready=opened)
+            assert seen[name] is None, f"{name} presented after two flips"
+        bench.safe = True
+        await bench.run(3)
+        bench.safe = False
+        await bench.reset(3)
+        dut._log.info("%s: two flips in %s of the presented entry, held back from the next "
+                      "sample and reported", name, kind)
+    assert bench.words_checked > 0
 
 
 @cocotb.test()
