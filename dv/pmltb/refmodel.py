@@ -291,10 +291,15 @@ class RefModel:
             earlier = tp.views.get(t - 2)
             if earlier is not None and t >= 2:
                 first = 0 if self.boundary is None else SKEWED_NAMES.index("csr_wr_ready")
+                forced = {} if self.boundary is None else self.boundary.forced
                 for index in range(first, len(SKEWED_NAMES)):
-                    if chk.skewed[index] != earlier.skewed[index]:
-                        self.fail(t, f"o_chk_{SKEWED_NAMES[index]} against o_pri of cycle {t - 2}",
-                                  hex(earlier.skewed[index]), hex(chk.skewed[index]))
+                    # A presentation that a test forces on one side differs by the forced bits
+                    name = SKEWED_NAMES[index]
+                    expected = earlier.skewed[index] ^ forced.get(("pri", t - 2), {}).get("o_pri_" + name, 0) \
+                        ^ forced.get(("chk", t), {}).get("o_chk_" + name, 0)
+                    if chk.skewed[index] != expected:
+                        self.fail(t, f"o_chk_{name} against o_pri of cycle {t - 2}", hex(expected),
+                                  hex(chk.skewed[index]))
         for name, view in (("pri", pri), ("chk", chk)):
             if view.csr_write[0] and not view.stall:
                 if view.csr_wr_ready:
