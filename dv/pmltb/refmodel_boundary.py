@@ -202,6 +202,8 @@ class BoundaryModel:
         self.tcm_hits = {}
         self.tcm_live = {}
         self.held_window = None
+        self.held_findings = []
+        self.forced = {}
         self.tcm_reports = []
         self.expected_broadcasts = {}
         self.core_ready_low = {"aw": 0, "w": 0, "ar": 0}
@@ -272,6 +274,8 @@ class BoundaryModel:
 
         self.history[cycle] = s
         self.history.pop(cycle - 4 * self.window - 8, None)
+        for channel in ("pri", "chk"):
+            self.forced.pop((channel, cycle - 4), None)
         self.previous = s
 
     def _broadcast(self, cycle, distance):
@@ -317,12 +321,19 @@ class BoundaryModel:
               "axi_rvalid", "axi_rid", "axi_rdata", "axi_rresp", "axi_rlast", "tcm_data",
               "tcm_poison", "irq_valid", "irq_id")
 
+    def force(self, channel, cycle, port, mask):
+        """Note a presentation that a test changes on one side only, as port XOR mask in that cycle."""
+        masks = self.forced.setdefault((channel, cycle), {})
+        masks[port] = masks.get(port, 0) ^ mask
+
     def _checker_skew(self, cycle, s):
         earlier = self.history.get(cycle - 2)
         if earlier is None or cycle < 2:
             return
+        primary = self.forced.get(("pri", cycle - 2), {})
+        checker = self.forced.get(("chk", cycle), {})
         for name in self.SKEWED:
-            expected = earlier["o_pri_" + name]
+            expected = earlier["o_pri_" + name] ^ primary.get("o_pri_" + name, 0) ^ checker.get("o_chk_" + name, 0)
             seen = s["o_chk_" + name]
             if expected != seen:
                 self.fail(cycle, f"o_chk_{name} against o_pri_{name} of cycle {cycle - 2}",
@@ -570,31 +581,41 @@ class BoundaryModel:
         if self.safe_start is not None:
             return
 
+        forced = self.forced.get(("pri", cycle), {})
         for name, (valid_port, ready_port, prefix, names) in self.REPLAY.items():
             log = self.logs[name]
             valid = s[valid_port]
-            payload = fields(s, prefix, names)
+            payload = tuple(s[prefix + field] ^ forced.get(prefix + field, 0) for field in names)
+            entry = log.entries[log.pointer] if log.pointer < len(log.entries) else None
+            if entry is not None and entry.arrival >= cycle:
+                entry = None
+
+            # An uncorrectable entry is found whenever the log would present it, ready or not
+            if entry is not None and entry.tainted is not None:
+                self.held_findings.append((cycle, name, log.pointer))
+                if self.held_window is None:
+                    self.held_window = [cycle, cycle]
+                elif self.held_window[1] is None:
+                    self.held_window[1] = cycle
 
             # Check what is presented against the delivery pointer
-            if valid and active:
-                if log.pointer >= len(log.entries):
-                    self.fail(cycle, f"{name} presented with nothing logged", "valid low", payload)
-                else:
-                    entry = log.entries[log.pointer]
-                    if entry.arrival >= cycle:
-                        self.fail(cycle, f"{name} entry presented too early",
-                                  f"from cycle {entry.arrival + 1}", cycle)
-                    # An uncorrectable entry is presented as read, and its delivery escalates
-                    if payload != entry.payload and payload != entry.tainted:
-                        self.fail(cycle, f"{name} presentation of log entry {log.pointer}",
-                                  entry.payload, payload)
-                    elif s[ready_port]:
-                        if entry.tainted is not None and self.held_window is None:
-                            self.held_window = [cycle, cycle]
-                        entry.delivered = cycle
-                        entry.deliveries.append(cycle)
-                        self.deliveries[name].append((cycle, log.pointer, payload))
-                        log.pointer += 1
+            if not valid or not active:
+                continue
+            if log.pointer >= len(log.entries):
+                self.fail(cycle, f"{name} presented with nothing logged", "valid low", payload)
+            elif entry is None:
+                self.fail(cycle, f"{name} entry presented too early",
+                          f"from cycle {log.entries[log.pointer].arrival + 1}", cycle)
+            elif entry.tainted is not None:
+                self.fail(cycle, f"{name} log entry {log.pointer} with an uncorrectable upset presented",
+                          "valid low", payload)
+            elif payload != entry.payload:
+                self.fail(cycle, f"{name} presentation of log entry {log.pointer}", entry.payload, payload)
+            elif s[ready_port]:
+                entry.delivered = cycle
+                entry.deliveries.append(cycle)
+                self.deliveries[name].append((cycle, log.pointer, payload))
+                log.pointer += 1
 
         # Log the arrivals from the SoC
         arrivals = (

@@ -84,13 +84,12 @@ async def held_round(bench, case, prepare, release, target, found, settled):
     bench.log.info("cycle %d: %s flipped, %s", bench.cycle, what,
                    "escalation expected" if bad else "no escalation expected")
     present = bench.cycle + 1
-    if bad and structure in ("w", "r", "b", "irq"):
-        if structure == "w":
-            # The strobes go low and WLAST keeps the burst's framing
-            data = as_read("w", build, entry.payload, bits)[0]
-            entry.payload = (data, 0, entry.payload[2])
-        else:
-            entry.payload = as_read(structure, build, entry.payload, bits)
+    if bad and structure == "w":
+        # The strobes go low and WLAST keeps the burst's framing
+        data = as_read("w", build, entry.payload, bits)[0]
+        entry.payload = (data, 0, entry.payload[2])
+    elif bad and structure in ("r", "b", "irq"):
+        entry.tainted = as_read(structure, build, entry.payload, bits)
     await bench.run(2)
     release()
 
@@ -111,6 +110,8 @@ async def held_round(bench, case, prepare, release, target, found, settled):
             problems.append(f"{what}: STATUS 0x{value:08x}, expected the safe state with cause {CAUSE_HELD}")
         if structure in ("aw", "ar") and entry.presented >= 0:
             problems.append(f"{what}: uncorrectable {structure} presented in cycle {entry.presented}")
+        if structure in ("r", "b", "irq") and entry.deliveries:
+            problems.append(f"{what}: uncorrectable {structure} delivered in cycle {entry.deliveries[0]}")
     else:
         if model.in_safe_state():
             problems.append(f"{what}: escalation from cycle {model.safe_start} for a correctable upset")
@@ -253,7 +254,13 @@ async def test_replay_upsets(dut):
         return log.entries[log.pointer + behind]
 
     def found(structure, entry, present):
-        return entry.deliveries[0] if entry.deliveries else None
+        # The log would present the entry once the one ahead of it is delivered, or at once if none is
+        entries = model.logs[structure].entries
+        index = entries.index(entry)
+        ahead = entries[index - 1].delivered if index else -1
+        if index == 0 or 0 <= ahead < present:
+            return present
+        return ahead + 1 if ahead >= 0 else None
 
     def settled():
         return all(log.pointer == len(log.entries) for log in model.logs.values())
@@ -270,10 +277,13 @@ async def test_replay_upsets(dut):
     for bad, point in ((False, CORRECT_POINT), (True, ESCALATE_POINT)):
         cover(bench.log, point + " (replay)", all(all(outcomes.get((s, bad), [False])) for s in ("r", "b", "irq")))
 
-    # Leave an uncorrectable entry undelivered for 60 cycles: it must report only when delivered
+    # Keep the core from taking anything for 60 cycles: an uncorrectable entry at the head of its log is
+    # found at once, and one behind another entry only once that entry is delivered
     before = len(problems)
+    problems += await held_round(bench, ("b", 0, (0, 5), True), prepare, release_late, target, found, settled)
     problems += await held_round(bench, ("r", 1, (3, 17), True), prepare, release_late, target, found, settled)
-    cover(bench.log, "Uncorrectable log entry reported only when delivered", len(problems) == before)
+    cover(bench.log, "Uncorrectable log entry found at the head of its log, with the core ready or not",
+          len(problems) == before)
     assert not problems, f"{len(problems)} problem(s), first: {problems[0]}"
 
 
