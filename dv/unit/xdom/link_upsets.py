@@ -112,9 +112,15 @@ class Store:
         return (pointer - 1) % self.slots if fresh else None
 
     def pending(self):
-        """Slot of the next re-delivery from a replay log, or None."""
-        head = int(self.end.head_r.value)
-        tail = int(self.end.tail_r.value)
+        """Slot of the re-delivery that the log presents in the next cycle, or None.
+
+        The side loads that entry into its presentation register at the end of
+        this cycle, so a flip made now is seen from the next cycle on.
+        """
+        if not int(self.end.i_up.value):
+            return None
+        head = int(self.end.head_nxt.value)
+        tail = int(self.end.tail_nxt.value)
         return head % self.slots if head != tail else None
 
 
@@ -141,10 +147,11 @@ class Upsets:
     """Flips stored bits of entries that will be used, one or two per entry.
 
     A FIFO entry is flipped at the falling edge after its write, before the
-    consumer can see its pointer. A replay-log entry is flipped while it
-    waits for re-delivery. Only clean entries are flipped, so one entry never
-    collects a second single upset. Every fresh FIFO entry is checked against
-    the encoder model first.
+    consumer can see its pointer. A replay-log entry is flipped in the cycle
+    before its re-delivery is presented. Only clean entries are flipped, so
+    one entry never collects a second single upset. Every fresh FIFO entry is
+    checked against the encoder model first. Three or more bits in one field
+    are drawn again until the model finds that they name no position.
     """
 
     def __init__(self, h, rate=0.3, count=1, only=None, classes=None, after=0):
@@ -188,7 +195,7 @@ class Upsets:
         name = names[self.turn.get(store.name, 0) % len(names)]
         self.turn[store.name] = self.turn.get(store.name, 0) + 1
         low, width = store.fields[name]
-        bits = [low + b for b in self.rng.sample(range(width), self.count)]
+        bits = self._draw(store, word, low, width)
         store.flip(slot, bits)
         key = (store.name, name)
         self.hits[key] = self.hits.get(key, 0) + 1
@@ -197,6 +204,16 @@ class Upsets:
                            "cycle": self.h.core_cycle})
         if self.count > 1:
             self.active = False
+
+    def _draw(self, store, word, low, width):
+        for _ in range(1000):
+            bits = [low + b for b in self.rng.sample(range(width), self.count)]
+            flipped = word
+            for bit in bits:
+                flipped ^= 1 << bit
+            if self.count < 3 or store.status(flipped) == "double":
+                return bits
+        raise AssertionError(f"{store.name}: no {self.count} flips that name no position")
 
     def _check_encoding(self, store, word):
         for low, width, check in store.codes:
@@ -239,3 +256,42 @@ class CoreWatch:
 
     def faults(self):
         return [row["rise"] for row in self.rows if row["fault"]]
+
+
+class PresentWatch:
+    """Checks every presented payload on both sides against the SECDED model.
+
+    The hub's raw codeword is ``o_rsp_word``. The port has no such output, so
+    its presentation register is read at the port end's ``o_deliver_word``.
+    """
+
+    def __init__(self, h):
+        self.h = h
+        self.presented = {"hub": 0, "port": 0}
+        self.corrected = {"hub": 0, "port": 0}
+        self.bad = []
+
+    def start(self):
+        dut = self.h.dut
+        cocotb.start_soon(self._run("hub", dut.i_clk, dut.o_rsp_valid, dut.o_rsp_word,
+                                    dut.o_rsp_data))
+        cocotb.start_soon(self._run("port", dut.i_port_clk, dut.o_cop_req_valid,
+                                    dut.u_port.u_end.o_deliver_word, dut.o_cop_req_data))
+
+    async def _run(self, side, clock, valid, word, data):
+        while self.h.running:
+            await FallingEdge(clock)
+            await Timer(150, unit="ps")
+            if not int(valid.value) or not self.h.link_up():
+                continue
+            raw = int(word.value)
+            decoded, kind = decode(field(raw, 0, 64), field(raw, 64, 8), 64)
+            self.presented[side] += 1
+            now = cocotb.utils.get_sim_time("ps")
+            if kind == "double":
+                self.bad.append((side, now, raw))
+                continue
+            self.corrected[side] += kind == "single"
+            assert int(data.value) == decoded, (
+                f"{side} presents {int(data.value):#x} at {now} ps, model decodes {decoded:#x} "
+                f"from {raw:#x}")

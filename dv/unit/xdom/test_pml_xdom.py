@@ -852,7 +852,7 @@ async def port_answer_behind_command(dut):
 
 # Check bits on the stored entries
 
-from link_upsets import CoreWatch, Upsets  # noqa: E402
+from link_upsets import CoreWatch, PresentWatch, Upsets  # noqa: E402
 
 
 @cocotb.test()
@@ -865,6 +865,8 @@ async def check_bits_single_upsets(dut):
     h.hold_rate = 0.05
     watch = CoreWatch(h)
     watch.start()
+    present = PresentWatch(h)
+    present.start()
     upsets = Upsets(h, rate=0.4)
     upsets.start()
     end = plan_hub_rollbacks(h, 150, h.core_cycle + 20, 8)
@@ -877,7 +879,10 @@ async def check_bits_single_upsets(dut):
     for (store, field), count in sorted(upsets.hits.items()):
         dut._log.info("%s: %d single upsets in %s, %s", name, count, store, field)
     dut._log.info("%s: %d fresh FIFO entries matched the encoder model", name, upsets.encoded)
+    dut._log.info("%s: presentations %s, of which corrected %s", name, present.presented,
+                  present.corrected)
     assert not watch.faults(), f"{name}: data fault on a single upset at {watch.faults()[:4]} ps"
+    assert not present.bad, f"{name}: uncorrectable payload presented {present.bad[:2]}"
     missing = [(store.name, field) for store in upsets.stores for field in store.fields
                if (store.name, field) not in upsets.hits]
     assert not missing, f"{name}: no upset placed in {missing}"
@@ -896,9 +901,9 @@ def double_cases():
     return [(store, field) for store, fields in names.items() for field in fields]
 
 
-async def double_case(dut, store_name, field):
-    """Two flipped bits in one entry: it never leaves, and the fault is raised."""
-    name = f"double upset in {store_name}, {field}"
+async def double_case(dut, store_name, field, count=2):
+    """Uncorrectable flips in one entry: it is never presented, and the fault is raised."""
+    name = f"{count} flips in {store_name}, {field}"
     h = await setup(dut, name)
     h.core.max_outstanding = 6
     if "cut" in store_name or store_name == "hub replay log":
@@ -907,7 +912,9 @@ async def double_case(dut, store_name, field):
         h.cop.rollback_rate = 0.1
     watch = CoreWatch(h)
     watch.start()
-    upsets = Upsets(h, rate=1.0, count=2, only=store_name, classes=[field],
+    present = PresentWatch(h)
+    present.start()
+    upsets = Upsets(h, rate=1.0, count=count, only=store_name, classes=[field],
                     after=h.core_cycle + 20)
     upsets.start()
     for _ in range(3000):
@@ -920,29 +927,13 @@ async def double_case(dut, store_name, field):
     flipped = flip["word"]
     for bit in flip["bits"]:
         flipped ^= 1 << bit
-    assert store.status(flipped) == "double", f"{name}: model does not see a double error"
+    assert store.status(flipped) == "double", f"{name}: model does not see an uncorrectable entry"
     h.core.allow_lost = True
     h.coord.planned.clear()
     h.cop.rollback_rate = 0.0
 
-    # Accept a corrupt response, which the hub presents as read like the replay buffer
-    presented = store.side == "hub" and field.startswith("payload")
-    corrupt = []
-    if presented:
-        taken = h.core.response_taken
-
-        def response_taken(word):
-            try:
-                taken(word)
-            except AssertionError:
-                corrupt.append(cocotb.utils.get_sim_time("ps"))
-                h.core.next_response += 1
-                h.core.delivered += 1
-
-        h.core.response_taken = response_taken
-
     # Wait for the fault, with the bad entry held
-    fifo = store.fifo if not presented else None
+    fifo = store.fifo
     written = int(fifo.wr_bin_r.value) if fifo is not None else None
     span = 2 * store.slots
     fault_rise = None
@@ -957,27 +948,24 @@ async def double_case(dut, store_name, field):
             break
     assert fault_rise is not None, f"{name}: no data fault"
 
-    # Check the latency where the entry was flipped at its point of use
+    # Check the latency where the entry was flipped in the cycle before its presentation
+    # The flip reaches the presentation register at the next edge, the finding
+    # is registered at the edge after that.
     if store.end is not None and store.side == "hub":
-        assert fault_rise - flip["time"] < CORE_PS, f"{name}: fault at {fault_rise} ps"
+        flip_rise = flip["time"] - 50 - CORE_PS // 2
+        assert fault_rise == flip_rise + 2 * CORE_PS, (
+            f"{name}: flip in the cycle from {flip_rise} ps, fault at {fault_rise} ps")
     if store.end is not None and store.side == "port":
-        registered = flip["time"] - 50 + PORT_PS // 2
+        registered = flip["time"] - 50 + PORT_PS // 2 + PORT_PS
         edges = -(-(fault_rise + 1 - registered) // CORE_PS)
         assert 2 <= edges <= 3, f"{name}: fault {edges} core edges after the port register"
-
-    # Check that a corrupt response taken by the core is reported by the next cycle
-    for time in corrupt:
-        assert flip["time"] < time and fault_rise <= time + CORE_PS // 2, (
-            f"{name}: corrupt response taken at {time} ps, fault at {fault_rise} ps")
 
     # Escalate, and check that nothing is presented until the link is down
     h.safe_state = True
     for _ in range(40):
         if not h.link_up():
             break
-        if presented:
-            pass
-        elif store.side == "hub":
+        if store.side == "hub":
             assert not int(dut.o_rsp_valid.value), f"{name}: response presented after the fault"
         else:
             assert not int(dut.o_cop_req_valid.value), f"{name}: request presented after the fault"
@@ -987,12 +975,14 @@ async def double_case(dut, store_name, field):
         await h.core_cycles(1)
     assert not h.link_up(), f"{name}: link still up in the safe state"
     held = [row for row in watch.rows if row["rise"] >= fault_rise and row["up"]]
-    if store.side == "hub" and not presented:
+    if store.side == "hub":
         assert not any(row["rsp_valid"] for row in held), (
             f"{name}: response offered after the fault")
+    assert not present.bad, f"{name}: uncorrectable payload presented {present.bad[:2]}"
     dut._log.info("%s: flipped bits %s of slot %d in core cycle %d, data fault %.1f core "
-                  "cycles later, %d corrupt responses taken", name, flip["bits"], flip["slot"],
-                  flip["cycle"], (fault_rise - flip["time"]) / CORE_PS, len(corrupt))
+                  "cycles later, presentations %s, none uncorrectable", name, flip["bits"],
+                  flip["slot"], flip["cycle"], (fault_rise - flip["time"]) / CORE_PS,
+                  present.presented)
     await h.stop()
     await Timer(PORT_PS * 3, unit="ps")
 
@@ -1004,6 +994,15 @@ async def check_bits_double_upsets(dut):
     for store_name, field in cases:
         await double_case(dut, store_name, field)
     dut._log.info("check_bits_double_upsets: %d cases, every one held and reported", len(cases))
+
+
+@cocotb.test()
+async def check_bits_odd_upsets(dut):
+    """Three flipped payload bits that name no position are held and reported like two."""
+    stores = ("request FIFO", "port replay log", "response FIFO", "hub replay log")
+    for store_name in stores:
+        await double_case(dut, store_name, "payload", count=3)
+    dut._log.info("check_bits_odd_upsets: %d cases, every one held and reported", len(stores))
 
 
 async def record_cut_writes(h, fifo, clock, offset, writes):
