@@ -46,8 +46,10 @@ class DirectedCore(CoreModel):
 class DirectedCoprocessor(CoprocessorModel):
     """A coprocessor with scripted stalls and one scripted rollback of its own.
 
-    Holding at most `depth` requests means at most `depth` at a cycle
-    boundary: a request can be taken in the cycle that answers the last one.
+    With `own_again` set, the probe is asked in every cycle and can roll the
+    coprocessor back more than once. Holding at most `depth` requests means at
+    most `depth` at a cycle boundary: a request can be taken in the cycle that
+    answers the last one.
     """
 
     def __init__(self, rng, reach, depth=1, latency=1):
@@ -57,6 +59,7 @@ class DirectedCoprocessor(CoprocessorModel):
         self.stall_after = None
         self.own_after_send = 0
         self.own_probe = None
+        self.own_again = False
         self.own_done = False
         self.cycle = 0
         self.takes = []
@@ -75,7 +78,7 @@ class DirectedCoprocessor(CoprocessorModel):
         ready = len(pending) - int(answer) < self.depth and not stalled
         word = response_word(pending[0][0]) if pending else 0
         own = 0
-        if not self.own_done:
+        if not self.own_done or self.own_again:
             if self.own_probe is not None:
                 own = self.own_probe(cycle)
             elif self.own_after_send and self.last_send is not None:

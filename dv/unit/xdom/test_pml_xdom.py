@@ -1093,6 +1093,150 @@ async def cut_wait_timing(dut):
     await h.stop()
 
 
+def expected_cut_wait(rows, hub_cuts, port_cuts):
+    """The cut wait of every core cycle by the specification's rule.
+
+    A broadcast that voids a request the hub has sent opens the wait from the
+    next cycle, whether its asking cut is written at once or queued for room,
+    and broadcasts while a cut is queued join that cut. The wait holds up to
+    and including the cycle that applies the answer to the last written asking
+    cut. An answer written at a port edge is applied in the core cycle that
+    the second core edge after it begins. Nothing waits while the hub is down.
+    """
+    standing = []
+    voiding = []
+    for index, row in enumerate(rows):
+        distance = row["rollback"]
+        if distance:
+            first = index - distance
+            if any(taken >= first for taken in standing):
+                voiding.append(row["rise"])
+            standing = [taken for taken in standing if taken < first]
+        elif row["req_taken"]:
+            standing.append(index)
+        if not row["hub_up"]:
+            standing = []
+
+    applied = []
+    for cut in port_cuts:
+        later = [r["rise"] for r in rows if r["rise"] > cut["edge"]]
+        if len(later) >= 2 and cut["answers"]:
+            applied.append((later[1], cut["answers"]))
+
+    asking = [cut["edge"] for cut in hub_cuts if cut["asks"]]
+    expected = []
+    for row in rows:
+        rise = row["rise"]
+        opened = sum(1 for edge in asking if edge <= rise)
+        closed = sum(count for when, count in applied if when < rise)
+        queued = any(not any(when < edge <= rise for edge in asking)
+                     for when in voiding if when < rise)
+        expected.append(int(row["hub_up"] and (opened > closed or queued)))
+    return expected, len(voiding)
+
+
+@case_test()
+async def cut_wait_full_cut_fifo(dut):
+    """The cut wait holds while the hub's asking cut waits for room in a full cut FIFO."""
+    name = "cut_wait_full_cut_fifo"
+    reach = int(dut.REACH.value)
+    window = int(dut.WINDOW.value)
+    slots = int(dut.CUT_DEPTH.value)
+
+    # Fill the request cut FIFO with answers first, as many as the reach allows
+    answers = 2 if reach >= 4 else 1
+    asks = slots - answers + 1
+    alone = 0
+    for phase in CASE_PHASES:
+        h = await case_start(dut, name, phase)
+        watch = CoreWatch(h)
+        watch.start()
+        hub_cuts, port_cuts = [], []
+        cocotb.start_soon(record_cut_writes(h, dut.u_req_cut_fifo, dut.i_clk, CORE_PS // 2,
+                                            hub_cuts))
+        cocotb.start_soon(record_cut_writes(h, dut.u_rsp_cut_fifo, dut.i_port_clk, PORT_PS // 2,
+                                            port_cuts))
+
+        # Let the coprocessor void its responses to R0 and R1 on its own
+        # The first rollback voids the second response, the next one reaches
+        # back to the first, so each writes its own asking cut.
+        def own_probe(cycle, h=h):
+            sends = [c for c, _ in h.cop.sends]
+            if len(sends) < 2 or len(h.cop.own_cycles) >= answers:
+                return 0
+            if not h.cop.own_cycles:
+                return 1 if cycle == sends[1] + 1 else 0
+            return cycle - sends[0] if cycle == sends[1] + 2 else 0
+
+        h.core.taking = False
+        h.core.limit = 2
+        h.cop.own_again = True
+        h.cop.own_probe = own_probe
+        await wait_for(h, lambda: len(h.cop.own_cycles) >= answers, 200,
+                       f"{name}: coprocessor rollbacks")
+        distances = [d for _, d in h.cop.own_cycles]
+        assert max(distances) <= reach, f"{name}: own rollbacks {h.cop.own_cycles}"
+
+        # Stop the port clock once its last cut is written
+        await RisingEdge(dut.i_port_clk)
+        await Timer(100, unit="ps")
+        h.port_clock.stop()
+        stopped = h.core_cycle
+        await wait_for(h, lambda: sum(1 for c in hub_cuts if c["answers"]) >= answers, 40,
+                       f"{name}: answers to the port's cuts")
+
+        # Send requests, then roll back over them one at a time, newest first
+        first = h.core.next_request
+        h.core.limit = first + asks
+        await wait_for(h, lambda: sent_cycle(h, first + asks - 1) is not None, 40,
+                       f"{name}: requests sent")
+        sent = [sent_cycle(h, index) for index in range(first, first + asks)]
+        broadcasts = []
+        for step in range(asks):
+            cycle = h.core_cycle + 1 + step
+            distance = cycle - sent[asks - 1 - step]
+            assert distance <= window, f"{name}: requests in {sent}, broadcast c{cycle}"
+            h.coord.plan(cycle, distance)
+            broadcasts.append((cycle, distance))
+        last = broadcasts[-1][0]
+        await wait_for(h, lambda: h.core_cycle > last + 1, 10, f"{name}: broadcasts")
+
+        # Note whether the asking cut waits with no other cut open
+        end = dut.u_hub.u_end
+        queued = int(end.pend_r.value) and int(end.pend_asks_r.value)
+        open_cuts = int(end.unanswered_r.value)
+        assert queued, f"{name}: the asking cut did not wait for room"
+        alone += open_cuts == 0
+
+        # Hold the port a while longer, then let it run again
+        await h.core_cycles(20)
+        h.port_clock.start(start_high=False)
+        await wait_for(h, lambda: not hub_waiting(h), 200, f"{name}: answer to the asking cut")
+        resumed = h.core_cycle
+        await h.core_cycles(4)
+
+        # Drop the completion time, which counts the cycles with the port stopped
+        h.completions = []
+        await case_finish(h, name)
+
+        # Compare the wait with the rule in every cycle
+        expected, voiding = expected_cut_wait(watch.rows, hub_cuts, port_cuts)
+        for row, wait in zip(watch.rows, expected):
+            assert row["wait"] == wait, (
+                f"{name}: phase {phase}, cut wait {row['wait']} at {row['rise']} ps, "
+                f"{wait} expected")
+        waits = sum(row["wait"] for row in watch.rows)
+        assert voiding == asks, f"{name}: {voiding} voiding broadcasts, {asks} planned"
+        dut._log.info("%s: phase %d, own rollbacks %s, port stopped from c%d to c%d, "
+                      "broadcasts %s, open cuts while the asking cut waited %d, cut wait high "
+                      "in %d of %d cycles", name, phase, h.cop.own_cycles, stopped,
+                      resumed, broadcasts, open_cuts, waits, len(watch.rows))
+    dut._log.info("%s: the asking cut waited with no other cut open in %d of %d phases", name,
+                  alone, len(CASE_PHASES))
+    if answers == slots:
+        assert alone == len(CASE_PHASES), f"{name}: another cut was open in some phases"
+
+
 @cocotb.test()
 async def port_clock_stopped_in_reset(dut):
     """A port held in reset with its clock stopped raises no data fault from its power-up state."""
