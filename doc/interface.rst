@@ -984,15 +984,11 @@ drains the coprocessor as on any link down. Until then:
   nothing. The primary sees ``o_pri_cop_rsp_valid`` low on that port, or the
   coprocessor sees ``o_cop_req_valid`` low. Requests and responses are still
   accepted.
-- After a bad request payload, the port stops in the same way, so the
-  coprocessor does not receive the request.
-- A bad response payload does not stop the hub. It is presented as read, as
-  the replay buffer does, and the primary can take it. The data fault rises
-  in the cycle after the finding, and the safe state begins in the cycle
-  after that, before anything that depends on the response can leave.
-- A payload with an odd count of three or more flips that names no position
-  is reported in the same way but does not stop the port either, so the
-  coprocessor can take that request before the link goes down.
+- After a bad payload the side stops in the same way. A bad request payload
+  never reaches the coprocessor, and a bad response payload is never presented
+  to the primary, from the stream or from the replay log, so it is never
+  delivered. This holds for an odd count of three or more flips that names no
+  position as well.
 - The payload of an entry that a cut has voided is checked like any other,
   but the entry can be dropped before its header is checked.
 
