@@ -824,7 +824,7 @@ coprocessor response are the 64 payload bits.
      - ``u_chk_present.u_irq_dec``
      - ``replay_irq_id``
    * - Coprocessor response, port p
-     - given by the link, see Link check bits
+     - ``g_link[p].u_xdom.u_hub.u_end.u_check.u_offer_dec``
      - ``u_chk_present.g_cop[p].u_dec``
      - ``link_rsp_data[p]``
 
