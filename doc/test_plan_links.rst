@@ -121,8 +121,14 @@ Cover points
    * - A double upset in every field class of every link store, held back
        and reported
      - link unit test, ``check_bits_double_upsets``
+   * - Three flipped payload bits that name no position, in every link store
+       of payloads, held back and reported
+     - link unit test, ``check_bits_odd_upsets``
    * - The hub waits for the answer to its cut, checked cycle by cycle
      - link unit test, ``cut_wait_timing``
+   * - The hub's asking cut waits for room in a full request cut FIFO with no
+       other cut open (Large), checked cycle by cycle
+     - link unit test, ``cut_wait_full_cut_fifo``
    * - A port held in reset with its clock stopped leaves the link down
      - link unit test, ``port_clock_stopped_in_reset``
    * - Link entry upsets: single corrected, double escalated with the
@@ -141,9 +147,17 @@ Check bits and cut wait
 The link unit test flips stored bits from outside, at the storage that the
 specification's link storage table gives. A FIFO entry is flipped in the
 falling edge after its write, before the consumer can see it, and a
-replay-log entry while it waits for re-delivery. The test first checks every
-fresh FIFO entry against its own SECDED model, and flips only entries that
-its model finds clean.
+replay-log entry in the cycle before its side presents it again, so that the
+flip reaches the presentation register. The test first checks every fresh
+FIFO entry against its own SECDED model, and flips only entries that its
+model finds clean. Three flipped bits are drawn again until the model finds
+that they name no position.
+
+In every check-bit test, each payload presented on either side is decoded by
+the model from the raw codeword (``o_rsp_word`` on the hub side, the port
+end's ``o_deliver_word`` on the port side). The presented data must equal the
+model's decode, and no presented codeword may be one that the model finds
+uncorrectable.
 
 .. list-table::
    :header-rows: 1
@@ -157,17 +171,24 @@ its model finds clean.
        classes (payload, payload check bits, header, header check bits, cut,
        cut check bits) in turn
      - The core and coprocessor models see every payload unchanged and in
-       order, ``o_data_fault`` never rises, and every field class of every
-       store was hit
+       order, ``o_data_fault`` never rises, every presented payload matches
+       the model, and every field class of every store was hit
    * - ``check_bits_double_upsets``
      - One case per field class of every store, with two flipped bits in one
        entry
-     - ``o_data_fault`` rises. Except for a response payload, the FIFO never
-       pops the entry and the consumer is presented nothing more until the
-       safe state takes the link down. A corrupt response that the core takes
-       is reported by the next cycle. A replay-log entry is reported in the
-       next core cycle on the hub side, and after two or three core edges
-       past the port register on the port side.
+     - ``o_data_fault`` rises, the FIFO never pops the entry, no
+       uncorrectable payload is presented, and the consumer is presented
+       nothing more until the safe state takes the link down. A replay-log
+       entry flipped in core cycle t raises the fault at the start of cycle
+       t + 2 on the hub side. On the port side, an entry flipped in port cycle
+       p is checked at the end of p, found in p + 1, and the fault rises two
+       or three core edges after the end of p + 1.
+   * - ``check_bits_odd_upsets``
+     - As above, with three flipped payload bits that name no position, in
+       the request FIFO, the port's replay log, the response FIFO and the
+       hub's replay log
+     - As above. In particular the coprocessor never receives the request
+       and the primary is never presented the response.
    * - ``cut_wait_timing``
      - Hub rollbacks with requests in flight, as in ``hub_rollback_in_flight``,
        then the safe state while a cut waits
@@ -176,6 +197,40 @@ its model finds clean.
        up and more asking cuts have been written than answers applied, where
        an answer written at a port edge is applied in the core cycle that the
        second core edge after it begins.
+   * - ``cut_wait_full_cut_fifo``
+     - At eight phases of the two clocks, the coprocessor rolls back on its
+       own over its last two responses (Large) or its last one (Small), and
+       the port clock is stopped once its asking cuts are written. The hub's
+       answers then fill the request cut FIFO (2 slots) in Large and half of
+       it in Small. Hub rollbacks, newest request first, then leave an asking
+       cut waiting for room: in Large with no other cut open, in Small behind
+       an open one. After 20 core cycles the port clock runs again.
+     - In every core cycle ``o_cut_wait`` follows the specification's rule:
+       high from the cycle after each broadcast that voids a request the hub
+       has sent and not yet voided, whether its cut is written or waiting,
+       up to and including the cycle that applies the answer to the last
+       written asking cut, and low while the hub side is down. Answers are
+       placed as in ``cut_wait_timing``, and exactly the planned broadcasts
+       void a request.
+
+Note that in Small the asking cut can wait for room only behind an open cut
+of its own, because the coprocessor's reach of 2 port cycles allows one
+answer in the FIFO at a time. A cut wait that ignores a waiting cut is
+therefore caught in Large only.
+
+A deliberate test bug was run to show that ``cut_wait_full_cut_fifo`` catches
+a cut wait that ignores a waiting cut. In a copy of ``rtl/`` and ``dv/``, one
+line of ``rtl/xdom/pml_xdom_end.sv`` was changed from
+``held_nxt = (unanswered_nxt != '0) | (pend_nxt & pend_asks_nxt);`` to
+``held_nxt = (unanswered_nxt != '0);``, and the test was run on the copy
+with::
+
+    make -f Makefile SRC=<copy> BUILD=<folder> \
+        <folder>/test/unit/xdom/test_pml_xdom/large/rc FILTER=cut_wait_full_cut_fifo
+
+It failed in Large with ``cut wait 0 at 100000.0 ps, 1 expected``, the first
+cycle after the broadcast, and passed in Small, as expected above. On the
+unchanged source it passes in both builds.
 
 At the top level, the module ``test_held_data`` flips the link storage of
 port 0 in the same way, on the testbench of the link tests. Each test first
