@@ -246,8 +246,7 @@ If the cut FIFO is full when a cut is due, the cut stays pending. Later voids
 and answers merge into it, and its ``last``, ``wptr`` and ``epoch`` are taken
 when it is written. A side with a pending cut writes no stream entry, so the
 pointer stays correct. A pending cut that asks holds its side from the cycle
-after the void, exactly as a written one does, and the hub's cut wait covers
-it.
+after the void, as a written one does, and the hub's cut wait covers it.
 
 Guard and coprocessor depth
 ---------------------------
@@ -496,8 +495,8 @@ The following were decided while the models were written:
   loads it into a presentation register, choosing at the register between
   the payload with and without a delivery in the current cycle. An
   uncorrectable payload then stops the side like a bad header, and the
-  presentation timing does not change. The full decode on the presentation
-  valid was too slow at 400 MHz, and a check of even flip counts alone let
-  three flips that name no position through.
+  presentation timing does not change. This keeps the full decode off the
+  presentation valid, where a check of even flip counts alone had let three
+  flips that name no position through.
 * One request, one response, in order. The hub needs this to complete
   outstanding requests with error responses when the link goes down.
