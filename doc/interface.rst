@@ -1066,12 +1066,12 @@ To find an entry's slot:
   taken from the stream since the link last came up is in slot n modulo the
   slot count. A logged entry is presented again only after a rollback of its
   side.
-- The presentation register (``o_offer_word`` of ``u_check`` in each
-  ``u_end``) is loaded at the end of every cycle, so a flip deposited in cycle
-  t into the entry that the side presents next is first presented, and first
-  found, in cycle t + 1. A flip deposited into an entry in the cycle in which
-  it is delivered does not reach the primary or the coprocessor. After a
-  rollback in cycle k, the first re-delivery is loaded at the end of cycle k.
+- The presentation register (``u_check.offer_word_r`` in each ``u_end``) is
+  loaded at the end of every cycle, so a flip deposited in cycle t into the
+  entry that the side presents next is first presented, and first found, in
+  cycle t + 1. A flip deposited into an entry in the cycle in which it is
+  delivered does not reach the primary or the coprocessor. After a rollback
+  in cycle k, the first re-delivery is loaded at the end of cycle k.
 
 Error management and registers
 ------------------------------

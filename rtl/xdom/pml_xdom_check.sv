@@ -195,10 +195,10 @@ module pml_xdom_check
   end
 
   // Check the payload of the next cycle ahead
-  // The full decode is too slow for the presentation valid, so both
-  // candidates are classified here and the delivery, which arrives late,
-  // picks one at the register. Presentation then works from the register,
-  // which keeps the data and its flag in step.
+  // This keeps the full decode off the presentation valid. Both candidates
+  // are classified, and the delivery, which arrives late, picks one at the
+  // register. Presentation then works from the register, which keeps the
+  // data and its flag in step.
   assign next_words[0] = i_offer_stay_word;
   assign next_words[1] = i_offer_take_word;
 
