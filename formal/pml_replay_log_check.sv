@@ -5,6 +5,7 @@ module pml_replay_log_check
 #(
     parameter  int WINDOW  = 8,
     parameter  int WIDTH   = 64,
+    parameter  int WORD_W  = 72,
     parameter  int DEPTH   = 16,
     localparam int PTR_W   = $clog2(DEPTH) + 1,
     localparam int COUNT_W = $clog2(DEPTH) + 2,
@@ -22,10 +23,11 @@ module pml_replay_log_check
     input logic             o_in_ready,
     input logic [WIDTH-1:0] i_in_data,
 
-    input logic             o_out_valid,
-    input logic             i_out_ready,
-    input logic [WIDTH-1:0] o_out_data,
-    input logic             o_out_bad,
+    input logic              o_out_valid,
+    input logic              i_out_ready,
+    input logic [ WIDTH-1:0] o_out_data,
+    input logic [WORD_W-1:0] o_out_word,
+    input logic              o_out_bad,
 
     input logic [PTR_W-1:0] wr_ptr_r,
     input logic [PTR_W-1:0] deliver_ptr_r,
@@ -177,10 +179,13 @@ module pml_replay_log_check
   a_track_data :
   assert property (@(posedge i_clk)
       !i_rst_n || !(track_next && o_out_valid) || o_out_data == track_data_r);
+  a_track_word :
+  assert property (@(posedge i_clk)
+      !i_rst_n || !(track_next && o_out_valid) || o_out_word[WIDTH-1:0] == track_data_r);
 
   // Check bits of entries written here never report
   a_no_false_bad :
-  assert property (@(posedge i_clk) !i_rst_n || !o_out_valid || !o_out_bad);
+  assert property (@(posedge i_clk) !i_rst_n || !o_out_bad);
 `else
   logic checks_on;
 
@@ -228,9 +233,14 @@ module pml_replay_log_check
       track_next && o_out_valid |-> o_out_data == track_data_r)
   else $error("presentation out of order");
 
+  a_track_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      track_next && o_out_valid |-> o_out_word[WIDTH-1:0] == track_data_r)
+  else $error("stored codeword of the presentation out of order");
+
   a_no_false_bad :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_out_valid |-> !o_out_bad)
-  else $error("presented entry flagged bad without upsets");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !o_out_bad)
+  else $error("entry found bad without upsets");
 `endif
 
 endmodule
@@ -238,6 +248,7 @@ endmodule
 bind pml_replay_log pml_replay_log_check #(
     .WINDOW(WINDOW),
     .WIDTH (WIDTH),
+    .WORD_W(STORE_W),
     .DEPTH (DEPTH)
 ) u_check (
     .i_clk              (i_clk),
@@ -252,6 +263,7 @@ bind pml_replay_log pml_replay_log_check #(
     .o_out_valid        (o_out_valid),
     .i_out_ready        (i_out_ready),
     .o_out_data         (o_out_data),
+    .o_out_word         (o_out_word),
     .o_out_bad          (o_out_bad),
     .wr_ptr_r           (wr_ptr_r),
     .deliver_ptr_r      (deliver_ptr_r),
