@@ -176,6 +176,8 @@ class SocModel:
         self.irq_sent = []
         self.idle_codewords = "random"
         self.cop_half_period_ps = COP_HALF_PERIOD_PS
+        self.cop_odd_ps = 0
+        self.cop_delay_ps = 0
 
         self.tcm = TcmMemory(random.Random(f"tcm-{seed}"))
         self.memory = SocMemory(self.tcm, self)
@@ -252,11 +254,22 @@ class SocModel:
                      "i_apb_pstrb", "i_apb_pprot"):
             getattr(dut, name).value = 0
 
+    def set_cop_period(self, period_ps):
+        self.cop_half_period_ps, self.cop_odd_ps = divmod(period_ps, 2)
+
+    def delay_cop_clock(self, delay_ps):
+        self.cop_delay_ps += delay_ps
+
     async def _cop_clocks(self):
-        # Run every port clock in phase, at 250 MHz unless a test slows them
+        # Run every port clock in phase, at 250 MHz unless a test changes them.
+        # An odd period and a requested delay both go into the next low phase.
         level = 0
         while True:
-            await Timer(self.cop_half_period_ps, "ps")
+            wait = self.cop_half_period_ps
+            if not level:
+                wait += self.cop_odd_ps + self.cop_delay_ps
+                self.cop_delay_ps = 0
+            await Timer(wait, "ps")
             level ^= 1
             self.dut.i_cop_clk.value = self.cop_mask if level else 0
 
