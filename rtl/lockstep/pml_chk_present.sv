@@ -40,10 +40,6 @@ module pml_chk_present
 
   r_entry_t r_out;
   b_entry_t b_out;
-
-  // An uncorrectable word is presented as read
-  // Only the skew line can corrupt a word that the primary's log passed as
-  // good, and the comparator then sees the channels differ.
   logic     r_lane_bad;
   logic     r_field_bad;
   logic     b_lane_bad;
@@ -51,7 +47,9 @@ module pml_chk_present
   logic     irq_lane_bad;
   logic     irq_field_bad;
 
-  // R
+  // Decode the R beat
+  // An uncorrectable word is presented as read. Only an upset in the skew line
+  // can make one, and the comparator then sees the channels differ.
   pml_held_dec #(
       .LANES   (LANES),
       .FIELDS_W(R_FIELDS_W)
@@ -67,7 +65,7 @@ module pml_chk_present
   assign o_axi_rresp = r_out.resp;
   assign o_axi_rlast = r_out.last;
 
-  // B
+  // Decode the B response
   pml_held_dec #(
       .LANES   (0),
       .FIELDS_W(B_FIELDS_W)
@@ -81,7 +79,7 @@ module pml_chk_present
   assign o_axi_bid   = b_out.id;
   assign o_axi_bresp = b_out.resp;
 
-  // Interrupt
+  // Decode the interrupt identifier
   pml_held_dec #(
       .LANES   (0),
       .FIELDS_W(IRQ_ID_W)
@@ -92,7 +90,7 @@ module pml_chk_present
       .o_field_bad(irq_field_bad)
   );
 
-  // Coprocessor responses
+  // Decode each coprocessor response
   for (genvar port = 0; port < COP_PORTS; port++) begin : g_cop
     logic single;
     logic double;
