@@ -191,7 +191,8 @@ class ReplayBench:
         for name in STREAMS:
             finding = int(getattr(dut, f"u_{name}").o_out_bad.value)
             expected = int(self.models[name].found(self.safe))
-            assert finding == expected, f"cycle {cycle}: {name} finding {finding}, model {expected}"
+            assert finding == expected, (f"cycle {cycle}: {name} finding {finding}, "
+                                         f"model {expected}")
         self.uncorrectable_next = any(model.found(self.safe) for model in self.models.values())
         if self.uncorrectable_next:
             self.found_during["hold"] += int(hold)
