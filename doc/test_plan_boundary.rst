@@ -51,11 +51,14 @@ arrivals, and each TCM word from the codeword and the correction entries.
    * - Replay
      - Each presentation is the oldest undelivered log entry and arrived at
        least a cycle earlier. A rollback presents the deliveries of
-       k - C to k - 1 again, in order. A SoC-side ready is low only with the
-       log at the highest occupancy seen in the test.
+       k - C to k - 1 again, in order. An uncorrectable entry is never
+       presented, and it is found in every cycle in which its log would
+       present it. A SoC-side ready is low only with the log at the highest
+       occupancy seen in the test.
    * - Checker inputs
      - Every AXI, TCM and interrupt presentation to the checker equals the
-       primary's of two cycles earlier.
+       primary's of two cycles earlier, apart from the bits that a test forces
+       on one side.
    * - TCM
      - The request passes straight through. The data is the raw word, the
        corrected word on a hit of a correction entry, or a poisoned word on a
@@ -174,9 +177,9 @@ Tests
    * - ``test_replay_upsets``
      - Holds two R bursts of two beats, two B responses and three interrupts
        in their logs with the core not ready, flips one or two bits of the
-       second entry of a log, and lets the core take them. A last case leaves
-       an uncorrectable R beat in the log for 60 cycles before the core takes
-       it.
+       second entry of a log, and lets the core take them. Two last cases keep
+       the core from taking anything for 60 cycles, one with the oldest B
+       response uncorrectable and one with the second R beat uncorrectable.
 
 Held-data upsets
 ~~~~~~~~~~~~~~~~
@@ -186,14 +189,17 @@ the storage and slot that the specification's boundary storage table gives,
 while the entry is held and before it is presented. Each case starts from a
 core reset with the same program. The boundary model expects the original
 payload for a correctable flip. For an uncorrectable W beat it expects the
-data as read with all strobes low and the burst's own WLAST, and for an
-uncorrectable log entry the fields as read. A correctable flip must leave
-the traffic as the model gives it, with no rollback and no escalation. An
-uncorrectable one must start the safe state two cycles after the finding,
-with ``STATUS`` giving cause 6. A commit entry is found in the cycle after
-the entry ahead of it leaves, a log entry in the cycle of its delivery, and
-a burst length in the first cycle that holds the flip. An uncorrectable AW
-or AR must never be presented.
+data as read with all strobes low and the burst's own WLAST, and it expects
+an uncorrectable log entry never to be presented to either channel. A
+correctable flip must leave the traffic as the model gives it, with no
+rollback and no escalation. An uncorrectable one must start the safe state
+two cycles after the finding, with ``STATUS`` giving cause 6. A commit entry
+is found in the cycle after the entry ahead of it leaves, and a burst length
+in the first cycle that holds the flip. A log entry is found in the first
+cycle in which its log would present it, which is the cycle after the entry
+ahead of it is delivered, or the cycle of the flip when it is the oldest
+undelivered entry, whether the core is ready or not. An uncorrectable AW or
+AR must never be presented, and an uncorrectable log entry never delivered.
 
 The commit and replay unit tests flip the same storage at unit level, one
 flip and then two in every field class of every structure, and compare each
@@ -203,6 +209,75 @@ their own encoders of the two codes, so a layout or code that differs from
 the specification's storage table fails there. The two flips of a case always
 fall in one codeword, and single flips in different codewords of one entry
 are covered by the correction cases.
+
+Presented entries
+~~~~~~~~~~~~~~~~~
+
+Every R, B, interrupt and coprocessor response presentation is decoded twice,
+by the primary's decoder and, from the codeword that crosses the skew line, by
+the checker's own. The tests in ``test_presented`` change what one side sees,
+or make a held payload uncorrectable, and check the outcome at the ports.
+
+A one-side fault is one data bit of a net in the specification's table of
+presentation decoders, forced to its inverse for one cycle. The primary's
+decoded payload and the correction net of the primary's decoder are forced in
+the cycle t in which the primary takes the entry, and the correction net of
+the checker's decoder in cycle t + 2, when the checker takes it. Each force is
+applied 200 ps after the edge that begins the cycle, well before the channels
+sample, and released 100 ps after the edge that ends it. The simulator
+ignores a force on one element of a packed array, so an element such as
+``link_rsp_data[0]`` is forced as its slice of the whole vector.
+
+The channel core folds each R beat it takes into its state list, so a beat
+that differs between the channels shows as a state mismatch. The link
+testbench does not use the response data, so ``test_presented`` adds the
+same dependence: a response that the checker takes with other data than the
+primary took two cycles earlier flips a trace bit of the checker's next
+state. In both cases the state group of cycle t + 1 differs, and the
+specification gives a broadcast in t + 4 with C = 4, which discards the
+delivery of cycle t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Test
+     - Stimulus
+     - Rule checked
+   * - ``test_r_one_side``
+     - Random traffic with 10 % egress backpressure. One rdata bit is forced
+       after the primary's decoder (``replay_rdata``), then in the correction
+       net of the primary's decoder, then in that of the checker's decoder,
+       each on a later R delivery.
+     - A one-side fault is reported by the comparator: a broadcast in t + 4
+       with C = 4, the same R entry delivered again after it, no escalation,
+       and the egress traffic and final state of the golden run.
+   * - ``test_cop_one_side``
+     - Port 0 traffic. One response bit is forced after the primary's
+       decoder (``link_rsp_data[0]``), then in the correction net of the
+       primary's decoder in the link, then in that of the checker's decoder.
+     - As above for a coprocessor response, which is delivered again as the
+       coprocessor sent it. The committed requests and responses of every
+       port are each taken exactly once, in order.
+   * - ``test_cop_response_double``
+     - Two payload bits of the response two places behind the head of the
+       response stream FIFO, flipped while the primary takes no response.
+     - An uncorrectable response is never presented to either channel, as
+       stored or as read, and the safe state follows with cause 6.
+   * - ``test_cop_response_three_flips``
+     - As above with three payload bits whose Hamming positions give a
+       syndrome above 71, which names no position.
+     - As above for an odd count that names no position.
+   * - ``test_cop_request_three_flips``
+     - The same kind of three flips in the request two places behind the
+       head of the request stream FIFO, flipped while the coprocessor is
+       busy.
+     - An uncorrectable request, an odd count that names no position
+       included, is never presented to the coprocessor, and the safe state
+       follows with cause 6.
+
+The single flips of ``test_held_data`` check that a correctable entry is still
+corrected on both sides with no report.
 
 Cover points
 ~~~~~~~~~~~~
@@ -248,7 +323,8 @@ point is not reached.
        structure
      - ``test_commit_upsets``, ``test_burst_length_upsets``,
        ``test_replay_upsets``
-   * - Uncorrectable log entry reported only when delivered
+   * - Uncorrectable log entry found at the head of its log, with the core
+       ready or not
      - ``test_replay_upsets``
    * - Single flip corrected in every field class of each commit structure
      - Commit unit test (``test_upset_single``)
@@ -262,8 +338,18 @@ point is not reached.
      - Commit unit test (``test_upset_burst_length``)
    * - Single flip corrected in every field class of each replay log
      - Replay unit test (``test_upset_correction``)
-   * - Each delivery of an uncorrectable R, B and interrupt entry reported
+   * - Uncorrectable R, B and interrupt entries held back and found every
+       cycle
      - Replay unit test (``test_upset_double``)
+   * - Uncorrectable entry found in a held cycle and in a broadcast cycle
+     - Replay unit test (``test_upset_double``)
+   * - Upset after a decoder or stuck correction term on one side, rolled
+       back and delivered again (R, coprocessor response)
+     - ``test_r_one_side``, ``test_cop_one_side``
+   * - Uncorrectable link payload never presented (two flips, three flips
+       that name no position)
+     - ``test_cop_response_double``, ``test_cop_response_three_flips``,
+       ``test_cop_request_three_flips``
 
 Running and debugging
 ~~~~~~~~~~~~~~~~~~~~~

@@ -5,6 +5,7 @@ from cocotb.triggers import Timer
 
 from pmltb.core import read_int
 from pmltb.cover import cover
+from pmltb.env import CLOCK_PS
 from pmltb.held import as_read, describe, flip, handle_at, slot_of
 from pmltb.soc import BoundaryBench
 from test_links import Bench, trace_bit
@@ -466,12 +467,18 @@ class Trigger:
             self.handshake = (t, data)
             self.injection = self.bench.env.inject("pri", "state", bit=trace_bit(self.bench.env, bit))
 
-    async def fire(self, kind, bit):
+    async def fire(self, kind, bit, in_broadcast=False):
         env = self.bench.env
         self.arm(kind, bit)
         await env.run_until(lambda: self.injection is not None, 600, f"a {kind} handshake on port 0")
         env.log.info("%s 0x%016x handshaked in cycle %d, broadcast expected in %d", kind, self.handshake[1],
                      self.handshake[0], self.injection.broadcast)
+
+        # Return in mid-cycle of the broadcast, before the edge that loads what the link presents next
+        if in_broadcast:
+            await env.wait_cycle(self.injection.broadcast - 1)
+            await Timer(CLOCK_PS // 4, "ps")
+            return self.injection
 
         # Return just after the edge that ends the broadcast cycle, once its register updates are visible and
         # before anything logged or cut is used again
@@ -568,31 +575,36 @@ async def test_link_hub_log(dut):
         bad = len(bits) == 2
         await env.quiet()
         taken = len(hub.delivered[0])
-        injection = await trigger.fire("response", 10 + index)
+        injection = await trigger.fire("response", 10 + index, in_broadcast=True)
 
-        # Find the voided response at the log's re-delivery pointer
-        head = read_int(handle_at(bench.dut, f"{LINK}.u_hub.u_end.head_r"))
-        slot = head % env.params["WINDOW"]
-        env.log.info("hub replay log: head_r %d, tail_r %d, voided response %d of the link in slot %d by the "
-                     "order of taking", head, read_int(handle_at(bench.dut, f"{LINK}.u_hub.u_end.tail_r")), taken,
-                     taken % env.params["WINDOW"])
+        # Flip the voided response in the broadcast cycle, before the hub loads it to present again. The
+        # log holds the responses in the order the hub took them.
+        slot = taken % env.params["WINDOW"]
+        env.log.info("hub replay log: head_r %d, tail_r %d, voided response %d of the link in slot %d",
+                     read_int(handle_at(bench.dut, f"{LINK}.u_hub.u_end.head_r")),
+                     read_int(handle_at(bench.dut, f"{LINK}.u_hub.u_end.tail_r")), taken, slot)
         before = upsets.flip(f"u_hub.u_end.u_log.mem_r[{slot}]", bits, bad)
-        if before & ((1 << 64) - 1) != trigger.handshake[1]:
-            upsets.problems.append(f"slot {slot} of the hub replay log holds 0x{before & ((1 << 64) - 1):016x}, "
+        original = before & ((1 << 64) - 1)
+        if original != trigger.handshake[1]:
+            upsets.problems.append(f"slot {slot} of the hub replay log holds 0x{original:016x}, "
                                    f"not the voided response 0x{trigger.handshake[1]:016x}")
         if bad:
-            flipped = env.cycle
+            flipped = env.cycle + 1
+            mask = sum(1 << bit for bit in bits)
             try:
                 await upsets.expect_escalation(limit=600)
             finally:
                 later = [(t, f"0x{data:016x}") for t, data in hub.delivered[0] if t >= flipped]
                 env.log.info("responses delivered to the primary after the flip: %s", later[:4])
+            if any(data in (original, original ^ mask) for t, data in hub.delivered[0] if t >= flipped):
+                upsets.problems.append(f"{upsets.name}: the primary took the uncorrectable response again")
 
-            # The response is next to present from k + 1, so the safe state begins by k + 3
+            # The first re-delivery is loaded at the end of k, so the flip is found in k + 1 and the safe
+            # state begins in k + 3
             k = injection.broadcast
-            if not k + 2 <= env.ref.safe_from <= k + 3:
-                upsets.problems.append(f"{upsets.name}: safe state from cycle {env.ref.safe_from}, expected in "
-                                       f"{k + 2} or {k + 3} after the broadcast in {k}")
+            if env.ref.safe_from != k + 3:
+                upsets.problems.append(f"{upsets.name}: safe state from cycle {env.ref.safe_from}, expected "
+                                       f"{k + 3} after the broadcast in {k}")
             break
         await env.expect(injection)
         await drain_and_check(bench, upsets, injection.broadcast + 1)
@@ -602,8 +614,8 @@ async def test_link_hub_log(dut):
 class PortTrigger:
     """Rolls the coprocessor back on its own over the request it has just taken.
 
-    Once the port side has moved that request back for re-delivery, the
-    request is flipped in the port's replay log.
+    The request is flipped in the port's replay log in the cycle of that
+    rollback, before the port side loads it to present again.
     """
 
     def __init__(self, bench, upsets):
@@ -625,15 +637,14 @@ class PortTrigger:
         if self.taken is None and drive["req_ready"] and sample["req_valid"] == 1 and sample["rst_n"] == 1:
             self.taken = (p, sample["req_data"])
             self.bench.port.cops[0].roll_back_at(p + 1, 1)
-        elif self.taken is not None and p == self.taken[0] + 1:
             cocotb.start_soon(self._flip(*self.armed))
             self.armed = None
 
     async def _flip(self, bits, bad):
-        # Read the pointer once the port edge's register updates are visible
+        # The taken request was written at the tail in the cycle of its delivery
         await Timer(1, "ps")
-        head = read_int(handle_at(self.bench.dut, f"{LINK}.u_port.u_end.head_r"))
-        slot = head % 8
+        tail = read_int(handle_at(self.bench.dut, f"{LINK}.u_port.u_end.tail_r"))
+        slot = (tail - 1) % 8
         before = self.upsets.flip(f"u_port.u_end.u_log.mem_r[{slot}]", bits, bad)
         self.flipped = (slot, before & ((1 << 64) - 1))
 

@@ -26,6 +26,7 @@ R_FORCES = (
 # Nets of the response presentation of port 0
 COP_FORCES = (
     ("pri", "link_rsp_data[0]", "after the primary's decoder"),
+    ("pri", "g_link[0].u_xdom.u_hub.u_end.u_check.u_offer_dec.correction", "correction term of the primary's decoder"),
     ("chk", "u_chk_present.g_cop[0].u_dec.correction", "correction term of the checker's decoder"),
 )
 
@@ -247,7 +248,7 @@ async def cop_one_side(dut, forces, seed):
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def test_cop_one_side(dut):
-    """A coprocessor response changed after the primary's decoder or by a stuck correction term of the checker's."""
+    """A coprocessor response changed after the primary's decoder or by a stuck correction term on either side."""
     await cop_one_side(dut, COP_FORCES, SEED + 1)
 
 
