@@ -259,6 +259,14 @@ delivery of cycle t.
      - As above for a coprocessor response, which is delivered again as the
        coprocessor sent it. The committed requests and responses of every
        port are each taken exactly once, in order.
+   * - ``test_r_uncorrectable``
+     - Random traffic. Two rdata bits of the R beat waiting behind the
+       presented one are flipped in the R log.
+     - An uncorrectable R beat is never presented to a core whose state
+       depends on it, it is found in the first cycle in which the log would
+       present it, and the safe state follows two cycles later with cause 6.
+       The boundary model's safe-state rules then keep anything built after
+       the finding off the egress.
    * - ``test_cop_response_double``
      - Two payload bits of the response two places behind the head of the
        response stream FIFO, flipped while the primary takes no response.
@@ -346,6 +354,8 @@ point is not reached.
    * - Upset after a decoder or stuck correction term on one side, rolled
        back and delivered again (R, coprocessor response)
      - ``test_r_one_side``, ``test_cop_one_side``
+   * - Uncorrectable R beat never presented to a core that uses it
+     - ``test_r_uncorrectable``
    * - Uncorrectable link payload never presented (two flips, three flips
        that name no position)
      - ``test_cop_response_double``, ``test_cop_response_three_flips``,

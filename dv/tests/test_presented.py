@@ -9,11 +9,13 @@ from cocotb.triggers import RisingEdge, Timer
 from pmltb.core import read_int
 from pmltb.cover import cover
 from pmltb.env import Injection, make_env
-from pmltb.held import handle_at
+from pmltb.held import as_read, flip, handle_at, slot_of
 from test_held_data import LinkUpsets, link_bench, stream_round
 from test_links import Bench, trace_bit
 
 SEED = 61
+STATUS = 0x014
+CAUSE_HELD = 6
 ONE_SIDE_POINT = "Upset after a decoder or stuck correction term on one side, rolled back and delivered again"
 
 # Nets of the R presentation below u_top, with the side each one feeds
@@ -348,3 +350,47 @@ async def test_cop_response_three_flips(dut):
 async def test_cop_request_three_flips(dut):
     """Three flipped payload bits of a held request that name no position: never presented to the coprocessor."""
     await cop_uncorrectable(dut, SEED + 4, "request", unnamed_triple(random.Random(SEED + 4)))
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_r_uncorrectable(dut):
+    """Two flips in an R beat waiting behind the presented one, for a core that folds every beat it takes."""
+    env = await make_env(dut, SEED + 5, program_ops=400, budget=4000, profile="traffic")
+    boundary = env.ref.boundary
+    log = boundary.logs["r"]
+    build = env.build
+
+    # Wait, just after an edge, for a beat logged behind the one the log presents
+    for _ in range(2000):
+        await RisingEdge(dut.i_clk)
+        await Timer(SETTLE_PS, "ps")
+        if len(log.entries) > log.pointer + 1 and env.ref.safe_from is None:
+            break
+    else:
+        raise AssertionError("no R beat waited behind the presented one")
+    bits = (3, 17)
+    entry = log.entries[log.pointer + 1]
+    slot, path = slot_of(dut, "r", build, 1)
+    flip(dut, path, bits)
+    entry.tainted = as_read("r", build, entry.payload, bits)
+    env.log.info("cycle %d: R log entry %d (slot %d) flipped in rdata bits %s behind entry %d", env.cycle + 1,
+                 log.pointer + 1, slot, list(bits), log.pointer)
+
+    await env.run_until(lambda: env.ref.safe_from is not None, 200, "the held-data escalation")
+    await env.run(20)
+    value, error = await env.apb_read(STATUS)
+    finding = boundary.held_findings[0][0] if boundary.held_findings else None
+    env.log.info("found in cycle %s, safe state from cycle %d, STATUS 0x%08x", finding, env.ref.safe_from, value)
+    problems = []
+    if finding is None or env.ref.safe_from != finding + 2:
+        problems.append(f"safe state from cycle {env.ref.safe_from}, expected two cycles after the finding "
+                        f"in {finding}")
+    if error or value & 1 != 1 or (value >> 8) & 7 != CAUSE_HELD:
+        problems.append(f"STATUS 0x{value:08x}, expected the safe state with cause {CAUSE_HELD}")
+    if entry.deliveries:
+        problems.append(f"uncorrectable R beat delivered in cycle {entry.deliveries[0]}")
+    failures = [str(f) for f in env.ref.all_failures()]
+    for text in problems + failures[:10]:
+        env.log.error("%s", text)
+    cover(env.log, "Uncorrectable R beat never presented to a core that uses it", not problems and not failures)
+    assert not problems and not failures, f"{len(problems + failures)} problem(s), first: {(problems + failures)[0]}"
