@@ -1,0 +1,316 @@
+# Cross-domain rollback time over clock phases
+
+import os
+
+import cocotb
+from cocotb.utils import get_sim_time
+
+from pmltb.core import read_int
+from pmltb.env import CLOCK_PS
+from test_links import CROSS_LIMIT, Bench, CrossWatch, HoldWatch, hub_rollback, resolve_late, trace_bit
+
+# Sweep finer phases when PML_LINK_PHASES=full, at about three times the run time
+FULL = os.environ.get("PML_LINK_PHASES") == "full"
+HUB_PHASES = 32 if FULL else 16
+PORT_PHASES = 40 if FULL else 16
+DELAYS = (0, 1, 2, 3, 4)
+PHASE_SLACK_PS = 10
+
+# Inject this many core cycles after the port clock is moved, so that its delayed edge comes first
+HUB_LEAD = 12
+SEEDS = {"hub": 40, "crossing": 41}
+
+# Keep the worst figure of each kind per build and port clock for the summary table
+WORST = {}
+
+
+class PhaseBench(Bench):
+    """The link bench with the port clocks at a chosen period."""
+
+    period_ps = 4000
+
+    @classmethod
+    async def at_period(cls, dut, seed, period_ps, **options):
+        bench = await cls.create(dut, seed, **options)
+        assert bench.env.soc is not None, "the SoC model is needed to set the port clock"
+        bench.period_ps = period_ps
+        bench.env.soc.set_cop_period(period_ps)
+        bench.log.info("port clock period %d ps (%.2f MHz), core clock period %d ps", period_ps,
+                       1e6 / period_ps, CLOCK_PS)
+        return bench
+
+    @property
+    def mhz(self):
+        return round(1e6 / self.period_ps)
+
+    def port_cycles(self, start_ps, end_ps):
+        return (end_ps - start_ps) / self.period_ps
+
+    def late_cuts(self):
+        for port in range(self.ports):
+            link = self.dut.u_top.g_link[port].u_xdom
+            for fifo, period, name in ((link.u_req_cut_fifo, self.period_ps, "request"),
+                                       (link.u_rsp_cut_fifo, CLOCK_PS, "response")):
+                cocotb.start_soon(resolve_late(fifo.u_wr_to_rd, period, f"port {port} {name} cut", self.log))
+
+    def next_port_edge(self, after_ps):
+        """Time of the first port rising edge at or after after_ps, from the edges seen."""
+        cycle = self.port.cycle - 1
+        while cycle > 0 and self.port.edge_time.get(cycle - 1, -1) >= after_ps:
+            cycle -= 1
+        return self.port.edge_time[cycle]
+
+    def core_phase(self, port_edge_ps):
+        """Time from a port rising edge to the next core rising edge."""
+        return (self.hub.edge_time[self.hub.edge - 1] - port_edge_ps) % CLOCK_PS
+
+
+def next_edge(edge_ps, period_ps, after_ps):
+    return after_ps + (edge_ps - after_ps) % period_ps
+
+
+def circular_gap(a, b, period):
+    gap = (a - b) % period
+    return min(gap, period - gap)
+
+
+async def delay_port_clock(bench, delay_ps):
+    """Delay every later port edge, and return once the delayed edge has passed."""
+    soc = bench.env.soc
+    soc.delay_cop_clock(delay_ps)
+    await bench.env.run_until(lambda: soc.cop_delay_ps == 0, 16, "the port clock delay")
+    cycle = bench.port.cycle
+    await bench.env.run_until(lambda: bench.port.cycle > cycle + 1, 16, "the delayed port edge")
+
+
+def case_text(bench, kind, phase, cycle, seen):
+    return (f"{bench.env.build}, {bench.mhz} MHz, {kind} phase {phase}, seed {bench.env.seed} "
+            f"(make SEED {os.environ.get('COCOTB_RANDOM_SEED', '?')}), cycle {cycle}: expected at most "
+            f"{CROSS_LIMIT} port cycles, seen {seen:.2f}")
+
+
+def print_summary(log):
+    log.info("worst cross-domain rollback, in port cycles (limit %d):", CROSS_LIMIT)
+    log.info("  %-6s %-8s %-28s %-8s %s", "build", "port", "figure", "worst", "at")
+    for (build, mhz, name), (value, where) in sorted(WORST.items()):
+        log.info("  %-6s %-8s %-28s %-8s %s", build, f"{mhz} MHz", name, f"{value:.2f}", where)
+
+
+def record_worst(bench, name, value, where):
+    key = (bench.env.build, bench.mhz, name)
+    if value is not None and (key not in WORST or value > WORST[key][0]):
+        WORST[key] = (value, where)
+
+
+# Hub rollback over requests that the coprocessor took, one broadcast per port phase
+async def hub_sweep(dut, period_ps):
+    bench = await PhaseBench.at_period(dut, SEEDS["hub"], period_ps, budget=12000, cop={"latency": 3, "depth": 8},
+                                       hub={"total": None, "rate": 0.5, "ready": 1.0})
+    env = bench.env
+    watch = CrossWatch(bench)
+    missed = []
+    rows = []
+    await bench.run(60)
+    env.log.info("hub rollback: phase is the time from the start of the broadcast cycle to the next port edge")
+    env.log.info("  %-5s %-9s %-6s %-6s %-9s %s", "phase", "at ps", "k", "taken", "command", "reopened")
+    for phase in range(HUB_PHASES):
+        target = round(phase * period_ps / HUB_PHASES)
+        for attempt in range(6):
+            # Move the port clock so that the coming broadcast meets the phase
+            start = env.cycle
+            now = get_sim_time(unit="ps")
+            broadcast = start + HUB_LEAD + 4
+            begin = now + (broadcast - 1 - start) * CLOCK_PS
+            edge = next_edge(bench.port.edge_time[bench.port.cycle - 1], period_ps, begin)
+            await delay_port_clock(bench, (target - (edge - begin)) % period_ps)
+            assert env.cycle < start + HUB_LEAD, "the port clock delay took longer than the injection lead"
+            await env.run_until(lambda: env.cycle >= start + HUB_LEAD, HUB_LEAD, "the injection cycle")
+
+            # Inject with both cut pointers resolving late
+            bench.late_cuts()
+            injection = await hub_rollback(bench, 48 + (4 * phase + attempt) % 16)
+            await bench.run(40)
+            begin = bench.hub.cycle_time[injection.broadcast - 1]
+            seen = bench.next_port_edge(begin) - begin
+            if abs(seen - target) > 0.5:
+                bench.error(f"phase {phase}: the port edge came {seen} ps after the broadcast cycle began, "
+                            f"{target} ps planned")
+            row = next((r for r in watch.rows if r["k"] == injection.broadcast), None)
+            if row is None:
+                bench.error(f"phase {phase}: no broadcast in cycle {injection.broadcast}")
+                break
+            taken = sum(len(watch.voided_takes(row, port)) for port in range(bench.ports))
+            command = [bench.port_cycles(row["time"], c[0]) for c in row["command"].values()]
+            reopen = [bench.port_cycles(row["time"], t) for t in row["reopen"].values()]
+            env.log.info("  %-5d %-9d %-6d %-6d %-9s %s", phase, seen, injection.broadcast, taken,
+                         f"{max(command):.2f}" if command else "-", f"{max(reopen):.2f}" if reopen else "never")
+            rows.append((phase, seen, injection.broadcast, max(reopen) if reopen else None))
+            if taken:
+                break
+        else:
+            missed.append(phase)
+    if missed:
+        bench.error(f"no voided request was taken ahead of the cut in phase(s) {missed}")
+
+    # Check the committed traffic and the limit
+    bench.hub.total = [bench.hub.state[p]["sent"] for p in range(bench.ports)]
+    await bench.drain()
+    watch.report()
+    for phase, seen, broadcast, reopen in rows:
+        record_worst(bench, "hub rollback, reopened", reopen, f"phase {phase} ({seen:.0f} ps), k={broadcast}")
+        if reopen is None:
+            bench.error(case_text(bench, "hub", phase, broadcast, float("inf")) + " (never reopened)")
+        elif reopen > CROSS_LIMIT:
+            bench.error(case_text(bench, "hub", phase, broadcast, reopen))
+    print_summary(env.log)
+    for port in range(bench.ports):
+        bench.check_port(port)
+    bench.finish()
+
+
+# Coprocessor rollback over a consumed response, crossed by a hub rollback
+async def crossing_sweep(dut, period_ps):
+    bench = await PhaseBench.at_period(dut, SEEDS["crossing"], period_ps, budget=30000,
+                                       cop={"latency": 2, "depth": 4}, hub={"total": None, "rate": 0.9, "ready": 1.0})
+    env = bench.env
+    holds = HoldWatch(bench)
+    hub_end = dut.u_top.g_link[0].u_xdom.u_hub.u_end
+    hub_held = {}
+    bench.hub.watchers.append(lambda t, *_: hub_held.__setitem__(t, read_int(hub_end.held_r)))
+    cop = bench.port.cops[0]
+    reach = bench.reach
+    allowed = []
+    worst = {}
+    escalated = False
+    await bench.run(60)
+    env.log.info("crossing: phase is the time from the port edge of the own rollback to the next core edge, "
+                 "delay is the hub injection in core cycles after the response")
+    env.log.info("  %-5s %-7s %-5s %-7s %-7s %-6s %-7s %s", "phase", "at ps", "delay", "p", "k", "C", "port",
+                 "hub")
+    for phase in range(PORT_PHASES):
+        if escalated:
+            break
+        target = round(phase * CLOCK_PS / PORT_PHASES)
+        for delay in DELAYS:
+            handshake = None
+            for _ in range(4):
+                # Move the port clock so that an own rollback a reach after a response meets the phase
+                now = get_sim_time(unit="ps")
+                edge = next_edge(bench.port.edge_time[bench.port.cycle - 1], period_ps, now + 3 * period_ps)
+                await delay_port_clock(bench, (now - target - edge - (reach - 1) * period_ps) % CLOCK_PS)
+
+                # Wait for a response whose rollback edge falls in the phase
+                start = len(cop.sent)
+                for _ in range(60):
+                    await bench.run(1)
+                    if len(cop.sent) > start:
+                        cycle = cop.sent[-1][0]
+                        anchor = bench.port.edge_time[cycle] + (reach - 1) * period_ps
+                        if circular_gap(bench.core_phase(anchor), target, CLOCK_PS) <= PHASE_SLACK_PS:
+                            handshake = cycle
+                            break
+                        start = len(cop.sent)
+                if handshake is not None:
+                    break
+            if handshake is None:
+                bench.error(f"phase {phase}: no response came in the phase")
+                continue
+
+            # Roll the coprocessor back at its reach and place the hub rollback after the delay
+            cop.roll_back_at(handshake + reach, reach)
+            bench.late_cuts()
+            await bench.run(delay)
+            before = len(env.broadcasts)
+            injection = env.inject("pri", "state", bit=trace_bit(env, 48 + (phase + delay) % 16))
+            await bench.run(2 * bench.window + 24)
+            new = env.broadcasts[before:]
+            allowed += [k for k, _ in new]
+            reports = ", ".join(f"{c}" for k, c in new if k != injection.broadcast) or "-"
+
+            # Expect the injected broadcast, merged with a link report in the same cycle if one comes
+            if not any(k == injection.broadcast and c >= injection.distance for k, c in new):
+                bench.error(f"phase {phase} delay {delay}: expected a broadcast in cycle {injection.broadcast} "
+                            f"with C of at least {injection.distance}, seen {new}")
+
+            # Time the port's own rollback and the hub's crossing one
+            own = [p for p, _ in cop.own if p >= handshake + reach]
+            seen = bench.core_phase(bench.port.edge_time[own[0] - 1]) if own else None
+            at = "-" if seen is None else f"{seen:.0f}"
+            took = {"port": holds.completion("u_port", 0, own[0]) if own else None,
+                    "hub": holds.completion("u_hub", 0, injection.broadcast)
+                    if hub_held.get(injection.broadcast + 1) else None}
+            env.log.info("  %-5d %-7s %-5d %-7s %-7d %-6s %-7s %s", phase, at, delay,
+                         own[0] if own else "-", injection.broadcast, reports,
+                         *("-" if took[side] is None else f"{took[side]:.2f}" for side in ("port", "hub")))
+            if not own:
+                bench.error(f"phase {phase} delay {delay}: the coprocessor did not roll back")
+            elif circular_gap(seen, target, CLOCK_PS) > PHASE_SLACK_PS:
+                bench.error(f"phase {phase} delay {delay}: own rollback {seen} ps before a core edge, "
+                            f"{target} ps planned")
+            if took["port"] is None and own:
+                bench.error(f"phase {phase} delay {delay}: the port's own cut was never answered")
+            for side, cycle in (("port", own[0] if own else None), ("hub", injection.broadcast)):
+                value = took[side]
+                if value is None:
+                    continue
+                where = f"phase {phase} ({at} ps), delay {delay}, {side} cycle {cycle}"
+                record_worst(bench, f"crossing, {side} rollback", value, where)
+                worst.setdefault(phase, {}).setdefault(side, 0.0)
+                worst[phase][side] = max(worst[phase][side], value)
+                if value > CROSS_LIMIT:
+                    bench.error(case_text(bench, f"crossing {side}", f"{phase} ({at} ps) delay {delay}",
+                                          cycle, value))
+            if read_int(dut.o_safe_state_req) == 1:
+                bench.error(f"phase {phase} delay {delay}: the block escalated")
+                escalated = True
+                break
+            await env.quiet()
+
+    # Print the worst per phase, then check the committed traffic
+    env.log.info("worst per phase, in port cycles:")
+    for phase in sorted(worst):
+        env.log.info("  phase %2d (%4d ps): port %.2f, hub %s", phase, round(phase * CLOCK_PS / PORT_PHASES),
+                     worst[phase].get("port", 0.0),
+                     f"{worst[phase]['hub']:.2f}" if "hub" in worst[phase] else "-")
+    print_summary(env.log)
+    bench.hub.total = [bench.hub.state[p]["sent"] for p in range(bench.ports)]
+    await bench.drain()
+    for port in range(bench.ports):
+        bench.check_port(port)
+    bench.finish(allowed)
+
+
+@cocotb.test()
+async def test_link_hub_phases_250(dut):
+    """A hub rollback over taken requests completes within 8 port cycles at every swept phase, 250 MHz."""
+    await hub_sweep(dut, 4000)
+
+
+@cocotb.test()
+async def test_link_hub_phases_240(dut):
+    """As above with a 240 MHz port clock."""
+    await hub_sweep(dut, 4167)
+
+
+@cocotb.test()
+async def test_link_hub_phases_260(dut):
+    """As above with a 260 MHz port clock."""
+    await hub_sweep(dut, 3846)
+
+
+@cocotb.test()
+async def test_link_crossing_phases_250(dut):
+    """A port rollback crossed by a hub rollback completes within 8 port cycles at every swept phase, 250 MHz."""
+    await crossing_sweep(dut, 4000)
+
+
+@cocotb.test()
+async def test_link_crossing_phases_240(dut):
+    """As above with a 240 MHz port clock."""
+    await crossing_sweep(dut, 4167)
+
+
+@cocotb.test()
+async def test_link_crossing_phases_260(dut):
+    """As above with a 260 MHz port clock."""
+    await crossing_sweep(dut, 3846)
