@@ -275,6 +275,61 @@ cause 6.
        port side has moved it back, with the primary taking no response
        meanwhile so that no consumed response is voided.
 
+Clock phases and port frequencies
+---------------------------------
+
+The module ``test_link_phases`` times cross-domain rollbacks at many phases of
+the port clock against the core clock, with the port clock at 250, 240 and
+260 MHz (periods of 4,000, 4,167 and 3,846 ps). It runs on the testbench of
+the link tests, with one test per kind of rollback and frequency, such as
+``test_link_crossing_phases_240``. Before each rollback the test delays one
+low phase of the port clock so that the rollback starts at the planned phase,
+and afterwards it checks the phase that it measured against the plan. Every
+rollback must complete within 8 cycles of the port clock in use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and phases
+     - Time measured
+   * - ``test_link_hub_phases_<MHz>``
+     - A state-list flip in the primary with requests in flight, both cut
+       pointers resolving late. The first port edge after the start of the
+       broadcast cycle comes i/16 of a port cycle later, for i from 0 to 15.
+       Each phase is tried up to six times, until the coprocessor has taken
+       a voided request.
+     - From the start of the broadcast cycle until the hub presents on the
+       port again (request ready or response valid)
+   * - ``test_link_crossing_phases_<MHz>``
+     - A coprocessor rollback at the full reach after a response handshake,
+       and a state-list flip injected 0 to 4 core cycles after the handshake
+       is seen, both cut pointers resolving late. The port edge that starts
+       the coprocessor rollback comes i/16 of a core cycle before a core
+       edge, for i from 0 to 15.
+     - From the start of the coprocessor rollback until the port stops
+       holding for the answer, and from the start of the broadcast until the
+       hub stops holding, where the broadcast sent an asking cut
+
+You run both builds with ``make test``, or one build with::
+
+    make job JOB=top/large/test_link_phases
+
+A run takes about 100 s in Large and 75 s in Small. With
+``PML_LINK_PHASES=full`` in the environment, the hub tests take 32 phases and
+the crossing tests 40, which include the five phases that the 250 MHz clock
+reaches on its own. Each test prints a row for every rollback, the worst
+figure per phase, and a table of the worst figure of each kind for every
+build and frequency run so far. A rollback over the limit is reported with
+its build, frequency, phase, seeds and cycle.
+
+The port figures count port edges and the hub figures core edges, so they
+move in whole cycles of those clocks. Flips later than 4 core cycles after
+the handshake are left out. They come after the broadcast that the port's
+link report brings, which discards the flipped cycle or merges with the
+flip's own broadcast, and the channel models cannot restore their state after
+such a merged broadcast.
+
 Counterexample cases
 --------------------
 
