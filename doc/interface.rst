@@ -926,9 +926,8 @@ written until it is used. The sender encodes each stream entry and each cut as
 it writes them into the async FIFO. The consumer decodes the header of the
 stream entry and the cut at the head of their FIFOs. At the end of every cycle
 it loads the payload that it would present in the next cycle, from the FIFO or
-from the replay log, into a presentation register with its check bits. It
-checks the payload on the way in and corrects it on the way out, so the
-presentation valid never waits for the full decode. The replay log keeps the
+from the replay log, into a presentation register with its check bits, and
+checks and corrects it from there as it presents it. The replay log keeps the
 payload with the check bits it arrived with, so nothing is stored without
 them.
 
