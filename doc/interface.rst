@@ -969,9 +969,8 @@ position. The side that holds it finds it as follows:
   cycle in which the entry is visible there, or from the second if the entry
   became the head by a pop.
 - A payload while its entry is the next one that the side would present,
-  from the FIFO (during the guard included) or from the replay log, checked
-  as it was loaded into the presentation register at the end of the cycle
-  before.
+  from the FIFO (during the guard included) or from the replay log. The copy
+  checked is the one in the presentation register.
 - A cut while it is at the head of its FIFO, from the first cycle in which it
   is visible there, also when it became the head by a pop.
 
