@@ -1275,11 +1275,6 @@ Limitations
 - The shadow ring holds no check bits. An upset in a snapshot that a rollback
   restores reaches one channel only, so the state comparator reports it in the
   first cycle after the restore, which escalates in almost every case.
-- The presentation register of each link side holds a payload codeword for
-  one cycle after it is checked. A single upset in it is corrected, but two
-  flipped bits in it are presented as read until the next clock edge and raise
-  the data fault in the next cycle, so the primary or the coprocessor can take
-  that payload before the link goes down.
 - The egress register of each commit queue, which holds one decoded entry, is
   reloaded from the protected storage every cycle. An upset in it is presented
   until the next clock edge, and leaves if the SoC accepts the entry in that
