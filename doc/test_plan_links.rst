@@ -315,13 +315,14 @@ You run both builds with ``make test``, or one build with::
 
     make job JOB=top/large/test_link_phases
 
-A run takes about 100 s in Large and 75 s in Small. At 250 MHz the hub
-phases include the eight of ``test_link_port_answer_behind_command``. With
+A run takes under two minutes per build. At 250 MHz the hub phases include
+the eight of ``test_link_port_answer_behind_command``. With
 ``PML_LINK_PHASES=full`` in the environment, the hub tests take 32 phases and
 the crossing tests 40, which include the five of
-``test_link_answer_behind_crossing_cut``. Each test prints a row for every rollback, the worst
-figure per phase, and a table of the worst figure of each kind for every
-build and frequency run so far. A rollback over the limit is reported with
+``test_link_answer_behind_crossing_cut``, and a run takes about twice as
+long. Each test prints a row for every rollback, the worst figure per phase,
+and a table of the worst figure of each kind for every build and frequency
+run so far. A rollback over the limit is reported with
 its build, frequency, phase, seeds and cycle.
 
 The port figures count port edges and the hub figures core edges, so they

@@ -9,7 +9,7 @@ from pmltb.core import read_int
 from pmltb.env import CLOCK_PS
 from test_links import CROSS_LIMIT, Bench, CrossWatch, HoldWatch, hub_rollback, resolve_late, trace_bit
 
-# Sweep finer phases when PML_LINK_PHASES=full, at about three times the run time
+# Sweep finer phases when PML_LINK_PHASES=full, at about twice the run time
 FULL = os.environ.get("PML_LINK_PHASES") == "full"
 HUB_PHASES = 32 if FULL else 16
 PORT_PHASES = 40 if FULL else 16
