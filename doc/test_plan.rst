@@ -427,10 +427,19 @@ ways:
        the committed execution
      - At the end of each program, the deliveries outside discarded cycles
        name every log entry once, in order.
-   * - The block counts every rollback and escalation
-     - ``COUNT`` of rollbacks and of escalations against the broadcasts since
-       reset or since cycle w - 1 of the last clear, at the end of each program
-       and after each escalation.
+   * - The block counts every detector report, rollback, escalation and
+       latent fault
+     - ``COUNT[0]`` to ``COUNT[7]`` at the end of each program and after each
+       escalation, for the events since reset or since cycle w - 1 of the last
+       clear. The report, rollback and escalation counts must equal the
+       model's, and the link and latent-fault counts must lie within the
+       bounds given below.
+   * - ``STATUS`` shows the retry count of the retry window and no
+       escalation
+     - ``STATUS`` read in traffic every 15 to 200 cycles, within N + 3 cycles
+       of two broadcasts in five, and at the end of each program. The retry
+       count must be one that the model allows in the setup cycle of the read,
+       and every other field must be zero.
 
 The ports do not show when the hub applies the answer to a cut, so the model
 takes each link wait to end one cycle either side of the cycle before
@@ -439,6 +448,29 @@ decision that falls in that margin. It accepts a broadcast that it did not
 predict only when its target is a cycle in which the primary took a response
 that a coprocessor rollback voided, and an escalation that it did not predict
 only after such a rollback or after an uncorrectable link entry.
+
+The counters are read with these allowances:
+
+- A link report that names a discarded cycle, or a younger cycle than another
+  report of its cycle, leaves no trace at the ports. The link count must
+  therefore lie between the number of broadcasts and escalations that the
+  model took from link reports and the number of own coprocessor rollbacks,
+  because each own rollback sends one cut and the hub makes at most one report
+  when it applies it.
+- The latent-fault count must be zero in a program without self-tests. With
+  self-tests, a self-test whose flipped bit meets a real mismatch, or whose
+  decoder sees a flipped TCM codeword, misses its flip, so the count may reach
+  the number of cycles with a detector report or a flipped TCM read.
+- An output report registered in the cycle before an escalation, and the
+  reports of TCM reads from two cycles before it on, fall in the safe
+  state, where the model stops. They are accepted counted or not.
+- The retry count of a broadcast may be registered at the end of the report
+  cycle or of the broadcast cycle, so both are accepted for a read set up in
+  the broadcast cycle. The count must clear as the retry window states, with
+  the link waits taken as above. A read in traffic whose access phase falls
+  in the safe state is not checked, because the escalation check reads
+  ``STATUS`` itself and the specification gives the retry count of the safe
+  state no value.
 
 .. list-table:: Stress cover points, each reached on the CI seed
    :header-rows: 1
@@ -487,6 +519,8 @@ only after such a rollback or after an uncorrectable link entry.
    * - Escalation by an uncorrectable link entry
      - Large, Small
    * - Counters cleared in mid-traffic
+     - Large, Small
+   * - A retry count above 0 read in ``STATUS``
      - Large, Small
    * - A program run to its end and checked against the golden run
      - Large, Small

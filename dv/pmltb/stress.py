@@ -4,7 +4,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from pmltb.cop import ALL_ONES, COP_PERIOD_PS, HubCore, PortSide
 from pmltb.core import mix_profile, read_int
@@ -25,10 +25,11 @@ REACH = {"large": 4, "small": 2}
 OUTPUT_GROUPS = ("rf_write", "csr_write", "axi", "tcm", "irq", "cop", "read_addr")
 STATUS = 0x014
 SELFTEST_PERIOD = 0x010
-COUNT_ROLLBACK = 0x040 + 4 * 5
-COUNT_ESCALATION = 0x040 + 4 * 6
-COUNT_SELFTEST = 0x040 + 4 * 8
+COUNT_BASE = 0x040
+COUNT_SELFTEST = COUNT_BASE + 4 * 8
 COUNT_CLEAR = 0x070
+COUNTERS = ("comparator state reports", "comparator output reports", "TCM single errors", "TCM double errors",
+            "link reports", "rollbacks", "escalations", "latent faults")
 
 # Escalation causes of the STATUS register
 CAUSES = {1: "distance", 2: "retry limit", 3: "overflow", 4: "target before reset", 5: "link", 6: "held data"}
@@ -56,6 +57,7 @@ COVER = (
     ("escalation by an uncorrectable held entry", ("large", "small")),
     ("escalation by an uncorrectable link entry", ("large", "small")),
     ("counters cleared in mid-traffic", ("large", "small")),
+    ("a retry count above 0 read in STATUS", ("large", "small")),
     ("a program run to its end and checked against the golden run", ("large", "small")),
 )
 
@@ -195,6 +197,7 @@ class StressBench:
         self.dut = dut
         self.seed = seed
         self.rng = random.Random(f"stress-{seed}")
+        self.status_rng = random.Random(f"status-{seed}")
         self.target = cycles
         self.cover = cover
         self.log_every = log_every
@@ -238,6 +241,12 @@ class StressBench:
         self.link_double = None
         self.output_flips = {}
         self.last_log = 0
+        self.status_at = None
+        self.status_reads = 0
+        self.retry_reads = {}
+        self.counter_checks = 0
+        self.counter_totals = [0] * len(COUNTERS)
+        self.tcm_mark = 0
 
     def error(self, text):
         self.errors.append(text)
@@ -314,6 +323,9 @@ class StressBench:
         if distance == self.window:
             self.cover.hit("a rollback of exactly N")
         self.broadcasts += 1
+        if self.status_rng.random() < 0.4:
+            soon = k + self.status_rng.randint(0, self.window + 3)
+            self.status_at = soon if self.status_at is None else min(self.status_at, soon)
         if self.trace:
             rollback = next((r for r in env.ref.rollbacks if r.cycle == k), None)
             self.log.info("trace: broadcast k=%d C=%d, reports %s, retry counts %s, link wait %s", k, distance,
@@ -627,6 +639,7 @@ class StressBench:
             port_plan = (rng.randrange(self.ports), rng.randint(30, 700), rng.randint(4, 40))
         clear_at = rng.randint(20, 400) if rng.random() < 0.5 else None
         self.count_from = 0
+        self.status_at = self.status_rng.randint(10, 150)
         self.log.info("stress: segment %d from cycle %d of the run, %s injections, program seed %d%s%s",
                       self.segments, self.edges, self.mode, self.program_seed,
                       f", core reset planned ({plan[0]}) near cycle {plan[1]}" if plan else "",
@@ -653,6 +666,10 @@ class StressBench:
             if clear_at is not None and cycle >= clear_at:
                 clear_at = None
                 await self._clear_counts()
+                continue
+            if self.status_at is not None and cycle >= self.status_at:
+                self.status_at = cycle + self.status_rng.randint(15, 200)
+                await self._check_status()
                 continue
             if plan is not None and cycle >= plan[1] and self._reset_due(plan[0]):
                 await self._mid_reset(plan[0])
@@ -703,6 +720,7 @@ class StressBench:
         self.output_flips = {}
         if not first:
             self.resets["core"] += 1
+        self.tcm_mark = len(env.soc.tcm.reads)
         await env.reset(cycles=rng.randint(3, 8))
         self.links.clear()
 
@@ -840,18 +858,90 @@ class StressBench:
 
     async def _check_counts(self, escalated):
         env = self.env
-        rollbacks = len([k for k in env.ref.broadcasts if k >= self.count_from])
-        # The events are the broadcast cycle and the first cycle of the safe state, where the log is written
-        escalations = int(escalated and env.ref.safe_from >= self.count_from)
-        for address, name, expected in ((COUNT_ROLLBACK, "rollbacks", rollbacks),
-                                        (COUNT_ESCALATION, "escalations", escalations)):
-            data, error = await env.apb_read(address)
-            if error or data != expected:
-                self.error(f"segment {self.segments}: COUNT of {name} read {data} (error {error}), "
-                           f"expected {expected}")
+        ranges = env.ref.counter_ranges(self.count_from)
+
+        # Each own rollback of a coprocessor sends one cut, which makes at most one link report
+        reach = 6 * self.window + 24
+        own = len([c for _, _, c in self.links.own if c >= self.count_from - reach])
+        ranges[4] = (ranges[4][0], max(own, ranges[4][0]))
+        ranges.append((0, self._latent_limit()))
+
+        # A TCM read whose report falls in the safe state, where the model stops, may be counted
+        if escalated:
+            first = max(self.count_from, env.ref.safe_from) - 2
+            for cycle, _, kind, mask in env.soc.tcm.reads[self.tcm_mark:]:
+                if kind == "flipped" and cycle >= first and bin(mask).count("1") in (1, 2):
+                    index = 1 + bin(mask).count("1")
+                    ranges[index] = (ranges[index][0], ranges[index][1] + 1)
+        for index, name in enumerate(COUNTERS):
+            low, high = ranges[index]
+            data, error = await env.apb_read(COUNT_BASE + 4 * index)
+            if error or data is None or not low <= data <= high:
+                expected = low if low == high else f"{low} to {high}"
+                self.error(f"segment {self.segments}: COUNT[{index}] of {name} read {data} (error {error}) in "
+                           f"cycle {env.cycle}, expected {expected} for the events from cycle {self.count_from}")
+            elif data:
+                self.counter_totals[index] += data
+        self.counter_checks += 1
         if self.selftest_period:
             data, _ = await env.apb_read(COUNT_SELFTEST)
             self.selftests += data or 0
+        if not escalated:
+            await self._check_status()
+
+    def _latent_limit(self):
+        # Without self-tests the compare trees always agree. A self-test whose flipped bit meets a
+        # real mismatch or a bad TCM codeword misses its flip, so each such cycle may count one.
+        if not self.selftest_period:
+            return 0
+        env = self.env
+        first = self.count_from - 4
+        cycles = {r for r, _, _, _ in env.ref.reports if r >= first}
+        cycles |= {c for c, _, kind, _ in env.soc.tcm.reads[self.tcm_mark:] if kind == "flipped" and c >= first}
+        return len(cycles)
+
+    # STATUS read with a known setup cycle, against the retry count the model allows there
+    async def _check_status(self):
+        env = self.env
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_paddr.value = STATUS
+        dut.i_apb_pwrite.value = 0
+        dut.i_apb_psel.value = 1
+        dut.i_apb_penable.value = 0
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_penable.value = 1
+        await Timer(1, "ps")
+        ready, error, data = read_int(dut.o_apb_pready), read_int(dut.o_apb_pslverr), read_int(dut.o_apb_prdata)
+        await RisingEdge(dut.i_clk)
+        access = env.cycle
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_psel.value = 0
+        dut.i_apb_penable.value = 0
+        await self._tick()
+        ref = env.ref
+        if access is None or ready != 1 or error or data is None:
+            self.error(f"segment {self.segments}: STATUS read with access phase in cycle {access}: ready {ready}, "
+                       f"error {error}, data {data}")
+            return
+        setup = access - 1
+        if ref.safe_from is not None and ref.safe_from <= access:
+            return
+        self.status_reads += 1
+        count = (data >> 4) & 0xF
+        allowed = ref.retry_count_options(setup)
+        self.retry_reads[count] = self.retry_reads.get(count, 0) + 1
+        if count:
+            self.cover.hit("a retry count above 0 read in STATUS")
+        if data & ~0xF0 or count not in allowed:
+            broadcasts = sorted(k for k in ref.broadcasts if k >= setup - 3 * self.window - 8)
+            self.error(f"segment {self.segments}: STATUS read with setup in cycle {setup}: {data:#x} (retry count "
+                       f"{count}, safe bits {data & 3}, cause {(data >> 8) & 7}), expected retry count "
+                       f"{sorted(allowed)} and 0 elsewhere, broadcasts since {setup - 3 * self.window - 8}: "
+                       f"{[(k, ref.broadcasts[k], sorted(ref.retry_history.get(k, ()))) for k in broadcasts]}")
+        if self.trace:
+            self.log.info("trace: STATUS setup in cycle %d: %#x, retry counts allowed %s", setup, data,
+                          sorted(allowed))
 
     # Every R beat, B response and interrupt delivered exactly once in the committed execution
     def _check_deliveries(self):
@@ -949,6 +1039,10 @@ class StressBench:
         self.log.info("stress: injections by kind: %s", ", ".join(f"{k} {v}" for k, v in sorted(self.kinds.items())))
         self.log.info("stress: %d broadcasts, %d of them from link reports, %d self-tests counted", self.broadcasts,
                       self.link_broadcasts, self.selftests)
+        self.log.info("stress: %d counter checks, counts read: %s", self.counter_checks,
+                      ", ".join(f"{name} {count}" for name, count in zip(COUNTERS, self.counter_totals)))
+        self.log.info("stress: %d STATUS reads checked, by retry count: %s", self.status_reads,
+                      ", ".join(f"{k}: {v}" for k, v in sorted(self.retry_reads.items())))
 
     def failures(self):
         out = list(self.errors)
