@@ -828,6 +828,42 @@ coprocessor response are the 64 payload bits.
      - ``u_chk_present.g_cop[p].u_dec``
      - ``link_rsp_data[p]``
 
+The skew line holds the primary's presentations in two registers,
+``u_lockstep.skew_d1_r`` and ``u_lockstep.skew_d2_r``. Each is loaded at every
+clock edge, and the checker decodes ``skew_d2_r`` in the cycle that follows.
+A flip deposited into ``skew_d2_r`` is seen by the checker until the next
+clock edge, and one deposited into ``skew_d1_r`` is seen in the next cycle.
+Each codeword keeps the bit order of its stored entry, and a response
+codeword has its payload in [63:0] and its check bits in [71:64].
+
+.. list-table:: Skew line fields
+   :header-rows: 1
+
+   * - Field
+     - Large
+     - Small
+   * - Response codeword of port p
+     - [72p+71:72p], p = 0, 1
+     - [71:0]
+   * - ``cop_rsp_valid``, ``cop_req_ready``
+     - [145:144], [147:146]
+     - [72], [73]
+   * - Interrupt codeword, ``irq_valid``
+     - [160:148], [161]
+     - [86:74], [87]
+   * - ``tcm_poison``, ``tcm_data``
+     - [162], [226:163]
+     - [88], [152:89]
+   * - R codeword, ``rvalid``
+     - [382:227], [383]
+     - [236:153], [237]
+   * - B codeword, ``bvalid``
+     - [394:384], [395]
+     - [248:238], [249]
+   * - ``arready``, ``wready``, ``awready``, ``csr_wr_ready``
+     - [396], [397], [398], [399]
+     - [250], [251], [252], [253]
+
 TCM
 ---
 
