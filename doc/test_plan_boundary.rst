@@ -51,10 +51,13 @@ arrivals, and each TCM word from the codeword and the correction entries.
    * - Replay
      - Each presentation is the oldest undelivered log entry and arrived at
        least a cycle earlier. A rollback presents the deliveries of
-       k - C to k - 1 again, in order. An uncorrectable entry is never
+       k - C to k - 1 again, in order. An entry is presented in every cycle,
+       other than a broadcast, in which it is the oldest undelivered one and
+       arrived at least a cycle earlier. An uncorrectable entry is never
        presented, and it is found in every cycle in which its log would
-       present it. A SoC-side ready is low only with the log at the highest
-       occupancy seen in the test.
+       present it. In a broadcast cycle the entry before the rewind and the
+       one after it both count. A SoC-side ready is low only with the log at
+       the highest occupancy seen in the test.
    * - Checker inputs
      - Every AXI, TCM and interrupt presentation to the checker equals the
        primary's of two cycles earlier, apart from the bits that a test forces
@@ -180,6 +183,12 @@ Tests
        second entry of a log, and lets the core take them. Two last cases keep
        the core from taking anything for 60 cycles, one with the oldest B
        response uncorrectable and one with the second R beat uncorrectable.
+   * - ``test_replay_upset_rewound``
+     - Lets the core take the oldest of four R beats, flips two bits of it in
+       the R log and rolls back over its delivery (C = 4, broadcast k). The
+       rewound beat must never be presented again, and the safe state must
+       begin in k + 2 or k + 3 with cause 6, whichever cycle the log takes as
+       the first to present it.
 
 Held-data upsets
 ~~~~~~~~~~~~~~~~
@@ -284,6 +293,22 @@ delivery of cycle t.
        included, is never presented to the coprocessor, and the safe state
        follows with cause 6.
 
+   * - ``test_r_skew_line``
+     - Random traffic. In the cycle in which the checker takes an R beat,
+       one data bit, one ``rresp`` bit, one check bit of lane 0 and then two
+       data bits of lane 0 of the R codeword are flipped in
+       ``u_lockstep.skew_d2_r``, one beat at a time.
+     - A single flip in the skew line is corrected with no report. An
+       uncorrectable codeword is presented to the checker as read, is not
+       reported by the log, and is reported by the comparator with a
+       broadcast in t + 4, C = 4, after which the egress traffic and final
+       state are those of the golden run.
+   * - ``test_cop_skew_line``
+     - As above for the response codeword of port 0 (one payload bit, one
+       check bit, then two payload bits).
+     - As above for a coprocessor response, with every response taken
+       exactly once in the committed execution.
+
 The single flips of ``test_held_data`` check that a correctable entry is still
 corrected on both sides with no report.
 
@@ -354,6 +379,11 @@ point is not reached.
    * - Upset after a decoder or stuck correction term on one side, rolled
        back and delivered again (R, coprocessor response)
      - ``test_r_one_side``, ``test_cop_one_side``
+   * - Skew-line upset of an R codeword and of a response codeword: single
+       corrected, double reported by the comparator
+     - ``test_r_skew_line``, ``test_cop_skew_line``
+   * - Uncorrectable log entry found once a rollback rewinds it
+     - ``test_replay_upset_rewound``
    * - Uncorrectable R beat never presented to a core that uses it
      - ``test_r_uncorrectable``
    * - Uncorrectable link payload never presented (two flips, three flips

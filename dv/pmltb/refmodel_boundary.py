@@ -136,6 +136,7 @@ class ReplayLog:
         self.occupancy_at_ready_low = []
         self.peak_occupancy = 0
         self.ready_seen = False
+        self.before_rewind = 0
 
     def arrive(self, payload, cycle):
         self.entries.append(LogEntry(payload, cycle))
@@ -301,6 +302,7 @@ class BoundaryModel:
 
         # Rewind the replay logs
         for name, log in self.logs.items():
+            log.before_rewind = log.pointer
             self.rewound[name] += log.rewind(first, cycle - 1)
 
         # Stamp correction entries with the broadcast that followed their report
@@ -590,15 +592,25 @@ class BoundaryModel:
             if entry is not None and entry.arrival >= cycle:
                 entry = None
 
-            # An uncorrectable entry is found whenever the log would present it, ready or not
-            if entry is not None and entry.tainted is not None:
-                self.held_findings.append((cycle, name, log.pointer))
+            # An uncorrectable entry is found whenever the log would present it, ready or not. Whether a
+            # broadcast cycle presents from before or after its own rewind is left open, so both are taken.
+            candidates = [entry]
+            if broadcast and log.before_rewind != log.pointer and log.before_rewind < len(log.entries):
+                earlier = log.entries[log.before_rewind]
+                candidates.append(earlier if earlier.arrival < cycle else None)
+            tainted = [e for e in candidates if e is not None and e.tainted is not None]
+            if tainted:
+                certain = len(tainted) == len(candidates)
+                self.held_findings.append((cycle, name, log.entries.index(tainted[0]), certain))
                 if self.held_window is None:
-                    self.held_window = [cycle, cycle]
-                elif self.held_window[1] is None:
+                    self.held_window = [cycle, None]
+                if certain and self.held_window[1] is None:
                     self.held_window[1] = cycle
 
             # Check what is presented against the delivery pointer
+            if not valid and active and entry is not None and entry.tainted is None:
+                self.fail(cycle, f"{name} log entry {log.pointer} that arrived in cycle {entry.arrival} presented",
+                          f"from cycle {entry.arrival + 1}", "valid low")
             if not valid or not active:
                 continue
             if log.pointer >= len(log.entries):

@@ -6,7 +6,7 @@ from cocotb.triggers import Timer
 from pmltb.core import read_int
 from pmltb.cover import cover
 from pmltb.env import CLOCK_PS
-from pmltb.held import as_read, describe, flip, handle_at, slot_of
+from pmltb.held import STORAGE, as_read, describe, flip, handle_at, slot_of
 from pmltb.soc import BoundaryBench
 from test_links import Bench, trace_bit
 
@@ -288,6 +288,59 @@ async def test_replay_upsets(dut):
     assert not problems, f"{len(problems)} problem(s), first: {problems[0]}"
 
 
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_replay_upset_rewound(dut):
+    """An R beat taken by the core, flipped beyond correction in its log, then rewound by a rollback."""
+    build = build_of(dut)
+    bench = BoundaryBench(dut, build, SEED + 2, limit=4000)
+    width = bench.params["AXI_DATA_W"]
+    program = bench.core.program
+    program.read(0x4a00_0000, 4, at=2, ident=3, data_width=width)
+    opened = {"step": 1 << 30}
+    program.ready["r"] = lambda step: step == opened["step"]
+    model = bench.model
+    log = model.logs["r"]
+    await bench.start()
+    await bench.run_until(lambda: len(log.entries) == 4, 400, "every R beat logged")
+    await bench.run(4)
+
+    # Let the core take the oldest beat in one step only
+    opened["step"] = bench.core.state["step"] + 2
+    await bench.run_until(lambda: log.pointer == 1, 20, "the oldest beat delivered")
+    entry = log.entries[0]
+    delivered = entry.delivered
+
+    # Flip the delivered beat in its slot, the first since reset, and roll back over its delivery
+    bits = (3, 17)
+    flip(bench.dut, f"{STORAGE['r'][0]}[0]", bits)
+    entry.tainted = as_read("r", build, entry.payload, bits)
+    bench.core.state_fault(delivered + 1)
+    k = delivered + 4
+    bench.log.info("R beat delivered in cycle %d, flipped in %s in cycle %d, broadcast expected in %d with C = 4",
+                   delivered, describe("r", build, bits), bench.cycle + 1, k)
+    await bench.run_until(model.in_safe_state, 60, "the held-data escalation")
+    await bench.run(8)
+    value = await status(bench)
+
+    # The rewind makes the beat the one to present again, in k or from k + 1
+    problems = []
+    if model.broadcast_list != [(k, 4)]:
+        problems.append(f"broadcasts {model.broadcast_list}, expected [({k}, 4)]")
+    bench.log.info("safe state from cycle %s, findings %s, STATUS 0x%08x", model.safe_start,
+                   model.held_findings[:2], value)
+    if model.safe_start not in (k + 2, k + 3):
+        problems.append(f"safe state from cycle {model.safe_start}, expected {k + 2} or {k + 3}")
+    if value & 1 != 1 or (value >> 8) & 7 != CAUSE_HELD:
+        problems.append(f"STATUS 0x{value:08x}, expected the safe state with cause {CAUSE_HELD}")
+    if entry.deliveries != [delivered]:
+        problems.append(f"R beat delivered in cycles {entry.deliveries}, expected only {delivered}")
+    failures = [str(f) for f in model.failures]
+    for text in problems + failures[:6]:
+        bench.log.error("%s", text)
+    cover(bench.log, "Uncorrectable log entry found once a rollback rewinds it", not problems and not failures)
+    assert not problems and not failures, f"{len(problems + failures)} problem(s), first: {(problems + failures)[0]}"
+
+
 # Coprocessor links
 LINK = "g_link[0].u_xdom"
 LINK_POINT = "Link entry upsets: single corrected, double escalated with the held-data cause"
@@ -474,10 +527,10 @@ class Trigger:
         env.log.info("%s 0x%016x handshaked in cycle %d, broadcast expected in %d", kind, self.handshake[1],
                      self.handshake[0], self.injection.broadcast)
 
-        # Return in mid-cycle of the broadcast, before the edge that loads what the link presents next
+        # Return late in the broadcast cycle, before the edge that loads what the link presents next
         if in_broadcast:
             await env.wait_cycle(self.injection.broadcast - 1)
-            await Timer(CLOCK_PS // 4, "ps")
+            await Timer(CLOCK_PS * 3 // 4, "ps")
             return self.injection
 
         # Return just after the edge that ends the broadcast cycle, once its register updates are visible and
@@ -589,7 +642,7 @@ async def test_link_hub_log(dut):
             upsets.problems.append(f"slot {slot} of the hub replay log holds 0x{original:016x}, "
                                    f"not the voided response 0x{trigger.handshake[1]:016x}")
         if bad:
-            flipped = env.cycle + 1
+            flipped = env.cycle
             mask = sum(1 << bit for bit in bits)
             try:
                 await upsets.expect_escalation(limit=600)

@@ -104,7 +104,6 @@ async def test_r_one_side(dut):
     width = env.params["AXI_DATA_W"]
     boundary = env.ref.boundary
     problems = []
-    injections = []
     for side, path, what in R_FORCES:
         await env.quiet()
         await env.run(env.rng.randint(4, 20))
@@ -114,7 +113,7 @@ async def test_r_one_side(dut):
         injection = Injection(side, "force", "r", bit, cycle, cycle + 4, 4)
         env.log.info("rdata bit %d forced %s, the primary's delivery in cycle %d; broadcast expected in %d",
                      bit, what, cycle, injection.broadcast)
-        injections.append(await env.expect(injection))
+        await env.expect(injection)
         await env.run(3 * env.params["WINDOW"])
 
         # The beat taken in the forced cycle must be delivered again after the rollback
@@ -394,3 +393,99 @@ async def test_r_uncorrectable(dut):
         env.log.error("%s", text)
     cover(env.log, "Uncorrectable R beat never presented to a core that uses it", not problems and not failures)
     assert not problems and not failures, f"{len(problems + failures)} problem(s), first: {(problems + failures)[0]}"
+
+
+# First bit of the R codeword and of the port 0 response codeword in the skew line
+SKEW = "u_lockstep.skew_d2_r"
+SKEW_R = {"large": 227, "small": 153}
+SKEW_COP = {"large": 0, "small": 0}
+
+
+async def flip_skew_at_delivery(env, taken, first, bits, limit=400):
+    """Flip codeword bits in the last skew register in the cycle the checker takes the primary's delivery."""
+    dut = env.dut
+    for _ in range(limit):
+        await RisingEdge(dut.i_clk)
+        await Timer(SETTLE_PS, "ps")
+        if taken(env):
+            break
+    else:
+        raise AssertionError(f"no delivery to the primary within {limit} cycles")
+    cycle = env.cycle + 1
+    for _ in range(2):
+        await RisingEdge(dut.i_clk)
+    await Timer(SETTLE_PS, "ps")
+    flip(dut, SKEW, [first + bit for bit in bits])
+    return cycle
+
+
+async def skew_round(env, taken, first, bits, port, data_bits, what, noted=None):
+    """Flip one codeword in the skew line on its way to the checker and check the outcome."""
+    problems = []
+    bad = len(bits) == 2
+    mask = sum(1 << bit for bit in bits if bit < data_bits)
+    await env.quiet()
+    await env.run(env.rng.randint(4, 20))
+    since = len(env.broadcasts)
+    cycle = await flip_skew_at_delivery(env, taken, first, bits)
+    if noted is not None:
+        noted(cycle)
+
+    # The checker gets an uncorrectable codeword as read and a single flip corrected
+    if bad:
+        env.ref.boundary.force("chk", cycle + 2, f"o_chk_{port}", mask)
+    env.log.info("%s: bits %s of the codeword flipped in the skew line in cycle %d, the primary's delivery in %d; %s",
+                 what, list(bits), cycle + 2, cycle,
+                 f"broadcast expected in {cycle + 4}" if bad else "no broadcast expected")
+    await env.run(4 + 3 * env.params["WINDOW"])
+    seen = env.broadcasts[since:]
+    expected = [(cycle + 4, 4)] if bad else []
+    env.log.info("  broadcasts %s, expected %s", seen, expected)
+    if seen != expected:
+        problems.append(f"{what}, bits {list(bits)}: broadcasts {seen}, expected {expected}")
+    if env.ref.safe_from is not None:
+        problems.append(f"{what}, bits {list(bits)}: escalation from cycle {env.ref.safe_from}")
+    return problems
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def test_r_skew_line(dut):
+    """One and two flipped bits of an R codeword in the skew line, corrected or reported by the comparator."""
+    env = await make_env(dut, SEED + 6, program_ops=500, budget=8000, profile="traffic")
+    width = env.params["AXI_DATA_W"]
+    first = SKEW_R[env.build]
+    problems = []
+    # A data bit, an rresp bit, a check bit of lane 0, then two data bits of lane 0
+    for bits in ((5,), (width + 2,), (width + 8,), (3, 17)):
+        problems += await skew_round(env, r_taken, first, bits, "axi_rdata", width, "R codeword")
+    await env.finish(check=False)
+    failures = [str(f) for f in env.ref.all_failures()]
+    for text in problems + failures[:10]:
+        env.log.error("%s", text)
+    cover(env.log, "Skew-line upset of an R codeword: single corrected, double reported by the comparator",
+          not problems and not failures)
+    assert not problems and not failures, f"{len(problems + failures)} problem(s), first: {(problems + failures)[0]}"
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def test_cop_skew_line(dut):
+    """One and two flipped bits of a response codeword in the skew line, corrected or reported."""
+    bench = await fold_bench(dut, SEED + 7)
+    env = bench.env
+    hub = bench.hub
+    problems = []
+    # A payload bit, a check bit, then two payload bits
+    for bits in ((20,), (66,), (7, 40)):
+        problems += await skew_round(env, cop_taken(bench), SKEW_COP[env.build], bits, "cop_rsp_data", 64,
+                                     "response codeword", noted=lambda primary: bench.forced.add(primary + 2))
+    hub.total = [hub.state[p]["sent"] for p in range(bench.ports)]
+    await bench.drain(limit=3000)
+    for port in range(bench.ports):
+        if not bench.check_port(port):
+            problems.append(f"committed traffic of port {port} differs")
+    for text in problems:
+        env.log.error("%s", text)
+    cover(env.log, "Skew-line upset of a response codeword: single corrected, double reported by the comparator",
+          not problems)
+    bench.errors += problems
+    bench.finish()
