@@ -261,6 +261,14 @@ delivery of cycle t.
      - A one-side fault is reported by the comparator: a broadcast in t + 4
        with C = 4, the same R entry delivered again after it, no escalation,
        and the egress traffic and final state of the golden run.
+   * - ``test_b_irq_one_side``
+     - Random traffic with interrupts. One bid bit is forced after the
+       primary's decoder (``replay_bid``), then in the correction net of the
+       checker's B decoder, and one interrupt identifier bit in the
+       correction net of the primary's decoder, then after it
+       (``replay_irq_id``).
+     - As above for B responses and interrupts, which the channel core also
+       folds into its state.
    * - ``test_cop_one_side``
      - Port 0 traffic. One response bit is forced after the primary's
        decoder (``link_rsp_data[0]``), then in the correction net of the
@@ -377,8 +385,8 @@ point is not reached.
    * - Uncorrectable entry found in a held cycle and in a broadcast cycle
      - Replay unit test (``test_upset_double``)
    * - Upset after a decoder or stuck correction term on one side, rolled
-       back and delivered again (R, coprocessor response)
-     - ``test_r_one_side``, ``test_cop_one_side``
+       back and delivered again (R, B and interrupt, coprocessor response)
+     - ``test_r_one_side``, ``test_b_irq_one_side``, ``test_cop_one_side``
    * - Skew-line upset of an R codeword and of a response codeword: single
        corrected, double reported by the comparator
      - ``test_r_skew_line``, ``test_cop_skew_line``

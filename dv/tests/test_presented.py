@@ -18,11 +18,17 @@ STATUS = 0x014
 CAUSE_HELD = 6
 ONE_SIDE_POINT = "Upset after a decoder or stuck correction term on one side, rolled back and delivered again"
 
-# Nets of the R presentation below u_top, with the side each one feeds
+# Nets of the replay presentations below u_top, with the side each one feeds and the first bit of the field
 R_FORCES = (
-    ("pri", "replay_rdata", "after the primary's decoder"),
-    ("pri", "u_replay.u_r.u_dec.correction", "correction term of the primary's decoder"),
-    ("chk", "u_chk_present.u_r_dec.correction", "correction term of the checker's decoder"),
+    ("r", "pri", "replay_rdata", 0, "after the primary's decoder"),
+    ("r", "pri", "u_replay.u_r.u_dec.correction", 0, "correction term of the primary's decoder"),
+    ("r", "chk", "u_chk_present.u_r_dec.correction", 0, "correction term of the checker's decoder"),
+)
+B_IRQ_FORCES = (
+    ("b", "pri", "replay_bid", 0, "after the primary's decoder"),
+    ("b", "chk", "u_chk_present.u_b_dec.correction", 2, "correction term of the checker's decoder"),
+    ("irq", "pri", "u_replay.u_irq.u_dec.correction", 0, "correction term of the primary's decoder"),
+    ("irq", "pri", "replay_irq_id", 0, "after the primary's decoder"),
 )
 
 # Nets of the response presentation of port 0
@@ -43,6 +49,25 @@ def r_taken(env):
         return False
     fields = env.pri.fields
     return read_int(dut.o_pri_axi_rvalid) == 1 and fields["r_left"] > 0 and not fields["r_hold"]
+
+
+def b_taken(env):
+    dut = env.dut
+    if read_int(dut.o_pri_stall) != 0 or read_int(dut.o_pri_rollback_valid) != 0:
+        return False
+    return read_int(dut.o_pri_axi_bvalid) == 1 and env.pri.fields["b_pending"] > 0
+
+
+def irq_taken(env):
+    # The channel core acknowledges every interrupt it is shown
+    dut = env.dut
+    if read_int(dut.o_pri_stall) != 0 or read_int(dut.o_pri_rollback_valid) != 0:
+        return False
+    return read_int(dut.o_pri_irq_valid) == 1
+
+
+# Delivery test, presentation port and field width of each replay log
+REPLAY = {"r": (r_taken, "axi_rdata", None), "b": (b_taken, "axi_bid", 4), "irq": (irq_taken, "irq_id", 8)}
 
 
 def net_at(dut, path, mask):
@@ -70,7 +95,7 @@ async def force_for_one_cycle(dut, path, mask):
     return value
 
 
-async def force_at_delivery(env, taken, side, path, mask, port=None, noted=None, limit=400):
+async def force_at_delivery(env, taken, side, path, mask, port=None, noted=None, limit=400, port_mask=None):
     """Wait for a delivery that taken() sees coming and force path in that cycle, or two later for the checker.
 
     Returns the primary's delivery cycle and the value of the net before the force.
@@ -89,42 +114,42 @@ async def force_at_delivery(env, taken, side, path, mask, port=None, noted=None,
             await RisingEdge(dut.i_clk)
         await Timer(SETTLE_PS, "ps")
     if port is not None:
-        env.ref.boundary.force(side, cycle + (2 if side == "chk" else 0), f"o_{side}_{port}", mask)
+        env.ref.boundary.force(side, cycle + (2 if side == "chk" else 0), f"o_{side}_{port}",
+                               mask if port_mask is None else port_mask)
     if noted is not None:
         noted(cycle)
     value = await force_for_one_cycle(dut, path, mask)
     return cycle, value
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us")
-async def test_r_one_side(dut):
-    """An R beat changed after the primary's decoder or by a stuck correction term on either side."""
-    env = await make_env(dut, SEED, program_ops=500, budget=8000, profile="traffic")
-    env.soc.set_backpressure(0.1)
-    width = env.params["AXI_DATA_W"]
+async def replay_one_side(env, forces):
+    """Force each net in turn on a delivery of its log and check the rollback and the delivery again."""
     boundary = env.ref.boundary
     problems = []
-    for side, path, what in R_FORCES:
+    for kind, side, path, offset, what in forces:
+        taken_now, port, width = REPLAY[kind]
+        what = f"{kind} {what}"
         await env.quiet()
         await env.run(env.rng.randint(4, 20))
-        bit = env.rng.randrange(width)
-        start = len(boundary.deliveries["r"])
-        cycle, _ = await force_at_delivery(env, r_taken, side, path, 1 << bit, port="axi_rdata")
-        injection = Injection(side, "force", "r", bit, cycle, cycle + 4, 4)
-        env.log.info("rdata bit %d forced %s, the primary's delivery in cycle %d; broadcast expected in %d",
-                     bit, what, cycle, injection.broadcast)
+        bit = env.rng.randrange(width or env.params["AXI_DATA_W"])
+        start = len(boundary.deliveries[kind])
+        cycle, _ = await force_at_delivery(env, taken_now, side, path, 1 << (offset + bit), port=port,
+                                           port_mask=1 << bit)
+        injection = Injection(side, "force", kind, bit, cycle, cycle + 4, 4)
+        env.log.info("%s: %s bit %d forced in the primary's delivery of cycle %d, broadcast expected in %d", what,
+                     port, bit, cycle, injection.broadcast)
         await env.expect(injection)
         await env.run(3 * env.params["WINDOW"])
 
-        # The beat taken in the forced cycle must be delivered again after the rollback
-        taken = [index for seen, index, _ in boundary.deliveries["r"][start:] if seen == cycle]
-        again = [seen for seen, index, _ in boundary.deliveries["r"][start:]
-                 if taken and index == taken[0] and seen > injection.broadcast]
-        env.log.info("  %s; R log entry %s delivered again in %s", injection.row(), taken, again[:1])
+        # The entry taken in the forced cycle must be delivered again after the rollback
+        deliveries = boundary.deliveries[kind][start:]
+        taken = [index for seen, index, _ in deliveries if seen == cycle]
+        again = [seen for seen, index, _ in deliveries if taken and index == taken[0] and seen > injection.broadcast]
+        env.log.info("  %s; log entry %s delivered again in %s", injection.row(), taken, again[:1])
         if not injection.ok:
             problems.append(f"{what}: {injection.row()}")
         if not taken or not again:
-            problems.append(f"{what}: R log entry of cycle {cycle} not delivered again after the rollback")
+            problems.append(f"{what}: log entry of cycle {cycle} not delivered again after the rollback")
         if env.ref.safe_from is not None:
             problems.append(f"{what}: escalation from cycle {env.ref.safe_from}")
 
@@ -132,8 +157,27 @@ async def test_r_one_side(dut):
     failures = [str(f) for f in env.ref.all_failures()]
     for text in problems + failures[:10]:
         env.log.error("%s", text)
-    cover(env.log, f"{ONE_SIDE_POINT} (R)", not problems and not failures)
-    assert not problems and not failures, f"{len(problems + failures)} problem(s), first: {(problems + failures)[0]}"
+    return problems + failures
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def test_r_one_side(dut):
+    """An R beat changed after the primary's decoder or by a stuck correction term on either side."""
+    env = await make_env(dut, SEED, program_ops=500, budget=8000, profile="traffic")
+    env.soc.set_backpressure(0.1)
+    problems = await replay_one_side(env, R_FORCES)
+    cover(env.log, f"{ONE_SIDE_POINT} (R)", not problems)
+    assert not problems, f"{len(problems)} problem(s), first: {problems[0]}"
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def test_b_irq_one_side(dut):
+    """B responses and interrupts changed after the primary's decoder or by a stuck correction term."""
+    env = await make_env(dut, SEED + 8, program_ops=500, budget=8000, profile="traffic")
+    env.soc.irq_rate = 0.05
+    problems = await replay_one_side(env, B_IRQ_FORCES)
+    cover(env.log, f"{ONE_SIDE_POINT} (B and interrupt)", not problems)
+    assert not problems, f"{len(problems)} problem(s), first: {problems[0]}"
 
 
 class FoldBench(Bench):
