@@ -237,8 +237,9 @@ sample, and released 100 ps after the edge that ends it. The simulator
 ignores a force on one element of a packed array, so an element such as
 ``link_rsp_data[0]`` is forced as its slice of the whole vector.
 
-The channel core folds each R beat it takes into its state list, so a beat
-that differs between the channels shows as a state mismatch. The link
+The channel core folds each R beat, B response and interrupt it takes into
+its state list, so an entry that differs between the channels shows as a
+state mismatch. The link
 testbench does not use the response data, so ``test_presented`` adds the
 same dependence: a response that the checker takes with other data than the
 primary took two cycles earlier flips a trace bit of the checker's next
@@ -267,8 +268,7 @@ delivery of cycle t.
        checker's B decoder, and one interrupt identifier bit in the
        correction net of the primary's decoder, then after it
        (``replay_irq_id``).
-     - As above for B responses and interrupts, which the channel core also
-       folds into its state.
+     - As above for B responses and interrupts.
    * - ``test_cop_one_side``
      - Port 0 traffic. One response bit is forced after the primary's
        decoder (``link_rsp_data[0]``), then in the correction net of the
@@ -300,7 +300,6 @@ delivery of cycle t.
      - An uncorrectable request, an odd count that names no position
        included, is never presented to the coprocessor, and the safe state
        follows with cause 6.
-
    * - ``test_r_skew_line``
      - Random traffic. In the cycle in which the checker takes an R beat,
        one data bit, one ``rresp`` bit, one check bit of lane 0 and then two
