@@ -793,9 +793,15 @@ class StressBench:
             if data & 3 != 3:
                 self.error(f"STATUS after the escalation of cycle {ref.safe_from}: bits [1:0] {data & 3:#x}, "
                            f"expected 0x3")
-            if codes and got not in codes:
+            # An uncorrectable entry can be found in the decision cycle of another escalation, and the
+            # specification ranks no cause above another, so held data is then accepted as well
+            allowed = set(codes)
+            held = env.ref.boundary is not None and env.ref.boundary.held_window is not None
+            if codes and (held or self.link_double is not None and self.link_double >= 0):
+                allowed.add(6)
+            if codes and got not in allowed:
                 self.error(f"STATUS cause after the escalation of cycle {ref.safe_from} ({cause}): "
-                           f"{got} ({CAUSES.get(got, 'none')}), expected one of {sorted(codes)}")
+                           f"{got} ({CAUSES.get(got, 'none')}), expected one of {sorted(allowed)}")
         await self._settle(8)
         await self._check_counts(escalated=True)
         if env.ref.boundary is not None:
