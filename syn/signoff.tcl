@@ -57,6 +57,24 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Clock tree latency at each corner
+# The early and late arrivals of the rising edge at the register clock pins
+# are what the input delays of pml_core.sdc take in.
+foreach corner $::env(CORNERS) {
+  foreach clock [all_clocks] {
+    set name [get_full_name $clock]
+    set file $out/latency_${name}_${corner}.txt
+    report_clock_latency -clock $clock -corner $corner -digits 1 > $file
+    set channel [open $file]
+    set text [read $channel]
+    close $channel
+    if {![regexp {rise -> rise.*?\n\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency} $text -> early late]} {
+      error "no clock latency of $name at $corner in $file"
+    }
+    puts $summary [format "latency %s %s %.1f %.1f" $name $corner $early $late]
+  }
+}
+
 # Paths between the clocks, for the record of the crossings
 foreach from [all_clocks] {
   foreach to [all_clocks] {
