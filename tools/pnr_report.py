@@ -30,9 +30,12 @@ def signoff_figures(folder):
             figures[words[0]] = float(words[1])
         elif len(words) == 3 and words[0] in ("setup", "hold") and words[1] in CORNERS:
             figures[f"{words[0]} {words[1]}"] = float(words[2])
+        elif len(words) == 5 and words[0] == "latency" and words[2] in CORNERS:
+            figures.setdefault(f"latency {words[2]}", []).append(
+                f"{words[1]} {float(words[3]):.1f} to {float(words[4]):.1f}")
         else:
             raise Missing(f"signoff.txt has a line that is not understood: {line!r}")
-    wanted = list(SIZES) + [f"{side} {corner}" for side in ("setup", "hold") for corner in CORNERS]
+    wanted = list(SIZES) + [f"{side} {corner}" for side in ("setup", "hold", "latency") for corner in CORNERS]
     absent = [name for name in wanted if name not in figures]
     if absent:
         raise Missing(f"signoff.txt lacks {', '.join(absent)}")
@@ -105,6 +108,8 @@ def report(folder):
                 slack = figures[f"{side} {corner}"]
                 row(f"worst {side} slack {corner} (ps)", slack >= 0, f"{slack:.1f}")
         row("unrouted nets", figures["unrouted"] == 0, f"{figures['unrouted']:.0f}")
+        for corner in CORNERS:
+            row(f"clock tree latency {corner} (ps)", True, ", ".join(figures[f"latency {corner}"]))
 
     def drc():
         count = drc_count(folder)
