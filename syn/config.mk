@@ -22,6 +22,3 @@ export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
-
-# Hold repair
-export POST_CTS_TCL = $(PML_SYN_DIR)/post_cts.tcl

@@ -22,6 +22,22 @@ foreach port [get_ports -quiet i_cop_clk*] {
   lappend cop_clocks cop_clk$index
 }
 
+# Clock tree insertion delay of the launching flops
+# The cores that drive the inputs are clocked from the same trees, so each
+# input delay adds the insertion delay of the routed tree. The minimum takes
+# its earliest fast-corner (BC) arrival and the maximum its latest slow-corner
+# (WC) arrival, so that neither check is optimistic at either corner or in
+# synthesis. The figures are rounded outward to 10 ps and must be measured
+# again when the tree moves past them (make pnr reports it). The Large build
+# is the one with two port clocks.
+if {[llength $cop_clocks] > 1} {
+  set latency_min [dict create core_clk 180 cop_clk0 60 cop_clk1 80]
+  set latency_max [dict create core_clk 370 cop_clk0 130 cop_clk1 160]
+} else {
+  set latency_min [dict create core_clk 120 cop_clk0 50]
+  set latency_max [dict create core_clk 250 cop_clk0 110]
+}
+
 # Split the ports by clock domain
 set core_inputs {}
 set core_outputs {}
@@ -39,8 +55,10 @@ foreach port [concat [all_inputs] [all_outputs]] {
 }
 
 # Delay the core ports
-set_input_delay -max [expr {$input_max * $core_period}] -clock core_clk $core_inputs
-set_input_delay -min [expr {$input_min * $core_period}] -clock core_clk $core_inputs
+set_input_delay -max [expr {$input_max * $core_period + [dict get $latency_max core_clk]}] \
+    -clock core_clk $core_inputs
+set_input_delay -min [expr {$input_min * $core_period + [dict get $latency_min core_clk]}] \
+    -clock core_clk $core_inputs
 set_output_delay -max [expr {$output_max * $core_period}] -clock core_clk $core_outputs
 set_output_delay -min [expr {$output_min * $core_period}] -clock core_clk $core_outputs
 
@@ -61,8 +79,10 @@ if {[llength $cop_clocks]} {
       lassign $bit port index
       set clock cop_clk[expr {$index / $field}]
       if {[get_property $port direction] eq "input"} {
-        set_input_delay -max [expr {$input_max * $cop_period}] -clock $clock $port
-        set_input_delay -min [expr {$input_min * $cop_period}] -clock $clock $port
+        set_input_delay -max [expr {$input_max * $cop_period + [dict get $latency_max $clock]}] \
+            -clock $clock $port
+        set_input_delay -min [expr {$input_min * $cop_period + [dict get $latency_min $clock]}] \
+            -clock $clock $port
       } else {
         set_output_delay -max [expr {$output_max * $cop_period}] -clock $clock $port
         set_output_delay -min [expr {$output_min * $cop_period}] -clock $clock $port
@@ -72,13 +92,17 @@ if {[llength $cop_clocks]} {
 }
 
 # Delay the resets on the clock of their own domain
-set_input_delay -max [expr {$input_max * $core_period}] -clock core_clk [get_ports i_rst_n]
-set_input_delay -min [expr {$input_min * $core_period}] -clock core_clk [get_ports i_rst_n]
+set_input_delay -max [expr {$input_max * $core_period + [dict get $latency_max core_clk]}] \
+    -clock core_clk [get_ports i_rst_n]
+set_input_delay -min [expr {$input_min * $core_period + [dict get $latency_min core_clk]}] \
+    -clock core_clk [get_ports i_rst_n]
 foreach port [get_ports -quiet i_cop_rst_n*] {
   set index 0
   regexp {\[([0-9]+)\]$} [get_full_name $port] -> index
-  set_input_delay -max [expr {$input_max * $cop_period}] -clock cop_clk$index $port
-  set_input_delay -min [expr {$input_min * $cop_period}] -clock cop_clk$index $port
+  set_input_delay -max [expr {$input_max * $cop_period + [dict get $latency_max cop_clk$index]}] \
+      -clock cop_clk$index $port
+  set_input_delay -min [expr {$input_min * $cop_period + [dict get $latency_min cop_clk$index]}] \
+      -clock cop_clk$index $port
 }
 
 # Board resets are asynchronous and reach only the first stage of a reset
