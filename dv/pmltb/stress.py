@@ -879,9 +879,11 @@ class StressBench:
                 if kind == "flipped" and cycle >= first and bin(mask).count("1") in (1, 2):
                     index = 1 + bin(mask).count("1")
                     ranges[index] = (ranges[index][0], ranges[index][1] + 1)
+        seen = []
         for index, name in enumerate(COUNTERS):
             low, high = ranges[index]
             data, error = await env.apb_read(COUNT_BASE + 4 * index)
+            seen.append(data)
             if error or data is None or not low <= data <= high:
                 expected = low if low == high else f"{low} to {high}"
                 self.error(f"segment {self.segments}: COUNT[{index}] of {name} read {data} (error {error}) in "
@@ -889,6 +891,9 @@ class StressBench:
             elif data:
                 self.counter_totals[index] += data
         self.counter_checks += 1
+        if self.trace:
+            self.log.info("trace: counters in cycle %d from cycle %d: %s, allowed %s", env.cycle, self.count_from,
+                          seen, ranges)
         if self.selftest_period:
             data, _ = await env.apb_read(COUNT_SELFTEST)
             self.selftests += data or 0
