@@ -30,6 +30,7 @@ module pml_xdom_check
 
     // Incoming stream head
     input  logic [RECV_ENTRY_W-1:0] i_peer_entry,
+    input  logic [RECV_ENTRY_W-1:0] i_peer_next_entry,
     output logic [      HEAD_W-1:0] o_peer_head,
     output logic                    o_peer_head_bad,
     output logic [ RECV_WORD_W-1:0] o_peer_word,
@@ -45,16 +46,18 @@ module pml_xdom_check
     output logic [      CUT_W-1:0] o_peer_cut,
     output logic                   o_peer_cut_bad,
 
-    // Payload to present in the next cycle, without and with a delivery in
-    // this one, and the payload presented in this cycle
-    input  logic [RECV_WORD_W-1:0] i_offer_stay_word,
-    input  logic [RECV_WORD_W-1:0] i_offer_take_word,
-    input  logic                   i_offer_take,
+    // Payloads to present in the next cycle, from the stream and the replay
+    // log, and the payload presented in this cycle
+    input  logic [RECV_WORD_W-1:0] i_log_word,
+    input  logic [RECV_WORD_W-1:0] i_log_next_word,
+    input  logic                   i_log_take,
+    input  logic                   i_offer_log,
     output logic [RECV_WORD_W-1:0] o_offer_word,
     output logic [     RECV_W-1:0] o_offer_data,
-    output logic                   o_offer_bad,
-    output logic                   o_offer_word_bad
+    output logic                   o_offer_bad
 );
+
+  localparam int HEAD_FULL_W = HEAD_CHECK_W + HEAD_W;
 
   logic [HEAD_CHECK_W-1:0] send_head_check;
   logic [HEAD_CHECK_W-1:0] send_head_cut_check;
@@ -70,16 +73,15 @@ module pml_xdom_check
   logic                    cut_decoded_bad;
   logic [       CUT_W-1:0] cut_next_decoded;
   logic                    cut_next_decoded_bad;
-  logic [ RECV_WORD_W-1:0] next_words             [2];
-  logic [             1:0] next_bad;
-  logic [      RECV_W-1:0] next_data_unused       [2];
-  logic [             1:0] next_single_unused;
-  logic [ RECV_WORD_W-1:0] offer_word_r;
-  logic                    offer_bad_r;
+  logic [ RECV_WORD_W-1:0] peer_next_word;
+  logic [ RECV_WORD_W-1:0] offer_words_r          [2];
+  logic [      RECV_W-1:0] offer_data             [2];
+  logic [             1:0] offer_bad;
+  logic [ HEAD_FULL_W-1:0] peer_next_head_unused;
   logic                    head_single_unused;
   logic                    cut_single_unused;
   logic                    cut_next_single_unused;
-  logic                    offer_single_unused;
+  logic [             1:0] offer_single_unused;
 
   // Encode the outgoing entry
   // Both headers are encoded ahead of the late choice between them.
@@ -194,50 +196,33 @@ module pml_xdom_check
     end
   end
 
-  // Check the payload of the next cycle ahead
-  // This keeps the full decode off the presentation valid. Both candidates
-  // are classified, and the delivery, which arrives late, picks one at the
-  // register. Presentation then works from the register, which keeps the
-  // data and its flag in step.
-  assign next_words[0] = i_offer_stay_word;
-  assign next_words[1] = i_offer_take_word;
+  // Load the payloads of the next cycle
+  // Each source has its own presentation register, loaded from where its
+  // head will be, so the decode starts from a flop instead of a FIFO or log
+  // read. The pop and the delivery arrive late and only pick at the register.
+  assign {peer_next_head_unused, peer_next_word} = i_peer_next_entry;
 
-  for (genvar choice = 0; choice < 2; choice++) begin : g_next
+  always_ff @(posedge i_clk) begin
+    offer_words_r[0] <= i_peer_pop ? peer_next_word : o_peer_word;
+    offer_words_r[1] <= i_log_take ? i_log_next_word : i_log_word;
+  end
+
+  // Check and correct both, then choose
+  // The choice has a large fanout, so it is made last.
+  for (genvar source = 0; source < 2; source++) begin : g_offer
     pml_ecc_dec #(
         .WIDTH(RECV_W)
     ) u_dec (
-        .i_data  (next_words[choice][RECV_W-1:0]),
-        .i_check (next_words[choice][RECV_WORD_W-1:RECV_W]),
-        .o_data  (next_data_unused[choice]),
-        .o_single(next_single_unused[choice]),
-        .o_double(next_bad[choice])
+        .i_data  (offer_words_r[source][RECV_W-1:0]),
+        .i_check (offer_words_r[source][RECV_WORD_W-1:RECV_W]),
+        .o_data  (offer_data[source]),
+        .o_single(offer_single_unused[source]),
+        .o_double(offer_bad[source])
     );
   end
 
-  always_ff @(posedge i_clk) begin
-    offer_word_r <= i_offer_take ? i_offer_take_word : i_offer_stay_word;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      offer_bad_r <= 1'b0;
-    end else begin
-      offer_bad_r <= i_offer_take ? next_bad[1] : next_bad[0];
-    end
-  end
-
-  // Correct the presented payload
-  pml_ecc_dec #(
-      .WIDTH(RECV_W)
-  ) u_offer_dec (
-      .i_data  (offer_word_r[RECV_W-1:0]),
-      .i_check (offer_word_r[RECV_WORD_W-1:RECV_W]),
-      .o_data  (o_offer_data),
-      .o_single(offer_single_unused),
-      .o_double(o_offer_word_bad)
-  );
-
-  assign o_offer_word = offer_word_r;
-  assign o_offer_bad  = offer_bad_r;
+  assign o_offer_word = offer_words_r[i_offer_log];
+  assign o_offer_data = offer_data[i_offer_log];
+  assign o_offer_bad  = offer_bad[i_offer_log];
 
 endmodule

@@ -83,7 +83,6 @@ module pml_xdom_end
   localparam int TALLY_W = $clog2(WINDOW + 1);
   localparam int LOG_ADDR_W = $clog2(WINDOW);
   localparam int LOG_PTR_W = LOG_ADDR_W + 1;
-  localparam int HEAD_FULL_W = HEAD_CHECK_W + HEAD_W;
 
   typedef struct packed {
     logic [SEQ_W-1:0]    seq;
@@ -146,8 +145,6 @@ module pml_xdom_end
   logic [      SEQ_W-1:0]              head_seq;
   logic [    EPOCH_W-1:0]              head_epoch;
   logic [RECV_WORD_W-1:0]              head_word;
-  logic [RECV_WORD_W-1:0]              next_word;
-  logic [HEAD_FULL_W-1:0]              next_head_unused;
   logic                                head_visible;
   logic                                head_guarded;
   logic                                head_old;
@@ -189,11 +186,11 @@ module pml_xdom_end
   logic [     DIST_W-1:0]              find_age;
   logic [     DIST_W-1:0]              deliver_distance;
   logic                                trim;
-  logic [  LOG_PTR_W-1:0]              head_stay;
-  logic [  LOG_PTR_W-1:0]              tail_stay;
-  logic [  LOG_PTR_W-1:0]              head_after;
-  logic [RECV_WORD_W-1:0]              log_stay_word;
-  logic [RECV_WORD_W-1:0]              log_after_word;
+  logic [    TALLY_W-1:0]              log_rewind;
+  logic [ LOG_ADDR_W-1:0]              head_rewound;
+  logic [ LOG_ADDR_W-1:0]              head_after;
+  logic [RECV_WORD_W-1:0]              log_word;
+  logic [RECV_WORD_W-1:0]              log_next_word;
   logic [RECV_WORD_W-1:0]              lost_word;
   logic                                send_find_ok_unused;
   logic [     DIST_W-1:0]              send_find_age_unused;
@@ -203,15 +200,9 @@ module pml_xdom_end
   logic                                head_epoch_ok;
   logic                                head_found_bad;
   logic                                cut_bad;
-  logic                                log_stay;
-  logic                                log_after;
-  logic [RECV_WORD_W-1:0]              stream_word;
-  logic [RECV_WORD_W-1:0]              offer_stay_word;
-  logic [RECV_WORD_W-1:0]              offer_take_word;
   logic [RECV_WORD_W-1:0]              offer_word;
   logic [     RECV_W-1:0]              offer_data;
   logic                                offer_bad;
-  logic                                offer_word_bad;
 
   logic                                stop;
   logic                                fault_r;
@@ -244,6 +235,7 @@ module pml_xdom_end
       .i_send_data          (i_send_data),
       .o_send_entry         (o_stream_data),
       .i_peer_entry         (i_peer_data),
+      .i_peer_next_entry    (i_peer_next_data),
       .o_peer_head          ({head_seq, head_epoch}),
       .o_peer_head_bad      (head_bad),
       .o_peer_word          (head_word),
@@ -256,13 +248,13 @@ module pml_xdom_end
       .i_peer_cut_pop       (o_peer_cut_pop),
       .o_peer_cut           (cut_in),
       .o_peer_cut_bad       (cut_bad),
-      .i_offer_stay_word    (offer_stay_word),
-      .i_offer_take_word    (offer_take_word),
-      .i_offer_take         (deliver & i_up),
+      .i_log_word           (log_word),
+      .i_log_next_word      (log_next_word),
+      .i_log_take           (deliver & deliver_log),
+      .i_offer_log          (deliver_log),
       .o_offer_word         (offer_word),
       .o_offer_data         (offer_data),
-      .o_offer_bad          (offer_bad),
-      .o_offer_word_bad     (offer_word_bad)
+      .o_offer_bad          (offer_bad)
   );
 
   // Hold each arrival for the guard before it can be delivered
@@ -493,8 +485,21 @@ module pml_xdom_end
   );
 
   // Replay log of the consumed entries
-  // It is read where the log head will be in the next cycle, with and
-  // without a delivery from the log in this one.
+  // It is read where the log head will be in the next cycle, with and without
+  // a delivery from the log in this one. A rollback rewinds the head by the
+  // broadcast's own distance here, because the distance stretched to a void
+  // consumption comes too late for the read. A cut with such a void empties
+  // the log, so the log presents nothing then.
+  always_comb begin
+    log_rewind = deliver_counts[WINDOW];
+    for (int age = 0; age < WINDOW; age++) begin
+      if (i_rollback_distance == DIST_W'(age)) log_rewind = deliver_counts[age];
+    end
+  end
+
+  assign head_rewound = LOG_ADDR_W'(i_rollback_valid ? head_r - LOG_PTR_W'(log_rewind) : head_r);
+  assign head_after   = LOG_ADDR_W'(head_r + LOG_PTR_W'(1));
+
   pml_ram_ar #(
       .WIDTH (RECV_WORD_W),
       .DEPTH (WINDOW),
@@ -505,20 +510,9 @@ module pml_xdom_end
       .i_wr_en  (deliver_stream),
       .i_wr_addr(tail_r[LOG_ADDR_W-1:0]),
       .i_wr_data(head_word),
-      .i_rd_addr({head_after[LOG_ADDR_W-1:0], head_stay[LOG_ADDR_W-1:0]}),
-      .o_rd_data({log_after_word, log_stay_word})
+      .i_rd_addr({head_after, head_rewound}),
+      .o_rd_data({log_next_word, log_word})
   );
-
-  // Choose the payload of the next cycle
-  // A delivery from the stream always leaves the log empty, and one from the
-  // log pops nothing but a void entry behind it.
-  assign {next_head_unused, next_word} = i_peer_next_data;
-  assign stream_word = pop ? next_word : head_word;
-  assign head_after = head_r + LOG_PTR_W'(1);
-  assign log_stay = i_up & (head_stay != tail_stay);
-  assign log_after = head_after != tail_r;
-  assign offer_stay_word = log_stay ? log_stay_word : stream_word;
-  assign offer_take_word = !deliver_log ? next_word : log_after ? log_after_word : stream_word;
 
   // Sender update
   always_comb begin
@@ -555,19 +549,17 @@ module pml_xdom_end
   end
 
   // Consumer update
-  // Nothing is delivered in a rollback or cut cycle, so the log pointers
-  // without a delivery are worked out first and serve the log read.
   always_comb begin
     recv_next_nxt  = recv_next_r + SEQ_W'(deliver_stream);
     recv_epoch_nxt = recv_epoch_r;
     old_left_nxt   = old_left_r - PTR_W'(pop & head_old);
     void_nxt       = void_r;
     if (pop) void_nxt[head_slot] = 1'b0;
-    head_stay = head_r;
-    tail_stay = tail_r;
+    head_nxt = head_r + LOG_PTR_W'(deliver & i_up);
+    tail_nxt = tail_r + LOG_PTR_W'(deliver_stream);
 
     if (i_rollback_valid) begin
-      head_stay = head_r - LOG_PTR_W'(rewind_deliveries);
+      head_nxt = head_r - LOG_PTR_W'(rewind_deliveries);
     end
 
     if (apply) begin
@@ -576,13 +568,10 @@ module pml_xdom_end
       void_nxt       = void_r | void_mark;
       if (behind_any) begin
         recv_next_nxt = cut_next;
-        tail_stay = tail_r - LOG_PTR_W'(behind);
-        if (void_any) head_stay = tail_stay;
+        tail_nxt = tail_r - LOG_PTR_W'(behind);
+        if (void_any) head_nxt = tail_nxt;
       end
     end
-
-    head_nxt = head_stay + LOG_PTR_W'(deliver & i_up);
-    tail_nxt = tail_stay + LOG_PTR_W'(deliver_stream);
   end
 
   // Count the transfers owed while the link is down
@@ -613,7 +602,7 @@ module pml_xdom_end
     if (!i_rst_n) begin
       fault_r <= 1'b0;
     end else begin
-      fault_r <= i_up & (stop | ((deliver_log | head_visible) & offer_word_bad));
+      fault_r <= i_up & stop;
     end
   end
 
@@ -735,6 +724,11 @@ module pml_xdom_end
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       void_any && i_rollback_valid && find_ok |-> rewind_deliveries == find_count)
   else $error("rollback drops %0d of %0d void consumptions", rewind_deliveries, find_count);
+
+  a_log_rewind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_rollback_valid && !void_any |-> log_rewind == rewind_deliveries)
+  else $error("log read rewinds %0d, head rewinds %0d", log_rewind, rewind_deliveries);
 
   a_rollback_cut_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
