@@ -961,9 +961,9 @@ Every entry that a link stores carries SECDED check bits from the cycle it is
 written until it is used. The sender encodes each stream entry and each cut as
 it writes them into the async FIFO. The consumer decodes the header of the
 stream entry and the cut at the head of their FIFOs. At the end of every cycle
-it loads the payload that it would present in the next cycle, from the FIFO or
-from the replay log, into a presentation register with its check bits, and
-checks and corrects it from there as it presents it. The replay log keeps the
+it loads the payloads that will head the FIFO and the replay log in the next
+cycle into two presentation registers, with their check bits, and checks and
+corrects the one it presents from there. The replay log keeps the
 payload with the check bits it arrived with, so nothing is stored without
 them.
 
