@@ -824,7 +824,8 @@ coprocessor response are the 64 payload bits.
      - ``u_chk_present.u_irq_dec``
      - ``replay_irq_id``
    * - Coprocessor response, port p
-     - ``g_link[p].u_xdom.u_hub.u_end.u_check.u_offer_dec``
+     - ``g_link[p].u_xdom.u_hub.u_end.u_check.g_offer[s].u_dec``, s = 0 for
+       a stream entry and 1 for a re-delivery from the replay log
      - ``u_chk_present.g_cop[p].u_dec``
      - ``link_rsp_data[p]``
 
@@ -1006,7 +1007,7 @@ position. The side that holds it finds it as follows:
   became the head by a pop.
 - A payload while its entry is the next one that the side would present,
   from the FIFO (during the guard included) or from the replay log. The copy
-  checked is the one in the presentation register.
+  checked is the one in its presentation register.
 - A cut while it is at the head of its FIFO, from the first cycle in which it
   is visible there, also when it became the head by a pop.
 
@@ -1100,7 +1101,8 @@ To find an entry's slot:
   taken from the stream since the link last came up is in slot n modulo the
   slot count. A logged entry is presented again only after a rollback of its
   side.
-- The presentation register (``u_check.offer_word_r`` in each ``u_end``) is
+- The presentation registers (``u_check.offer_words_r[0]`` for the stream
+  and ``u_check.offer_words_r[1]`` for the replay log, in each ``u_end``) are
   loaded at the end of every cycle, so a flip deposited in cycle t into the
   entry that the side presents next is first presented, and first found, in
   cycle t + 1. A flip deposited into an entry in the cycle in which it is
