@@ -491,12 +491,13 @@ The following were decided while the models were written:
   head is applied. With the head alone decoded, a cut that followed another
   directly was applied a cycle late, and a crossing in Large took longer than
   32 ns (``answer_behind_crossing_cut`` among the link counterexamples).
-* Each side checks the payload that it will present in the next cycle and
-  loads it into a presentation register, choosing at the register between
-  the payload with and without a delivery in the current cycle. An
-  uncorrectable payload then stops the side like a bad header, and the
-  presentation timing does not change. This keeps the full decode off the
-  presentation valid, where a check of even flip counts alone had let three
+* Each side loads the payloads that will head its stream FIFO and its replay
+  log in the next cycle into two presentation registers, and checks and
+  corrects the one it presents from there. Each register chooses between the
+  head with and without a pop or delivery in the current cycle, which arrive
+  late. An uncorrectable payload then stops the side like a bad header, and
+  the presentation timing does not change. Checked straight from the FIFO or
+  log read, only an even count of flips was told in time, which let three
   flips that name no position through.
 * One request, one response, in order. The hub needs this to complete
   outstanding requests with error responses when the link goes down.
