@@ -83,7 +83,10 @@ unambiguous.
 
 The check bits that each entry and cut carry across the FIFOs are described
 in the interface specification, section "Link check bits". They do not change
-the messages above.
+the messages above. An uncorrectable header, cut or payload stops the side
+that finds it, which then delivers, drops and applies nothing until the link
+goes down, so neither the coprocessor nor the primary is presented a request
+or response that the code cannot correct.
 
 State
 -----
@@ -491,13 +494,5 @@ The following were decided while the models were written:
   head is applied. With the head alone decoded, a cut that followed another
   directly was applied a cycle late, and a crossing in Large took longer than
   32 ns (``answer_behind_crossing_cut`` among the link counterexamples).
-* Each side loads the payloads that will head its stream FIFO and its replay
-  log in the next cycle into two presentation registers, and checks and
-  corrects the one it presents from there. Each register chooses between the
-  head with and without a pop or delivery in the current cycle, which arrive
-  late. An uncorrectable payload then stops the side like a bad header, and
-  the presentation timing does not change. Checked straight from the FIFO or
-  log read, only an even count of flips was told in time, which let three
-  flips that name no position through.
 * One request, one response, in order. The hub needs this to complete
   outstanding requests with error responses when the link goes down.
