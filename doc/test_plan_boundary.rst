@@ -272,7 +272,9 @@ delivery of cycle t.
    * - ``test_cop_one_side``
      - Port 0 traffic. One response bit is forced after the primary's
        decoder (``link_rsp_data[0]``), then in the correction net of the
-       primary's decoder in the link, then in that of the checker's decoder.
+       link's stream decoder, then in that of its replay-log decoder on the
+       first delivery after a hub rollback that voids a delivered response,
+       then in that of the checker's decoder.
      - As above for a coprocessor response, which is delivered again as the
        coprocessor sent it. The committed requests and responses of every
        port are each taken exactly once, in order.

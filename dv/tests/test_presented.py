@@ -31,11 +31,13 @@ B_IRQ_FORCES = (
     ("irq", "pri", "replay_irq_id", 0, "after the primary's decoder"),
 )
 
-# Nets of the response presentation of port 0
+# Nets of the response presentation of port 0, and whether the delivery must come from the hub's replay log
+OFFER = "g_link[0].u_xdom.u_hub.u_end.u_check.g_offer"
 COP_FORCES = (
-    ("pri", "link_rsp_data[0]", "after the primary's decoder"),
-    ("pri", "g_link[0].u_xdom.u_hub.u_end.u_check.u_offer_dec.correction", "correction term of the primary's decoder"),
-    ("chk", "u_chk_present.g_cop[0].u_dec.correction", "correction term of the checker's decoder"),
+    ("pri", "link_rsp_data[0]", "after the primary's decoder", False),
+    ("pri", f"{OFFER}[0].u_dec.correction", "correction term of the primary's stream decoder", False),
+    ("pri", f"{OFFER}[1].u_dec.correction", "correction term of the primary's replay-log decoder", True),
+    ("chk", "u_chk_present.g_cop[0].u_dec.correction", "correction term of the checker's decoder", False),
 )
 
 # The force lands this long after the edge that starts the cycle, well before the channels sample
@@ -95,20 +97,23 @@ async def force_for_one_cycle(dut, path, mask):
     return value
 
 
+async def next_delivery(env, taken, limit=400):
+    """Wait for the next cycle in which taken() sees a delivery coming; return that cycle, just after its start."""
+    for _ in range(limit):
+        await RisingEdge(env.dut.i_clk)
+        await Timer(SETTLE_PS, "ps")
+        if taken(env):
+            return env.cycle + 1
+    raise AssertionError(f"no delivery to the primary within {limit} cycles")
+
+
 async def force_at_delivery(env, taken, side, path, mask, port=None, noted=None, limit=400, port_mask=None):
     """Wait for a delivery that taken() sees coming and force path in that cycle, or two later for the checker.
 
     Returns the primary's delivery cycle and the value of the net before the force.
     """
     dut = env.dut
-    for _ in range(limit):
-        await RisingEdge(dut.i_clk)
-        await Timer(SETTLE_PS, "ps")
-        if taken(env):
-            break
-    else:
-        raise AssertionError(f"no delivery to the primary within {limit} cycles")
-    cycle = env.cycle + 1
+    cycle = await next_delivery(env, taken, limit)
     if side == "chk":
         for _ in range(2):
             await RisingEdge(dut.i_clk)
@@ -250,9 +255,20 @@ async def cop_one_side(dut, forces, seed):
     env = bench.env
     hub = bench.hub
     problems = []
-    for side, path, what in forces:
+    for side, path, what, redelivery in forces:
         await env.quiet()
         await env.run(env.rng.randint(4, 20))
+
+        # Roll the hub back over a response it delivers, so that the next delivery comes from its replay log
+        voided = None
+        if redelivery:
+            delivered = await next_delivery(env, cop_taken(bench))
+            await RisingEdge(dut.i_clk)
+            voided = hub.delivered[0][-1][1] if hub.delivered[0] and hub.delivered[0][-1][0] == delivered else None
+            rollback = env.inject("pri", "state", bit=trace_bit(env, 60))
+            env.log.info("response %s delivered in cycle %d, state flip for a broadcast in %d",
+                         "none" if voided is None else f"0x{voided:016x}", delivered, rollback.broadcast)
+            await env.wait_cycle(rollback.broadcast - 1)
         bit = env.rng.randrange(64)
         cycle, _ = await force_at_delivery(env, cop_taken(bench), side, path, 1 << bit, port="cop_rsp_data",
                                            noted=lambda primary: bench.forced.add(primary + 2))
@@ -274,6 +290,8 @@ async def cop_one_side(dut, forces, seed):
             problems.append(f"{what}: the checker did not take a different response in cycle {cycle + 2}")
         if not taken:
             problems.append(f"{what}: no response taken by the primary in cycle {cycle}")
+        elif redelivery and original != voided:
+            problems.append(f"{what}: the delivery of cycle {cycle} is not the response voided by the rollback")
         elif not again:
             problems.append(f"{what}: response 0x{original:016x} not delivered again after the rollback")
         if env.ref.safe_from is not None:
@@ -448,14 +466,7 @@ SKEW_COP = {"large": 0, "small": 0}
 async def flip_skew_at_delivery(env, taken, first, bits, limit=400):
     """Flip codeword bits in the last skew register in the cycle the checker takes the primary's delivery."""
     dut = env.dut
-    for _ in range(limit):
-        await RisingEdge(dut.i_clk)
-        await Timer(SETTLE_PS, "ps")
-        if taken(env):
-            break
-    else:
-        raise AssertionError(f"no delivery to the primary within {limit} cycles")
-    cycle = env.cycle + 1
+    cycle = await next_delivery(env, taken, limit)
     for _ in range(2):
         await RisingEdge(dut.i_clk)
     await Timer(SETTLE_PS, "ps")
