@@ -264,6 +264,7 @@ async def cop_one_side(dut, forces, seed):
         if redelivery:
             delivered = await next_delivery(env, cop_taken(bench))
             await RisingEdge(dut.i_clk)
+            await Timer(1, "ps")
             voided = hub.delivered[0][-1][1] if hub.delivered[0] and hub.delivered[0][-1][0] == delivered else None
             rollback = env.inject("pri", "state", bit=trace_bit(env, 60))
             env.log.info("response %s delivered in cycle %d, state flip for a broadcast in %d",
