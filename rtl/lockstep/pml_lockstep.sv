@@ -5,6 +5,7 @@ module pml_lockstep
 #(
     parameter int STATE_W = 1024,
     parameter int SKEW_W = skew_w(128, 2),
+    parameter logic [SKEW_W-1:0] SKEW_CODEWORDS = '0,
     parameter int RFW_W = rf_write_group_w(2, 64),
     parameter int CSRW_W = csr_write_group_w(64),
     parameter int AXI_W = axi_group_w(128),
@@ -340,9 +341,9 @@ module pml_lockstep
   a_skew_two_cycles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) out_of_reset_r[1] && !$isunknown(
       $past(i_pri_inputs, 2)
-  ) |-> o_chk_inputs == $past(
+  ) |-> (o_chk_inputs & ~SKEW_CODEWORDS) == ($past(
       i_pri_inputs, 2
-  ))
+  ) & ~SKEW_CODEWORDS))
   else $error("skew line is not exactly two cycles");
 
   a_skew_starts_zero :

@@ -481,6 +481,20 @@ module pml_top
     pri_cop_rsp_word
   };
 
+  // Mark the codeword fields of the skew line
+  // Their check bits and the comparator cover them end to end, so the skew
+  // line's own assertion leaves them out and tests can upset them.
+  localparam logic [SKEW_W-1:0] SKEW_CODEWORDS = {
+    {5{1'b0}},
+    {B_WORD_W{1'b1}},
+    1'b0,
+    {R_WORD_W{1'b1}},
+    {(TCM_DATA_W + 2) {1'b0}},
+    {IRQ_WORD_W{1'b1}},
+    {(2 * COP_PORTS) {1'b0}},
+    {(COP_PORTS * COP_RSP_CODE_W) {1'b1}}
+  };
+
   logic [  R_WORD_W-1:0]                     chk_r_word;
   logic [  B_WORD_W-1:0]                     chk_b_word;
   logic [IRQ_WORD_W-1:0]                     chk_irq_word;
@@ -724,6 +738,7 @@ module pml_top
   pml_lockstep #(
       .STATE_W(STATE_W),
       .SKEW_W (SKEW_W),
+      .SKEW_CODEWORDS(SKEW_CODEWORDS),
       .RFW_W  (RFW_W),
       .CSRW_W (CSRW_W),
       .AXI_W  (AXI_W),
