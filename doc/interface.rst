@@ -964,9 +964,8 @@ it writes them into the async FIFO. The consumer decodes the header of the
 stream entry and the cut at the head of their FIFOs. At the end of every cycle
 it loads the payloads that will head the FIFO and the replay log in the next
 cycle into two presentation registers, with their check bits, and checks and
-corrects the one it presents from there. The replay log keeps the
-payload with the check bits it arrived with, so nothing is stored without
-them.
+corrects the one it presents from there. The replay log keeps the payload with
+the check bits it arrived with, so nothing is stored without them.
 
 .. list-table:: Link fields and their codes
    :header-rows: 1
