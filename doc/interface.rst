@@ -676,8 +676,11 @@ accepted in cycle a is still presented from cycle a + 1, and delivery, rewind
 and free follow the rules under Replay.
 
 - A log would present an entry in every cycle in which it holds an entry that
-  has not been delivered and the block is not in the safe state. A delivery
-  that a rollback discards does not count. The entry is the oldest such one.
+  has not been delivered and the block is not in the safe state. The entry is
+  the oldest such one. The deliveries that a broadcast in cycle k discards are
+  undone at the end of that cycle, so in cycle k the log would still present
+  the entry it would have presented without the broadcast, and the oldest
+  rewound entry from cycle k + 1.
 - An uncorrectable entry is found in every cycle in which it is the entry that
   its log would present, whether or not the core is stalled, a broadcast is
   under way or the core is ready. The primary's valid is low in such a cycle,

@@ -592,12 +592,12 @@ class BoundaryModel:
             if entry is not None and entry.arrival >= cycle:
                 entry = None
 
-            # An uncorrectable entry is found whenever the log would present it, ready or not. Whether a
-            # broadcast cycle presents from before or after its own rewind is left open, so both are taken.
+            # An uncorrectable entry is found whenever the log would present it, ready or not. A broadcast
+            # cycle still presents from before its own rewind.
             candidates = [entry]
-            if broadcast and log.before_rewind != log.pointer and log.before_rewind < len(log.entries):
-                earlier = log.entries[log.before_rewind]
-                candidates.append(earlier if earlier.arrival < cycle else None)
+            if broadcast and log.before_rewind != log.pointer:
+                earlier = log.entries[log.before_rewind] if log.before_rewind < len(log.entries) else None
+                candidates = [earlier if earlier is not None and earlier.arrival < cycle else None]
             tainted = [e for e in candidates if e is not None and e.tainted is not None]
             if tainted:
                 certain = len(tainted) == len(candidates)
