@@ -284,6 +284,10 @@ else that the core must restore is in its state list, which it presents on
   write and handshake it presents in that cycle.
 - It does not rely on the value of a ready or of a presented valid in a cycle
   that the block ignores.
+- It accepts that a presented R, B, interrupt or coprocessor response valid
+  falls before its handshake when the stored copy of that entry becomes
+  uncorrectable while it waits. The held-data escalation follows, and the
+  safe state begins two cycles later.
 
 Timing conventions
 ------------------
@@ -692,9 +696,9 @@ and free follow the rules under Replay.
 - A single flipped bit is corrected on each side, and nothing is reported.
 
 The checker receives the codeword and the primary's valid two cycles later and
-decodes the codeword with its own decoder. An uncorrectable word there can
-only come from an upset in the skew line. It is presented to the checker as
-read and is not reported by the log. The checker's outputs then differ from
+decodes the codeword with its own decoder. With the checker's valid high, an
+uncorrectable word there can only come from an upset in the skew line. It is
+presented to the checker as read and is not reported by the log. The checker's outputs then differ from
 the primary's, the comparator reports it, and the log delivers the entry again
 after the rollback. An upset after either decoder, or a stuck correction term,
 reaches one channel only and is reported by the comparator in the same way.
@@ -1321,6 +1325,15 @@ Limitations
   cycle.
 - An uncorrectable held burst length escalates, but the zero beats of the safe
   state use it as read, so that burst can end early or late on the egress.
+- The TCM word that the primary receives in the cycle after a broadcast
+  comes from a history of delivered words, and a correction entry holds its
+  corrected word, both without check bits. The checker receives the same
+  word two cycles later through the skew line, so an upset in that history or
+  in a correction entry reaches both channels alike and is not detected.
+- The port side of a link has one channel, so its request decoder serves the
+  coprocessor alone. An upset after that decoder, or a stuck correction term
+  in it, reaches the coprocessor, and the response built from it reaches both
+  channels alike.
 - Single errors corrected in the boundary buffers and the coprocessor links
   are not counted. The control state of the boundary buffers (pointers,
   occupancy counts and monitors) and of the links (pointers, void marks,
