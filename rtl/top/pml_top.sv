@@ -446,10 +446,7 @@ module pml_top
   assign o_pri_cop_req_ready = link_req_ready & {COP_PORTS{pri_present}};
   assign o_pri_cop_rsp_valid = link_rsp_valid & {COP_PORTS{pri_present}};
 
-  // Zero the response data when no response is offered
-  // The link reads its response FIFO asynchronously, so an empty slot can be
-  // written by the port clock in mid-cycle. Masking keeps the presentation
-  // stable within the core cycle, as the skew line expects.
+  // Zero the response and its codeword when no response is offered
   for (genvar port = 0; port < COP_PORTS; port++) begin : g_rsp_data
     assign o_pri_cop_rsp_data[port] = link_rsp_valid[port] ? link_rsp_data[port] : '0;
     assign pri_cop_rsp_word[port]   = link_rsp_valid[port] ? link_rsp_word[port] : '0;
