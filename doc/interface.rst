@@ -926,7 +926,10 @@ cycles later like every other input.
 - ``o_pri_cop_rsp_data`` is zero while the link offers no response, so the
   presentation is stable within the core cycle.
 - On the port side the usual valid and ready rules hold on ``o_cop_req_*`` and
-  ``i_cop_rsp_*``.
+  ``i_cop_rsp_*``, with three exceptions in which ``o_cop_req_valid`` falls
+  before its handshake: in the port cycle in which a cut is applied, when the
+  link goes down, and when the stored copy of the presented request becomes
+  uncorrectable while it waits. The last is found and escalates.
 - A hub rollback that voids requests the hub has sent on a port sends that
   port a cut that asks for an answer. From the broadcast until the hub applies
   the port's answer, the hub delivers no response from that port and accepts
@@ -1011,8 +1014,10 @@ position. The side that holds it finds it as follows:
 - A header while its entry is at the head of the stream FIFO, from the first
   cycle in which the entry is visible there, or from the second if the entry
   became the head by a pop.
-- A payload while its entry is the next one that the side would present,
-  from the FIFO (during the guard included) or from the replay log. The copy
+- A payload while its entry is the next re-delivery of the replay log, or,
+  with nothing to re-deliver, while its entry is visible at the head of the
+  stream FIFO. The second case includes the guard, a side held by an
+  unanswered cut and an entry that waits for the cut of its epoch. The copy
   checked is the one in its presentation register.
 - A cut while it is at the head of its FIFO, from the first cycle in which it
   is visible there, also when it became the head by a pop.
@@ -1031,7 +1036,9 @@ drains the coprocessor as on any link down. Until then:
   delivered. This holds for an odd count of three or more flips that names no
   position as well.
 - The payload of an entry that a cut has voided is checked like any other,
-  but the entry can be dropped before its header is checked.
+  but the entry can be dropped before its header is checked, and while the
+  side re-delivers from its replay log it can be dropped before its payload
+  is checked.
 
 .. list-table:: Link outputs to the coordinator (core domain)
    :header-rows: 1
@@ -1043,7 +1050,11 @@ drains the coprocessor as on any link down. Until then:
        finding in port cycle p is registered at the end of p and passes a
        two-flop synchronizer, so it rises at the second or third core edge
        after that, and counts only while the hub side of the link is up. It
-       stays high while the bad entry waits, until the link goes down.
+       stays high while the bad entry is the one found, until the link goes
+       down. A rollback that moves the side's next presentation off a bad
+       payload can lower it a cycle later while that entry still waits, which
+       changes nothing at the top level, because the coordinator escalates on
+       the first cycle in which it is high.
    * - ``o_cut_wait``
      - Registered. High from the cycle after a broadcast that voids requests
        the hub has sent, for which the hub writes or queues an asking cut, up
