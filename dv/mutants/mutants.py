@@ -101,12 +101,19 @@ def list_text(folder, name):
 
 
 def test_of(path, unit):
-    folder = ROOT / "dv" / "unit" / unit
-    modules = sorted(folder.glob("test_*.py")) if folder.is_dir() else []
-    covering = [module for module in modules
-                if path.name in list_text(folder, module.stem.removeprefix("test_"))]
+    # Prefer the unit's own test modules, then those of any other unit
+    own = ROOT / "dv" / "unit" / unit
+    folders = [own] + sorted(folder for folder in (ROOT / "dv" / "unit").iterdir()
+                             if folder.is_dir() and folder != own)
+    covering = []
+    for folder in folders:
+        modules = sorted(folder.glob("test_*.py")) if folder.is_dir() else []
+        covering += [module for module in modules
+                     if path.name in list_text(folder, module.stem.removeprefix("test_"))]
     if covering:
         module = covering[0]
+        folder = module.parent
+        unit = folder.name
         name = module.stem.removeprefix("test_")
         test_set = "default" if (folder / f"{name}.f").is_file() \
             or not (folder / f"{name}_large.f").is_file() else "large"
