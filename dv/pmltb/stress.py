@@ -915,21 +915,23 @@ class StressBench:
     async def _check_status(self):
         env = self.env
         dut = self.dut
+
+        # Count the cycles of the read as stress cycles, because the injector keeps running
         await FallingEdge(dut.i_clk)
         dut.i_apb_paddr.value = STATUS
         dut.i_apb_pwrite.value = 0
         dut.i_apb_psel.value = 1
         dut.i_apb_penable.value = 0
+        await self._tick()
         await FallingEdge(dut.i_clk)
         dut.i_apb_penable.value = 1
         await Timer(1, "ps")
         ready, error, data = read_int(dut.o_apb_pready), read_int(dut.o_apb_pslverr), read_int(dut.o_apb_prdata)
-        await RisingEdge(dut.i_clk)
+        await self._tick()
         access = env.cycle
         await FallingEdge(dut.i_clk)
         dut.i_apb_psel.value = 0
         dut.i_apb_penable.value = 0
-        await self._tick()
         ref = env.ref
         if access is None or ready != 1 or error or data is None:
             self.error(f"segment {self.segments}: STATUS read with access phase in cycle {access}: ready {ready}, "
