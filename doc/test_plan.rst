@@ -460,7 +460,9 @@ The counters are read with these allowances:
 - The latent-fault count must be zero in a program without self-tests. With
   self-tests, a self-test whose flipped bit meets a real mismatch, or whose
   decoder sees a flipped TCM codeword, misses its flip, so the count may reach
-  the number of cycles with a detector report or a flipped TCM read.
+  the number of cycles with a detector report or a flipped TCM read. After an
+  escalation the stalled channels can differ in the flipped bit while nothing
+  is compared, so every comparator self-test of the safe state may add one.
 - An output report registered in the cycle before an escalation, and the
   reports of TCM reads from two cycles before it on, fall in the safe
   state, where the model stops. They are accepted counted or not.
@@ -525,8 +527,9 @@ The counters are read with these allowances:
    * - A program run to its end and checked against the golden run
      - Large, Small
 
-The Small build's guard outlasts its reach, so only the Large build can void
-a response that the primary has taken.
+In the Small build the guard outlasts the reach in almost every case, so the
+cover point of a voided consumed response is required in Large only. The long
+campaign below saw it in Small 3 and 11 times in 30 seeds.
 
 .. list-table:: Stress runs on seed 1, three tests per build
    :header-rows: 1
@@ -538,24 +541,121 @@ a response that the primary has taken.
      - Escalations
      - Wall clock of the job
    * - Large
-     - 7,097, 7,319, 7,332
-     - 160, 148, 101
-     - 18
-     - 28
-     - 108 to 237 s
+     - 7,793, 7,259, 8,000
+     - 186, 91, 142
+     - 15
+     - 40
+     - 210 s
    * - Small
-     - 7,387, 7,263, 7,486
-     - 155, 144, 189
-     - 13
-     - 43
-     - 88 to 214 s
+     - 7,249, 7,673, 7,100
+     - 143, 143, 169
+     - 19
+     - 44
+     - 92 s
 
 The wall clock depends on the load of the machine, because every job runs on
-one core. Two directed tests of the module keep cases that the stress found.
+one core. These runs shared the machine with four other simulations and the
+layout flow. The counter and ``STATUS`` checks add about 5% to the simulated
+time of a stress cycle.
+
+Two directed tests of the module keep cases that the stress found.
 ``test_link_up_after_escalation`` checks that every link comes up after a core
 reset that follows crossing rollbacks and an escalation, and
 ``test_tcm_copy_of_a_copy`` checks the TCM word of cycle k + 1 when cycle k - C
 itself followed a broadcast. Each takes a few seconds.
+
+Long campaign
+~~~~~~~~~~~~~
+
+The long campaign is not part of CI. It runs ten jobs per build on the job
+seeds 11 to 20, which gives 30 stress seeds per build, with 20,000 cycles per
+seed and four jobs at a time. Only the three stress tests run, and the job
+time limit is raised:
+
+.. code-block:: sh
+
+   export PATH=$PWD/build/venv/bin:$PATH
+   for build in large small; do for seed in $(seq 11 20); do echo $build $seed; done; done |
+     xargs -P 4 -L 1 sh -c 'STRESS_CYCLES=20000 make job JOB=top/$0/test_stress SEED=$1 \
+       FILTER="test_stress_[012]" TEST_TIMEOUT=3000 BUILD=$PWD/build/campaign/$0/s$1'
+
+A job of three seeds takes 3 to 11 minutes, depending on the load. The
+campaign ran twice. The first run used the stress test before the counter
+and ``STATUS`` checks, on the design before uncorrectable replay entries and
+link payloads were held back. The second used the test as described here, on
+the design with both held back, and the job seeds 21 to 30.
+
+.. list-table:: Long campaign, 20,000 cycles per seed
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Seeds
+     - Cycles
+     - Injections
+     - Broadcasts, from link reports
+     - Escalations
+     - Programs checked at their end
+     - Seeds failed
+   * - First
+     - Large
+     - 30
+     - 614,744
+     - 12,375
+     - 6,564, 161
+     - 1,038
+     - 411
+     - 0
+   * - First
+     - Small
+     - 30
+     - 612,983
+     - 13,382
+     - 6,449, 3
+     - 1,132
+     - 439
+     - 3
+   * - Second
+     - Large
+     - 30
+     - 616,911
+     - 12,998
+     - 6,922, 161
+     - 1,108
+     - 452
+     - 0
+   * - Second
+     - Small
+     - 30
+     - 610,905
+     - 13,590
+     - 6,545, 11
+     - 1,122
+     - 464
+     - 1
+
+The three failures of the first run (Small, seeds 12,002, 15,002 and 18,001)
+were one case. In each, an uncorrectable link or held entry had been placed a
+few cycles before a broadcast k, and a state report in the first cycle after
+the restore escalated by distance in cycle k + 3, as the model predicted.
+``STATUS`` then showed cause 6 (held data) where the model expected cause 1
+(distance). On seed 12,002 the log entry of that escalation also gives cause
+6 together with a comparator state report, so the entry was found in cycle
+k + 2 and both causes arrived in one decision. The interface specification
+does not rank the causes of one cycle, so the test now accepts cause 6
+whenever an uncorrectable entry is pending at an escalation.
+
+The failure of the second run (Small, seed 26,002) was a latent fault counted
+26 cycles into the safe state, with a self-test period of 5 and no detector
+report near it. In that safe state the stalled channels differed in the AXI4
+ready group, the read addresses and 119 state bits, so a comparator self-test
+whose flipped bit fell on such a difference could not see its flip. The
+specification does not say whether self-tests run in the safe state, and the
+test now allows one latent fault for each comparator self-test there.
+
+The second run checked the counters 3,146 times and read ``STATUS`` in
+traffic 14,922 times. No run showed a coprocessor that took none of the
+requests that the hub accepted.
 
 Results
 -------
