@@ -33,7 +33,7 @@ foreach port [get_ports -quiet i_cop_clk*] {
 # them. The Large build is the one with two port clocks, and these share one
 # pair of figures because either tree can come out the slower.
 if {[llength $cop_clocks] > 1} {
-  set latency_min [dict create core_clk 170 cop_clk0 50 cop_clk1 50]
+  set latency_min [dict create core_clk 160 cop_clk0 50 cop_clk1 50]
   set latency_max [dict create core_clk 380 cop_clk0 180 cop_clk1 180]
 } else {
   set latency_min [dict create core_clk 110 cop_clk0 40]
