@@ -751,12 +751,16 @@ class StressBench:
         self.resets["port"] += 1
         self.port_reset_in_segment.add(port)
 
-        # The link goes down and empties its FIFOs, so a corrupt entry there is never checked
-        if self.link_double is not None:
-            self.link_double = -1
+        # The link goes down and empties its FIFOs, so a corrupt entry there is never checked. A finding
+        # made before the reset reaches the link still escalates, so keep the entry for a few cycles.
+        pending = self.link_double is not None
         self.port.set_reset(port, True)
-        for _ in range(length):
+        for tick in range(length):
             await self._tick()
+            if pending and tick == 5:
+                self.link_double = -1
+        if pending:
+            self.link_double = -1
         self.port.set_reset(port, False)
 
     async def _escalation(self):
