@@ -529,7 +529,7 @@ The counters are read with these allowances:
 
 In the Small build the guard outlasts the reach in almost every case, so the
 cover point of a voided consumed response is required in Large only. The long
-campaign below saw it in Small 3 and 11 times in 30 seeds.
+campaign below saw it in Small 3 and 11 times in 30 seeds, and 6 times in 15.
 
 .. list-table:: Stress runs on seed 1, three tests per build
    :header-rows: 1
@@ -545,13 +545,13 @@ campaign below saw it in Small 3 and 11 times in 30 seeds.
      - 186, 91, 142
      - 15
      - 40
-     - 210 s
+     - 210 to 244 s
    * - Small
      - 7,249, 7,673, 7,100
      - 143, 143, 169
      - 19
      - 44
-     - 92 s
+     - 92 to 139 s
 
 The wall clock depends on the load of the machine, because every job runs on
 one core. These runs shared the machine with four other simulations and the
@@ -580,10 +580,11 @@ time limit is raised:
        FILTER="test_stress_[012]" TEST_TIMEOUT=3000 BUILD=$PWD/build/campaign/$0/s$1'
 
 A job of three seeds takes 3 to 11 minutes, depending on the load. The
-campaign ran twice. The first run used the stress test before the counter
-and ``STATUS`` checks, on the design before uncorrectable replay entries and
-link payloads were held back. The second used the test as described here, on
-the design with both held back, and the job seeds 21 to 30.
+campaign ran three times. The first run used the stress test before the
+counter and ``STATUS`` checks, on the design before uncorrectable replay
+entries and link payloads were held back. The second used the counter checks
+on the design with both held back, on the job seeds 21 to 30. The third ran
+the test as described here on the job seeds 31 to 35.
 
 .. list-table:: Long campaign, 20,000 cycles per seed
    :header-rows: 1
@@ -633,6 +634,24 @@ the design with both held back, and the job seeds 21 to 30.
      - 1,122
      - 464
      - 1
+   * - Third
+     - Large
+     - 15
+     - 307,971
+     - 6,161
+     - 3,256, 84
+     - 521
+     - 208
+     - 0
+   * - Third
+     - Small
+     - 15
+     - 307,722
+     - 6,479
+     - 3,216, 6
+     - 513
+     - 233
+     - 1
 
 The three failures of the first run (Small, seeds 12,002, 15,002 and 18,001)
 were one case. In each, an uncorrectable link or held entry had been placed a
@@ -653,9 +672,15 @@ whose flipped bit fell on such a difference could not see its flip. The
 specification does not say whether self-tests run in the safe state, and the
 test now allows one latent fault for each comparator self-test there.
 
-The second run checked the counters 3,146 times and read ``STATUS`` in
-traffic 14,922 times. No run showed a coprocessor that took none of the
-requests that the hub accepted.
+The failure of the third run (Small, seed 33,001) was an uncorrectable link
+payload placed three cycles before a port reset. The test had dropped the
+entry when it asserted the port reset, but the link found the entry before it
+went down and the block escalated with cause 6 two cycles later. The test now
+keeps such an entry for six cycles after the port reset.
+
+The second and third runs checked the counters 4,621 times and read
+``STATUS`` in traffic 22,083 times. No run showed a coprocessor that took none
+of the requests that the hub accepted.
 
 Results
 -------
