@@ -1314,9 +1314,11 @@ test, cancels the flip, so the tested tree sees no difference and a latent
 fault is counted, while the other tree still reports the mismatch and the
 rollback follows. A latent fault whose event is the report cycle of a
 comparator rollback can therefore come from a healthy tree, and software
-should look for a repeat before it treats a tree as broken. A comparator
-self-test ends one cycle after it starts and a TCM
-self-test three cycles after. Every counter steps one cycle after its event, so
+should look for a repeat before it treats a tree as broken. No self-test
+starts in the safe state, and a comparator self-test that ends there counts
+no latent fault, because the stalled channels can differ in the flipped bit.
+A comparator self-test ends one cycle after it starts and a TCM self-test
+three cycles after. Every counter steps one cycle after its event, so
 a self-test started just before ``SELFTEST_PERIOD`` is cleared is still counted
 up to four cycles later.
 

@@ -874,7 +874,7 @@ class StressBench:
         reach = 6 * self.window + 24
         own = len([c for _, _, c in self.links.own if c >= self.count_from - reach])
         ranges[4] = (ranges[4][0], max(own, ranges[4][0]))
-        ranges.append((0, self._latent_limit(escalated)))
+        ranges.append((0, self._latent_limit()))
 
         # A TCM read whose report falls in the safe state, where the model stops, may be counted
         if escalated:
@@ -904,7 +904,7 @@ class StressBench:
         if not escalated:
             await self._check_status()
 
-    def _latent_limit(self, escalated):
+    def _latent_limit(self):
         # Without self-tests the compare trees always agree. A self-test whose flipped bit meets a
         # real mismatch or a bad TCM codeword misses its flip, so each such cycle may count one.
         if not self.selftest_period:
@@ -913,14 +913,7 @@ class StressBench:
         first = self.count_from - 4
         cycles = {r for r, _, _, _ in env.ref.reports if r >= first}
         cycles |= {c for c, _, kind, _ in env.soc.tcm.reads[self.tcm_mark:] if kind == "flipped" and c >= first}
-        limit = len(cycles)
-
-        # The stalled channels of the safe state can differ in the flipped bit with nothing compared,
-        # so every comparator self-test there may count one
-        if escalated:
-            span = env.cycle - max(env.ref.safe_from, self.count_from)
-            limit += span // (2 * max(self.selftest_period, 4)) + 1
-        return limit
+        return len(cycles)
 
     # STATUS read with a known setup cycle, against the retry count the model allows there
     async def _check_status(self):

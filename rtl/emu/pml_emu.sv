@@ -11,6 +11,7 @@ module pml_emu
     input logic      [DIST_W-1:0] i_rollback_distance,
     input logic                   i_escalate_valid,
     input escalate_e              i_escalate_cause,
+    input logic                   i_safe_state,
 
     // Detector reports of the report cycle
     input logic                   i_cmp_state_valid,
@@ -118,7 +119,10 @@ module pml_emu
       i_selftest_period;
 
   // A period lowered below the running count starts a test at once
-  assign selftest_due = (i_selftest_period != '0) && (period_count_r >= period - PERIOD_W'(1));
+  // No test starts in the safe state, because the stalled channels can differ
+  // there and a comparator test would find a fault that is not one.
+  assign selftest_due = (i_selftest_period != '0) && !i_safe_state
+      && (period_count_r >= period - PERIOD_W'(1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,7 +163,7 @@ module pml_emu
   logic tcm_selftest_fail;
   logic latent;
 
-  assign cmp_selftest_fail = i_cmp_selftest_done & ~i_cmp_selftest_pass;
+  assign cmp_selftest_fail = i_cmp_selftest_done & ~i_cmp_selftest_pass & ~i_safe_state;
   assign tcm_selftest_fail = i_tcm_selftest_done & ~i_tcm_selftest_pass;
   assign latent = i_tree_fault | cmp_selftest_fail | tcm_selftest_fail;
 

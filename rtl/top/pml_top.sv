@@ -1005,6 +1005,7 @@ module pml_top
       .i_rollback_distance (rollback_distance),
       .i_escalate_valid    (escalate_valid),
       .i_escalate_cause    (escalate_cause),
+      .i_safe_state        (safe_state),
       .i_cmp_state_valid   (cmp_state_valid),
       .i_cmp_output_valid  (cmp_output_valid),
       .i_cmp_groups        (cmp_groups),

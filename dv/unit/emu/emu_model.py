@@ -50,6 +50,7 @@ class Inputs:
     distance: int = 0
     escalate: bool = False
     cause: int = 0
+    safe: bool = False
     cmp_state: bool = False
     cmp_output: bool = False
     groups: int = 0
@@ -102,8 +103,8 @@ class EmuModel:
 
     # Self-test of the current cycle. Periods under four cycles act as four,
     # so that a self-test never starts before the last one has ended.
-    def selftest(self, period):
-        if period == 0 or self.waited < max(period, SELFTEST_MIN) - 1:
+    def selftest(self, period, safe=False):
+        if period == 0 or safe or self.waited < max(period, SELFTEST_MIN) - 1:
             return None
         if self.next_tcm:
             flip = 1 << self.flip_position
@@ -113,8 +114,9 @@ class EmuModel:
         tree, group = divmod(self.cmp_step, GROUP_COUNT)
         return Selftest("cmp", tree=tree, group=group)
 
+    # A comparator self-test that ends in the safe state counts no latent fault
     def latent(self, inputs):
-        return inputs.tree_fault or (inputs.cmp_done and not inputs.cmp_pass) \
+        return inputs.tree_fault or (inputs.cmp_done and not inputs.cmp_pass and not inputs.safe) \
             or (inputs.tcm_done and not inputs.tcm_pass)
 
     def entry(self, inputs):
@@ -145,7 +147,7 @@ class EmuModel:
     def steps(self, inputs):
         """Counter steps of one cycle. A cycle can end two self-tests or hold
         two latent faults, and each counts."""
-        cmp_fail = inputs.cmp_done and not inputs.cmp_pass
+        cmp_fail = inputs.cmp_done and not inputs.cmp_pass and not inputs.safe
         tcm_fail = inputs.tcm_done and not inputs.tcm_pass
         step = [0] * len(CLEAR_NAMES)
         step[CMP_STATE] = int(inputs.cmp_state)
@@ -189,7 +191,7 @@ class EmuModel:
             self.fill = min(LOG_DEPTH, self.fill + 1)
 
         # Advance the scheduler
-        started = self.selftest(inputs.period)
+        started = self.selftest(inputs.period, inputs.safe)
         if started is None:
             self.waited = self.waited + 1 if inputs.period else 0
         else:

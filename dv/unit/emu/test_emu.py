@@ -35,6 +35,7 @@ class Harness:
         self.model = EmuModel()
         self.cycles = 0
         self.read_rate = 0.1
+        self.safe = False
         self.clear_rate = 0.0
         self.started = []
         self.covers = {"two self-tests end": 0, "two latent faults": 0, "log index read": set(),
@@ -54,6 +55,7 @@ class Harness:
         dut.i_rollback_distance.value = inputs.distance
         dut.i_escalate_valid.value = int(inputs.escalate)
         dut.i_escalate_cause.value = inputs.cause
+        dut.i_safe_state.value = int(inputs.safe)
         dut.i_cmp_state_valid.value = int(inputs.cmp_state)
         dut.i_cmp_output_valid.value = int(inputs.cmp_output)
         dut.i_cmp_groups.value = inputs.groups
@@ -150,7 +152,7 @@ class Harness:
                 bad.append(f"{name} 0x{seen:x}, expected 0x{want:x}")
 
         # Self-test starts
-        test = model.selftest(inputs.period)
+        test = model.selftest(inputs.period, inputs.safe)
         compare("o_cmp_selftest_valid", int(dut.o_cmp_selftest_valid.value),
                 int(test is not None and test.kind == "cmp"))
         compare("o_tcm_selftest_valid", int(dut.o_tcm_selftest_valid.value),
@@ -188,7 +190,7 @@ class Harness:
     def traffic(self, period, rate):
         """Random detector reports, broadcasts and self-test results."""
         rng = self.rng
-        inputs = Inputs(period=period)
+        inputs = Inputs(period=period, safe=self.safe)
         if rng.random() < rate:
             inputs.rollback = True
             inputs.distance = rng.randint(1, 8)
@@ -469,3 +471,19 @@ async def log_unread_and_lost(dut):
                   covers["read of one entry, overwrite of another"], covers["entry lost"])
     assert covers["read and overwrite of one entry"] and covers["read of one entry, overwrite of another"]
     assert covers["entry lost"]
+
+
+@cocotb.test()
+async def selftest_safe_state(dut):
+    """No self-test starts in the safe state, and a comparator self-test that ends there counts no latent fault."""
+    h = await setup(dut, 5)
+    await h.run(4, 100, rate=0.3)
+    before = len(h.started)
+
+    # Enter the safe state with failing self-tests still ending
+    h.safe = True
+    dut._log.info("cycle %d: safe state", h.model.cycle)
+    await h.run(4, 200, rate=0.3)
+    started = h.started[before:]
+    dut._log.info("%d self-tests started in the safe state", len(started))
+    assert not started, f"self-test started in the safe state at cycle {started[0][0]}"
