@@ -1174,7 +1174,9 @@ are also in the C header ``sw/pml_regs.h``.
      - RO
      - [0] safe state, [1] safe-state request, [7:4] retry count,
        [10:8] cause of the escalation (0 none, 1 distance, 2 retry limit,
-       3 overflow, 4 target before reset, 5 link, 6 held data)
+       3 overflow, 4 target before reset, 5 link, 6 held data). When
+       several causes arrive in one cycle, the first of overflow, held data,
+       target before reset, distance, link and retry limit is given.
    * - 0x018
      - ``IRQ_STATUS``
      - W1C

@@ -460,9 +460,7 @@ The counters are read with these allowances:
 - The latent-fault count must be zero in a program without self-tests. With
   self-tests, a self-test whose flipped bit meets a real mismatch, or whose
   decoder sees a flipped TCM codeword, misses its flip, so the count may reach
-  the number of cycles with a detector report or a flipped TCM read. After an
-  escalation the stalled channels can differ in the flipped bit while nothing
-  is compared, so every comparator self-test of the safe state may add one.
+  the number of cycles with a detector report or a flipped TCM read.
 - An output report registered in the cycle before an escalation, and the
   reports of TCM reads from two cycles before it on, fall in the safe
   state, where the model stops. They are accepted counted or not.
@@ -661,16 +659,19 @@ the restore escalated by distance in cycle k + 3, as the model predicted.
 (distance). On seed 12,002 the log entry of that escalation also gives cause
 6 together with a comparator state report, so the entry was found in cycle
 k + 2 and both causes arrived in one decision. The interface specification
-does not rank the causes of one cycle, so the test now accepts cause 6
-whenever an uncorrectable entry is pending at an escalation.
+now ranks the causes of one cycle, with held data above distance, and the
+test accepts cause 6 whenever an uncorrectable entry is pending at an
+escalation.
 
 The failure of the second run (Small, seed 26,002) was a latent fault counted
 26 cycles into the safe state, with a self-test period of 5 and no detector
 report near it. In that safe state the stalled channels differed in the AXI4
 ready group, the read addresses and 119 state bits, so a comparator self-test
 whose flipped bit fell on such a difference could not see its flip. The
-specification does not say whether self-tests run in the safe state, and the
-test now allows one latent fault for each comparator self-test there.
+block now starts no self-test in the safe state and counts no comparator
+latent fault there, as the interface specification states, and the
+reproduction (``STRESS_CYCLES=7100``, seed 26, third test of the job, Small)
+passes.
 
 The failure of the third run (Small, seed 33,001) was an uncorrectable link
 payload placed three cycles before a port reset. The test had dropped the
