@@ -3,9 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
-A second set of cases came from a later reading of the plan. Each fault below
-was fixed in the plan, and the last column names the test or run that covers
-it. The rules themselves are in the interface specification.
+A second set of cases came from a later reading of the plan, and a third (E)
+from a review of the later work on per-channel decoding and on check bits in
+covered state. Only E1 is listed here, because check bits in covered state
+(E2 to E5) are not built yet. Each fault below was fixed in the plan, and the
+last column names the test or run that covers it. The rules themselves are in
+the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -184,3 +187,21 @@ it. The rules themselves are in the interface specification.
        response as the replay buffer does, ahead of the safe state.
      - Link unit test (single and double upsets in every field class of
        every store)
+   * - E1
+     - An R beat is decoded once and the one decoded value goes to both
+       channels. An upset after that decoder, or a stuck correction term,
+       reaches the primary and, two cycles later, the checker alike, so the
+       comparator sees equal channels and writes built from the beat leave
+       the egress. An uncorrectable entry is presented before the escalation,
+       so a coprocessor request built from it can leave first.
+     - Silent data corruption
+     - Presented R, B, interrupt and coprocessor response entries cross the
+       skew line as stored codewords, and each channel decodes its own copy.
+       The primary's side keeps the valid low for an uncorrectable entry,
+       which escalates with cause 6 and is never presented. The port side
+       never presents an uncorrectable request payload, including an odd
+       flip count that names no position.
+     - ``test_presented`` (double flips never presented in both builds, flips
+       after the primary's decoder and forced correction terms on either side
+       give a comparator report and a re-delivery), ``test_held_data``,
+       replay and link unit tests
