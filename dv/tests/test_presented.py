@@ -165,7 +165,8 @@ async def replay_one_side(env, forces):
     return problems + failures
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us")
+# Verilator does not apply a force from the testbench, so the coverage run skips this test
+@cocotb.test(timeout_time=600, timeout_unit="us", skip=cocotb.SIM_NAME.lower().startswith("verilator"))
 async def test_r_one_side(dut):
     """An R beat changed after the primary's decoder or by a stuck correction term on either side."""
     env = await make_env(dut, SEED, program_ops=500, budget=8000, profile="traffic")
@@ -175,7 +176,8 @@ async def test_r_one_side(dut):
     assert not problems, f"{len(problems)} problem(s), first: {problems[0]}"
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us")
+# Verilator does not apply a force from the testbench, so the coverage run skips this test
+@cocotb.test(timeout_time=600, timeout_unit="us", skip=cocotb.SIM_NAME.lower().startswith("verilator"))
 async def test_b_irq_one_side(dut):
     """B responses and interrupts changed after the primary's decoder or by a stuck correction term."""
     env = await make_env(dut, SEED + 8, program_ops=500, budget=8000, profile="traffic")
@@ -310,7 +312,8 @@ async def cop_one_side(dut, forces, seed):
     bench.finish(allowed_broadcasts=())
 
 
-@cocotb.test(timeout_time=600, timeout_unit="us")
+# Verilator does not apply a force from the testbench, so the coverage run skips this test
+@cocotb.test(timeout_time=600, timeout_unit="us", skip=cocotb.SIM_NAME.lower().startswith("verilator"))
 async def test_cop_one_side(dut):
     """A coprocessor response changed after the primary's decoder or by a stuck correction term on either side."""
     await cop_one_side(dut, COP_FORCES, SEED + 1)
