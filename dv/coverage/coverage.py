@@ -276,12 +276,14 @@ def report_cover_points(root, folders, builds, out, problems):
                      if same_point(printed_point, point)]
             if not tests or None in states:
                 verdict = "not run"
-            elif any(state not in ("pass", "known") for state in states):
+            elif any(state not in ("pass", "known", "skip") for state in states):
                 verdict = "test failed"
             elif "reached" in marks:
                 verdict = "reached"
             elif "NOT reached" in marks:
                 verdict = "NOT reached"
+            elif "skip" in states:
+                verdict = "skipped"
             else:
                 verdict = "not reported"
             verdicts.append(f"{build} {verdict}")
@@ -290,7 +292,8 @@ def report_cover_points(root, folders, builds, out, problems):
                 problems.append(f"cover point {verdict} in {build}: {point}")
         print(f"  {point} ({', '.join(tests)}): {', '.join(verdicts)}")
     summary = ", ".join(f"{counts[name]} {name}" for name in
-                        ("reached", "not reported", "NOT reached", "test failed", "not run") if counts[name])
+                        ("reached", "not reported", "skipped", "NOT reached", "test failed", "not run")
+                        if counts[name])
     print(f"coverage: cover points over {len(builds)} builds: {summary}")
     if counts["not reported"]:
         print("coverage: a point is 'not reported' when its test passed without printing it")
