@@ -582,7 +582,9 @@ campaign ran three times. The first run used the stress test before the
 counter and ``STATUS`` checks, on the design before uncorrectable replay
 entries and link payloads were held back. The second used the counter checks
 on the design with both held back, on the job seeds 21 to 30. The third ran
-the test as described here on the job seeds 31 to 35.
+the test as described here on the job seeds 31 to 35. No run includes the
+last change to the design, which starts no self-test in the safe state, and
+only the CI seeds and the reproduction of the second run's failure ran on it.
 
 .. list-table:: Long campaign, 20,000 cycles per seed
    :header-rows: 1
