@@ -53,7 +53,11 @@ coverage:
 	echo "coverage: $$( [ $$status -eq 0 ] && echo passed || echo FAILED ) in $$((SECONDS - start)) s"; \
 	exit $$status
 
-coverage-jobs: $(TEST_JOBS:%=$(COV_DIR)/run/%/rc)
+# Start the longest jobs first, so that none of them is left running alone at
+# the end. COV_FIRST, set by the including Makefile, names them.
+COV_ORDER := $(filter $(TEST_JOBS),$(COV_FIRST)) $(filter-out $(COV_FIRST),$(TEST_JOBS))
+
+coverage-jobs: $(COV_ORDER:%=$(COV_DIR)/run/%/rc)
 
 coverage-models: $(COV_MODELS:%=$(COV_DIR)/model/%/Vtop)
 
