@@ -179,7 +179,9 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
-# Line and branch coverage under Verilator
+# Line and branch coverage under Verilator, longest jobs first
+COV_FIRST := top/large/test_stress top/small/test_stress top/large/test_selftest top/large/test_regs \
+             top/large/test_counters top/large/test_held_data top/large/test_lockstep
 include $(ROOT)/tools/coverage.mk
 
 # Layout and its sign-off checks
