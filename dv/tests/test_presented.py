@@ -17,6 +17,9 @@ SEED = 61
 STATUS = 0x014
 CAUSE_HELD = 6
 ONE_SIDE_POINT = "Upset after a decoder or stuck correction term on one side, rolled back and delivered again"
+SKEW_POINT = ("Skew-line upset of an R codeword and of a response codeword: single corrected, double reported by "
+              "the comparator")
+LINK_NEVER_POINT = "Uncorrectable link payload never presented (two flips, three flips that name no position)"
 
 # Nets of the replay presentations below u_top, with the side each one feeds and the first bit of the field
 R_FORCES = (
@@ -397,6 +400,7 @@ async def cop_uncorrectable(dut, seed, stream, bits):
     if shown:
         upsets.problems.append(f"{upsets.name}: presented {shown[:4]}")
     upsets.finish(original ^ mask)
+    cover(env.log, f"{LINK_NEVER_POINT} ({stream}, {len(bits)} flips)", True)
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -521,7 +525,7 @@ async def test_r_skew_line(dut):
     failures = [str(f) for f in env.ref.all_failures()]
     for text in problems + failures[:10]:
         env.log.error("%s", text)
-    cover(env.log, "Skew-line upset of an R codeword: single corrected, double reported by the comparator",
+    cover(env.log, f"{SKEW_POINT} (R)",
           not problems and not failures)
     assert not problems and not failures, f"{len(problems + failures)} problem(s), first: {(problems + failures)[0]}"
 
@@ -544,7 +548,7 @@ async def test_cop_skew_line(dut):
             problems.append(f"committed traffic of port {port} differs")
     for text in problems:
         env.log.error("%s", text)
-    cover(env.log, "Skew-line upset of a response codeword: single corrected, double reported by the comparator",
+    cover(env.log, f"{SKEW_POINT} (response)",
           not problems)
     bench.errors += problems
     bench.finish()
