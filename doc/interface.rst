@@ -281,7 +281,9 @@ else that the core must restore is in its state list, which it presents on
   state flops at the end of the cycle, whatever else it computed. The block
   ignores every write and handshake it presents in that cycle.
 - In a cycle with ``o_X_stall`` it holds every flop. The block ignores every
-  write and handshake it presents in that cycle.
+  write and handshake it presents in that cycle. A restore strobe takes
+  precedence: in a cycle with both (a re-strobe, see Check bits on covered
+  state) it loads the restore state.
 - It does not rely on the value of a ready or of a presented valid in a cycle
   that the block ignores.
 - It accepts that a presented R, B, interrupt or coprocessor response valid
@@ -397,6 +399,15 @@ Detectors and distances
      - see the link protocol
      - up to N - 1
      - up to N
+   * - Primary covered-state check: read of cycle t, tag in cycle r, write
+       compare for the write of cycle s
+     - t + 1, r, s + 1
+     - 1
+     - 2
+   * - Checker covered-state check, in the checker's own cycles
+     - t + 1, r, s + 1
+     - 3 (the checker's cycle x is the primary's x - 2)
+     - 4
 
 The comparator groups are the state list, register writes, control-register
 writes, AXI4 requests and readies, TCM requests, the interrupt acknowledge,
@@ -432,7 +443,8 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   row escalates.
 - A sparse-buffer overflow escalates, and so does an uncorrectable entry in
   the commit or replay buffer (see Held-data protection) or in a link (see
-  Link check bits). The overflow is registered, so the escalation is decided
+  Link check bits), and a double error in covered state (see Check bits on
+  covered state). The overflow is registered, so the escalation is decided
   in the cycle after the write that caused it.
 
 Retry window
@@ -520,8 +532,9 @@ A write is accepted when ``i_X_csr_wr_valid`` and ``o_X_csr_wr_ready`` are both
 high in a cycle that is neither a broadcast nor stalled. The checker's ready is
 the primary's ready of two cycles earlier. The sparse buffer holds at most M
 accepted writes of the last N cycles. The ready depends on registered state
-only: it is low in cycle x exactly when M writes were accepted in cycles
-x - N + 1 to x - 1. Writes discarded by a rollback no longer count. A write refused by the ready waits in the core, which is the
+only: outside a stalled cycle, it is low in cycle x exactly when M writes
+were accepted in cycles x - N + 1 to x - 1. Like every ready to the primary,
+it is low in a stalled cycle. Writes discarded by a rollback no longer count. A write refused by the ready waits in the core, which is the
 only stall the block imposes on error-free work. A write offered in a broadcast
 cycle is not accepted. An accepted write that the buffer cannot hold (only
 possible if the checker's state differs from the primary's) is an overflow and
@@ -533,6 +546,299 @@ State list
 The state list is recorded every cycle in a ring of N snapshots. The restore
 data of the broadcast cycle is the snapshot of cycle k - C, read directly from
 the ring, so the core loads it in the same cycle.
+
+Check bits on covered state
+---------------------------
+
+Every covered stored word of each channel carries check bits, so that no
+single upset in covered state leads to an escalation and no double upset goes
+unreported. The covered stored state is the shadow ring, the delayed-write
+ring, the sparse buffer, the register file and the control file.
+
+Codes
+~~~~~
+
+- A 64-bit word or snapshot slice uses the (72,64) code of the TCM (see TCM
+  checker). A word of any other width, the 32-bit registers of the Small
+  build included, uses the extended Hamming code of the held data (see
+  Held-data protection): 7 check bits on 32 bits.
+- The valid bit and the tag of each delayed-write entry form one codeword:
+  data ``{valid, tag}`` (6 bits, valid on top) with 5 check bits. A
+  sparse-buffer entry's ``{valid, tag}`` is 7 bits with 5 check bits.
+- A snapshot is cut into 64-bit slices from bit 0; a last slice narrower than
+  64 bits uses the extended Hamming code. Both builds have whole slices: 16 in
+  Large and 8 in Small.
+- A cleared entry is the all-zero codeword: valid 0, tag 0, check bits 0.
+
+A single error is one flipped bit of a codeword, data or check bits. A double
+error is any non-zero syndrome that names no single bit, which includes every
+two-bit error; three or more flips can look like a single and be miscorrected.
+
+Where the check bits are made
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The state list comes straight from the core's flops, so each slice is encoded
+in the cycle it arrives and the snapshot is written with its check bits. The
+snapshot of a cycle is written at its end, except in a broadcast cycle and in
+a re-strobe cycle (below), whose work is discarded; those slots keep their
+older contents and are never a restore target.
+
+Register and control-register write data and tags come late through the
+core's logic, so they are stored raw at the end of the write cycle s, and each
+write port also loads a registered copy of its valid, tag and data. In cycle
+s + 1 the stored entry is compared with the copy:
+
+- the valid bit and tag always, the data only when the copy is valid;
+- the check bits of the data and of ``{valid, tag}`` are computed from the
+  copy and written at the end of s + 1 (the data's only for a valid copy);
+- if the stored entry differs from the copy, one of the two was upset. This
+  is a report in cycle s + 1 with age 1, naming the write cycle s, so the
+  rollback re-executes the write. No upset in s or s + 1 can become a valid
+  codeword, because the check bits always come from the copy and a
+  disagreement is always reported. No report is raised when a rollback in
+  s + 1 clears the entry anyway (any distance but 0).
+
+In cycle s + 1 the entry's check bits are not yet written, so neither its tag
+check nor a read check runs on it; the compare stands in for both.
+
+A retire moves the stored data with its check bits into the file word named
+by the corrected tag, so the word is protected end to end and is never
+encoded again. An entry that a rollback or a retire clears becomes the
+all-zero codeword.
+
+Read checks
+~~~~~~~~~~~
+
+The read data path is unchanged: a read port returns the raw word in the same
+cycle, with no decode and no check bits on the way. Each read port registers,
+at the end of read cycle t, the word it returned with its source (a file word
+by address, or a buffer entry by slot and port), and in t + 1 it fetches that
+word's check bits through a read of its own. An entry's check bits change only
+in the cycle after its write and by a repair of the same word, so they still
+belong to the word returned. A file word that a retire replaces at the end of
+t is not checked, because its check bits are gone. A read of a file word that
+was never written returns zero and is not checked,
+and neither is a read of an entry written in t - 1 (see above), a read that
+returns no word, or a read of an entry whose tag check finds an error in t
+(its data may never have been written, and the tag report covers the read).
+In t + 1 a decoder per read port checks the codeword:
+
+- a single error is a report in cycle t + 1 with age 1 (C = 2 for the primary;
+  the checker's report is aged in the primary's timeline, age 3 and C = 4),
+  and the corrected word is written back through the repair port;
+- a double error escalates with cause 7 (stored state).
+
+Reads are checked in every cycle out of reset, stalled or not. A report whose
+named cycle is discarded is dropped by the coordinator like any other, but its
+repair still lands.
+
+Tag checks
+~~~~~~~~~~
+
+A flipped tag or valid bit misdirects reads and retires without any read
+seeing a bad codeword. Every entry of the delayed-write ring and the sparse
+buffer therefore has its ``{valid, tag}`` codeword decoded in every cycle r,
+except an entry written in r - 1:
+
+- a single is corrected at the end of r (the entry's own flops) and is a report
+  in cycle r with age 1, because the reads of r - 1 may already have used the
+  flipped bit;
+- a retire in r uses the corrected valid bit and tag;
+- a double escalates with cause 7.
+
+Reads in cycle r use the raw tags, so the tag decoders stay off the read path.
+A clear or a new write of the entry at the end of r wins over the correction.
+
+Repairs
+~~~~~~~
+
+Each channel's register file with its delayed-write ring has one repair port,
+and so has its control file with its sparse buffer. A repair writes a
+corrected word with fresh check bits, encoded in the landing cycle.
+
+- A single found in cycle t + 1 by the read of cycle t lands at the end of
+  t + 2, which is the broadcast cycle of its report. The broadcast never
+  squashes it: it clears only the entries of cycles t and later, and the repair
+  targets an older entry or a file word. The replay therefore reads good data.
+- A repair aimed at a buffer entry follows the entry: if the entry retires at
+  the end of t or t + 1, the repair goes to the file word it retired into; if
+  it retires at the end of t + 2, the retire writes the repaired word into the
+  file. A repair aimed at an entry that a rollback clears is dropped.
+- A repair aimed at a file word is dropped when a retire writes that word at
+  the end of t, t + 1 or t + 2, because the newer write wins.
+- When several read-port singles are found in one cycle, the lowest-numbered
+  read port's word is repaired, then the scrubber's. The others are still
+  reported, and the replay finds them again and repairs them one per
+  rollback, so each further distinct upset word read in the same cycle adds
+  one rollback, counted as a retry. Tag singles are corrected all at once, and
+  they do not use the repair port.
+
+Restore
+~~~~~~~
+
+The restore data of the broadcast cycle k is unchanged: the raw slices of the
+snapshot of cycle k - C go to the core, with no decode on the path. In
+parallel each channel computes every slice's syndrome and registers it at the
+end of k with the snapshot's slot. In cycle k + 1:
+
+- if every syndrome is zero, nothing more happens, which is the normal case;
+- otherwise the channel gives its restore strobe again, with the same
+  snapshot read again from the ring and every single-error slice corrected,
+  and the core loads it at the end of k + 1. This is a re-strobe. A double in
+  any slice escalates with cause 7 (the re-strobe is still given);
+- a broadcast in k + 1 takes precedence: it restores its own snapshot and no
+  re-strobe is given for the earlier one.
+
+A re-strobe of the primary stalls the primary in cycle k + 1 (``o_pri_stall``
+high with ``o_pri_restore_valid``), and cycle k + 1 becomes a discarded cycle:
+no report may name it and no unit keeps its work. The primary replays cycle
+k - C in cycle k + 2 instead of k + 1, and every presentation that the
+primary would have received in k + 1 moves to k + 2 (the TCM history word of
+cycle k - C among them). The checker, which is stalled in k + 1 and k + 2
+after every broadcast, is also stalled in k + 3, so it replays in k + 4 with
+the inputs of the primary's cycle k + 2 and the skew is kept. A re-strobe of
+the checker falls in its stall and changes nothing else. For the coordinator
+the re-strobe cycle acts as the restore cycle: a state report about the state
+of k + 2 names the cycle before the snapshot's cycle, as for the first cycle
+after a restore.
+
+A restore from an upset snapshot therefore takes one more cycle than a clean
+one. A checker rolled back by distance 0 restores its current state, which is
+not stored and not checked.
+
+Scrubbing
+~~~~~~~~~
+
+Words in the register file and the control file can stay unread for a long
+time, so a scrubber in each channel walks them through a read port of its
+own: register-file words 0 to 31, then control-file words 0 to 63, then again.
+It reads one word every ``SCRUB_INTERVAL`` cycles (the register, reset value
+256, so a sweep of 96 words takes 24,576 cycles, 61 us at 400 MHz); 0 stops it
+where it is. The scrub read of cycle t is decoded in t + 1: a single is
+repaired through the repair port at the end of t + 2, with the lowest
+priority, and is dropped if the word is written at the end of t, t + 1 or
+t + 2 or if the port is taken; a double escalates with cause 7. A scrub
+single raises no report, because no work used the word. A dropped scrub
+repair is found again in the next sweep, or by a read. Both channels'
+scrubbers step in the same cycles. ``SCRUB_PROGRESS`` gives the primary's
+next word and the number of sweeps completed.
+
+The first scrub read after reset is in cycle ``SCRUB_INTERVAL`` - 1, counted
+from cycle 0, and the reads follow every ``SCRUB_INTERVAL`` cycles. An
+interval written below the cycles counted since the last read reads in the
+next cycle. An interval of 0 holds the walker and clears its count, so the
+first read after the interval leaves 0 comes that many cycles later.
+
+The shadow ring, the delayed-write ring and the sparse buffer are rewritten
+within N cycles, so they are not scrubbed; their tags are checked every cycle
+instead.
+
+Counting and logging
+~~~~~~~~~~~~~~~~~~~~
+
+``COUNT[9]`` and ``COUNT[10]`` count the cycles in which the primary and the
+checker, respectively, found at least one single error in their covered
+state (read, tag, scrub or restore check). A write compare disagreement is a
+report, not a single error, and is not counted there. ``COUNT[11]`` counts the
+cycles in which an entry with a corrected single error leaves a boundary
+buffer (an egress handshake of an AW, W or AR entry, or the primary's handshake
+of an R, B or interrupt entry). ``COUNT[12]`` counts the cycles in which the
+primary takes a coprocessor response with a corrected single error; request payloads are
+corrected in the port's clock domain and are not counted. Every double error
+in covered state escalates with cause 7, and the escalation's log entry names
+the channel and the structure.
+
+What each upset does
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Upset (one channel)
+     - Single
+     - Double
+   * - Snapshot slice, restored
+     - re-strobe in k + 1, one more cycle, no report
+     - escalation, cause 7, in k + 1
+   * - Snapshot slice, never restored
+     - overwritten within N cycles, nothing
+     - nothing
+   * - Ring or sparse-buffer data, read
+     - report, C = 2 (checker C = 4), repair
+     - escalation
+   * - Ring or sparse-buffer data, not read
+     - retired with it into the file, found there
+     - same
+   * - Ring or sparse-buffer valid or tag
+     - report, C = 2 (checker C = 4), corrected at once
+     - escalation
+   * - Entry or its registered copy, in the cycle after the write
+     - report naming the write cycle, C = 2 (checker C = 4)
+     - same
+   * - Register-file or control-file word, read
+     - report, C = 2 (checker C = 4), repair
+     - escalation
+   * - Register-file or control-file word, not read
+     - repaired by the scrubber
+     - escalation when scrubbed
+   * - Two words read in one cycle, one single each
+     - two rollbacks, the second a retry
+     -
+
+Fault-injection points
+~~~~~~~~~~~~~~~~~~~~~~
+
+Tests deposit flips into these flops from outside, below ``u_pri_chan`` and
+``u_chk_chan``; the design has no injection hook. The delayed-write ring
+writes slot ``u_irf.slot_r`` at the end of the current cycle and the shadow
+ring slot ``u_shadow.slot_r``; the slot of the cycle before is one lower,
+modulo N.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Path
+     - Layout
+   * - Ring entry data, port p, slot s
+     - ``u_irf.g_port[p].u_data.mem_r[s]``
+     - ``XLEN`` data bits
+   * - Ring entry check bits
+     - ``u_irf.g_port[p].u_check.mem_r[s]``
+     - 8 (Large) or 7 (Small) check bits
+   * - Ring entry valid and tag
+     - ``u_irf.tag_code_r[s][p]``
+     - ``{check[4:0], valid, tag[4:0]}``
+   * - Register file word a
+     - ``u_irf.u_file.mem_r[a]``
+     - ``{check, data}``
+   * - Write copy of port p
+     - ``u_irf.copy_valid_r[p]``, ``u_irf.copy_tag_r[p]``, ``u_irf.copy_data_r[p]``
+     - as written
+   * - Sparse-buffer entry data, entry e
+     - ``u_csr.u_data.mem_r[e]``
+     - ``XLEN`` data bits
+   * - Sparse-buffer entry check bits
+     - ``u_csr.u_check.mem_r[e]``
+     - check bits
+   * - Sparse-buffer valid and tag
+     - ``u_csr.tag_code_r[e]``
+     - ``{check[4:0], valid, tag[5:0]}``
+   * - Control file word a
+     - ``u_csr.u_file.mem_r[a]`` and ``u_csr.u_file_check.mem_r[a]``
+     - data, and its check bits, in two arrays of at most 4,096 bits
+   * - Sparse-buffer write copy
+     - ``u_csr.copy_valid_r``, ``u_csr.copy_tag_r``, ``u_csr.copy_data_r``
+     - as written
+   * - Snapshot of slot s
+     - ``u_shadow.g_bank[b].u_ring.mem_r[s]``
+     - the stored snapshot is the slices' codewords ``{check_i, slice_i}``
+       placed one after the other from bit 0 (72 bits each), cut into banks
+       of ``ceil(width / banks)`` bits from bit 0; Large has 3 banks of 384
+       bits, Small 1 bank of 576
+
+The sparse buffer writes entry ``u_csr.tail_r`` on the next accepted write
+and retires entry ``u_csr.head_r``.
 
 Egress
 ------
@@ -1174,9 +1480,10 @@ are also in the C header ``sw/pml_regs.h``.
      - RO
      - [0] safe state, [1] safe-state request, [7:4] retry count,
        [10:8] cause of the escalation (0 none, 1 distance, 2 retry limit,
-       3 overflow, 4 target before reset, 5 link, 6 held data). When
-       several causes arrive in one cycle, the first of overflow, held data,
-       target before reset, distance, link and retry limit is given.
+       3 overflow, 4 target before reset, 5 link, 6 held data, 7 stored
+       state). When several causes arrive in one cycle, the first of
+       overflow, held data, stored state, target before reset, distance, link
+       and retry limit is given.
    * - 0x018
      - ``IRQ_STATUS``
      - W1C
@@ -1215,7 +1522,8 @@ are also in the C header ``sw/pml_regs.h``.
      - ``COUNT_CLEAR``
      - WO
      - [8:0] write 1 to clear ``COUNT[i]``, [9] write 1 to clear
-       ``LOG_LOST``. Reads return 0.
+       ``LOG_LOST``, [13:10] write 1 to clear ``COUNT[9]`` to ``COUNT[12]``.
+       Reads return 0.
    * - 0x074
      - ``LOG_UNREAD``
      - RO
@@ -1224,6 +1532,22 @@ are also in the C header ``sw/pml_regs.h``.
      - ``LOG_LOST``
      - RO
      - [31:0] saturating count of entries overwritten while unread
+   * - 0x080
+     - ``SCRUB_INTERVAL``
+     - RW
+     - [15:0] cycles between two scrub reads, reset to 256; 0 stops the
+       scrubbers
+   * - 0x084
+     - ``SCRUB_PROGRESS``
+     - RO
+     - [6:0] the primary scrubber's next word (0 to 31 register file, 32 to 95
+       control file), [31:16] sweeps completed since reset, wrapping
+   * - 0x090 + 4(i - 9)
+     - ``COUNT[i]``
+     - RO
+     - [31:0] saturating counter i, from 9 to 12: primary covered-state
+       singles, checker covered-state singles, boundary held-data singles,
+       link response singles (see Check bits on covered state)
 
 The log is a ring of eight entries. An entry is written in every broadcast
 cycle and in the cycle an escalation is signalled, and holds the evidence of the
@@ -1253,7 +1577,12 @@ report cycle.
    * - [23:19]
      - Reports of the report cycle: [23] link, [22] TCM double, [21] TCM,
        [20] comparator output, [19] comparator state
-   * - [18:0]
+   * - [18:12]
+     - Covered state of the report cycle: [18] primary report, [17] checker
+       report, [16] double error, [15] the double is the checker's, [14:12]
+       structure of the double (0 register-file word, 1 ring tag, 2
+       control-file word, 3 sparse-buffer tag, 4 scrub read, 5 snapshot)
+   * - [11:0]
      - Zero
 
 Every counter holds 32 bits and stops at 0xFFFFFFFF. A counter steps one cycle
@@ -1327,13 +1656,16 @@ up to four cycles later.
 Limitations
 -----------
 
-- An upset in a word already retired into the register file or the control
-  file is seen by the comparator when the word is read, but the rollback
-  restores the same word. The error repeats on every replay until the retry
-  limit escalates it. This release does not correct stored state.
-- The shadow ring holds no check bits. An upset in a snapshot that a rollback
-  restores reaches one channel only, so the state comparator reports it in the
-  first cycle after the restore, which escalates in almost every case.
+- Covered state is protected word by word: three or more flips in one
+  codeword can be miscorrected, and two words of one channel with a single
+  each, read in the same cycle, take one rollback each.
+- The per-channel stored-state decoders are not self-tested. Each serves one
+  channel, so a decoder that misses or invents an error leaves the comparator
+  to find the mismatch, as before check bits, and cannot corrupt data
+  silently.
+- The write compare, the registered copies, the read-port codeword registers
+  and the repair register hold no check bits of their own. An upset in them is
+  caught by the compare, by the read check, or by the comparator.
 - The egress register of each commit queue, which holds one decoded entry, is
   reloaded from the protected storage every cycle. An upset in it is presented
   until the next clock edge, and leaves if the SoC accepts the entry in that
@@ -1349,7 +1681,7 @@ Limitations
   coprocessor alone. An upset after that decoder, or a stuck correction term
   in it, reaches the coprocessor, and the response built from it reaches both
   channels alike.
-- Single errors corrected in the boundary buffers and the coprocessor links
-  are not counted. The control state of the boundary buffers (pointers,
+- Single errors corrected in a link's request payload, on the port side, are
+  not counted. The control state of the boundary buffers (pointers,
   occupancy counts and monitors) and of the links (pointers, void marks,
   monitors, pending cuts and the guard stage) holds no check bits.
