@@ -6,6 +6,10 @@ common/pml_reset_sync.sv
 common/pml_async_fifo.sv
 common/pml_ecc_enc.sv
 common/pml_ecc_dec.sv
+common/pml_word_enc.sv
+common/pml_word_syn.sv
+common/pml_word_fix.sv
+common/pml_word_dec.sv
 chan/pml_irf.sv
 chan/pml_csr.sv
 chan/pml_shadow.sv

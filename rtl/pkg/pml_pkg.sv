@@ -106,7 +106,11 @@ package pml_pkg;
   localparam int COUNT_ESCALATE = 6;
   localparam int COUNT_LATENT = 7;
   localparam int COUNT_SELFTEST = 8;
-  localparam int COUNT_INDEX_COUNT = 9;
+  localparam int COUNT_PRI_STORE = 9;
+  localparam int COUNT_CHK_STORE = 10;
+  localparam int COUNT_HELD = 11;
+  localparam int COUNT_LINK_SINGLE = 12;
+  localparam int COUNT_INDEX_COUNT = 13;
   localparam int COUNT_CLEAR_W = COUNT_INDEX_COUNT + 1;
 
   // Register offsets
@@ -127,6 +131,9 @@ package pml_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COUNT_CLEAR = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_UNREAD = 12'h074;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_LOST = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_PROGRESS = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_MORE_BASE = 12'h090;
   localparam logic [31:0] BLOCK_ID = 32'h504D_4C01;
 
   // Interrupt status bits
@@ -143,7 +150,8 @@ package pml_pkg;
     ESC_OVERFLOW = 3'd3,
     ESC_RESET    = 3'd4,
     ESC_LINK     = 3'd5,
-    ESC_DATA     = 3'd6
+    ESC_DATA     = 3'd6,
+    ESC_STORE    = 3'd7
   } escalate_e;
 
   // Register layouts
@@ -227,6 +235,50 @@ package pml_pkg;
     end
     return position;
   endfunction
+
+  // Check bits of covered stored state: the (72,64) code on 64-bit words, the
+  // extended Hamming code on any other width
+  function automatic int word_check_w(input int width);
+    return (width == TCM_DATA_W) ? TCM_CHECK_W : ecc_check_w(width);
+  endfunction
+
+  // Valid bit and tag of a delayed-write or sparse-buffer entry, one codeword
+  localparam int RF_TAG_W = 1 + REG_ADDR_W;
+  localparam int RF_TAG_CODE_W = RF_TAG_W + ecc_check_w(RF_TAG_W);
+  localparam int CSR_TAG_W = 1 + CSR_ADDR_W;
+  localparam int CSR_TAG_CODE_W = CSR_TAG_W + ecc_check_w(CSR_TAG_W);
+
+  // Slices of a snapshot, each one codeword
+  localparam int SLICE_W = 64;
+
+  function automatic int slice_count(input int state_w);
+    return (state_w + SLICE_W - 1) / SLICE_W;
+  endfunction
+
+  function automatic int snapshot_check_w(input int state_w);
+    int full_checks;
+    int rest;
+    full_checks = (state_w / SLICE_W) * word_check_w(SLICE_W);
+    rest = state_w % SLICE_W;
+    return (rest != 0) ? full_checks + word_check_w(rest) : full_checks;
+  endfunction
+
+  // Scrubber
+  localparam int SCRUB_INTERVAL_W = 16;
+  localparam int SCRUB_RESET_INTERVAL = 256;
+  localparam int SCRUB_WORDS = REG_COUNT + CSR_COUNT;
+  localparam int SCRUB_INDEX_W = $clog2(SCRUB_WORDS);
+  localparam int SCRUB_SWEEP_W = 16;
+
+  // Structures named by a stored-state log entry
+  typedef enum logic [2:0] {
+    STORE_RF_WORD  = 3'd0,
+    STORE_RF_TAG   = 3'd1,
+    STORE_CSR_WORD = 3'd2,
+    STORE_CSR_TAG  = 3'd3,
+    STORE_SCRUB    = 3'd4,
+    STORE_SNAPSHOT = 3'd5
+  } store_e;
 
   // Coprocessor response payload with its check bits
   localparam int COP_RSP_CODE_W = COP_RSP_W + ecc_check_w(COP_RSP_W);
