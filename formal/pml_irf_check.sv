@@ -7,7 +7,9 @@ module pml_irf_check
     parameter int ISSUE = 2,
     parameter int READ_PORTS = 4,
     parameter int WINDOW = 8,
-    localparam int COUNT_W = $clog2(WINDOW + 1)
+    localparam int COUNT_W = $clog2(WINDOW + 1),
+    localparam int SLOT_W = (WINDOW > 1) ? $clog2(WINDOW) : 1,
+    localparam int ENTRIES = WINDOW * ISSUE
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,24 +23,64 @@ module pml_irf_check
     input logic [ISSUE-1:0][      XLEN-1:0] i_wr_data,
 
     input logic [READ_PORTS-1:0][REG_ADDR_W-1:0] i_rd_addr,
-    input logic [READ_PORTS-1:0][      XLEN-1:0] o_rd_data
+    input logic [READ_PORTS-1:0][      XLEN-1:0] o_rd_data,
+
+    input logic                  i_scrub_valid,
+    input logic [REG_ADDR_W-1:0] i_scrub_addr,
+
+    // Internal state of the register file
+    input logic [    SLOT_W-1:0]                 i_slot,
+    input logic [    WINDOW-1:0]                 i_slot_clear,
+    input logic [     ISSUE-1:0]                 i_retire_en,
+    input logic [     ISSUE-1:0][REG_ADDR_W-1:0] i_retire_addr,
+    input logic [     ISSUE-1:0]                 i_retire_repair,
+    input logic [READ_PORTS-1:0][   ENTRIES-1:0] i_read_pick,
+    input logic [READ_PORTS-1:0]                 i_read_file_pick,
+    input logic [READ_PORTS-1:0]                 i_read_single,
+    input logic                                  i_scrub_single,
+    input logic                                  i_repair_file_en,
+    input logic [REG_ADDR_W-1:0]                 i_repair_addr,
+    input logic [   ENTRIES-1:0]                 i_repair_entry_en
 );
 
-  logic                            first_r = 1'b1;
-  logic [      WINDOW:0]           hole_r;
-  logic [   COUNT_W-1:0]           since_r;
-  logic                            track_r;
-  logic [REG_ADDR_W-1:0]           track_addr_r;
-  logic [      XLEN-1:0]           value_r;
-  logic [      WINDOW:1][XLEN-1:0] history_r;
+  // Identity of a stored word: the cycle stamp and port of the write that
+  // made it. A retire carries it into the file, a clear or rewrite of a slot
+  // gives the entries a new one.
+  localparam int STAMP_W = 16;
+  localparam int PORT_W = (ISSUE > 1) ? $clog2(ISSUE) : 1;
+  localparam int ID_W = STAMP_W + PORT_W;
 
-  logic [     ISSUE-1:0]           keep;
-  logic [REG_ADDR_W-1:0]           first_addr;
-  logic [REG_ADDR_W-1:0]           match_addr;
-  logic [      XLEN-1:0]           written;
-  logic                            write_hit;
-  logic [      XLEN-1:0]           restored;
-  logic [READ_PORTS-1:0]           read_good;
+  logic [   STAMP_W-1:0]                      stamp_r;
+  logic [    WINDOW-1:0][ISSUE-1:0][ID_W-1:0] entry_id_r;
+  logic [      ID_W-1:0]                      file_id_r;
+  logic [   ENTRIES-1:0][ ID_W-1:0]           entry_id;
+  logic [  READ_PORTS:0][ ID_W-1:0]           read_id;
+  logic [  READ_PORTS:0]                      read_known;
+  logic [  READ_PORTS:0][ ID_W-1:0]           read_id_r;
+  logic [  READ_PORTS:0]                      read_known_r;
+  logic                                       source_valid;
+  logic [      ID_W-1:0]                      source_id;
+  logic                                       source_known;
+  logic                                       land_valid_r;
+  logic [      ID_W-1:0]                      land_id_r;
+  logic                                       land_known_r;
+  logic                                       repair_fresh;
+
+  logic                                       first_r = 1'b1;
+  logic [      WINDOW:0]                      hole_r;
+  logic [   COUNT_W-1:0]                      since_r;
+  logic                                       track_r;
+  logic [REG_ADDR_W-1:0]                      track_addr_r;
+  logic [      XLEN-1:0]                      value_r;
+  logic [      WINDOW:1][ XLEN-1:0]           history_r;
+
+  logic [     ISSUE-1:0]                      keep;
+  logic [REG_ADDR_W-1:0]                      first_addr;
+  logic [REG_ADDR_W-1:0]                      match_addr;
+  logic [      XLEN-1:0]                      written;
+  logic                                       write_hit;
+  logic [      XLEN-1:0]                      restored;
+  logic [READ_PORTS-1:0]                      read_good;
 
   // Pick the tracked register, a free constant in the formal run and the
   // first one written after reset in simulation
@@ -119,6 +161,105 @@ module pml_irf_check
         || o_rd_data[read] == value_r;
   end
 
+  // Give every slot write and clear a new identity
+  for (genvar slot = 0; slot < WINDOW; slot++) begin : g_entry_slot
+    for (genvar port = 0; port < ISSUE; port++) begin : g_entry_port
+      assign entry_id[slot*ISSUE+port] = entry_id_r[slot][port];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_r    <= STAMP_W'(1);
+      entry_id_r <= '0;
+      file_id_r  <= '0;
+    end else begin
+      stamp_r <= stamp_r + STAMP_W'(1);
+      for (int port = 0; port < ISSUE; port++) begin
+        if (i_retire_en[port] && i_retire_addr[port] == track_addr_r) begin
+          file_id_r <= entry_id_r[i_slot][port];
+        end
+      end
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        for (int port = 0; port < ISSUE; port++) begin
+          if (SLOT_W'(slot) == i_slot || i_slot_clear[slot]) begin
+            entry_id_r[slot][port] <= {stamp_r, PORT_W'(port)};
+          end
+        end
+      end
+    end
+  end
+
+  // Note what each read returned, the scrub read last. A file word other
+  // than the tracked one has no known identity.
+  always_comb begin
+    for (int read = 0; read < READ_PORTS; read++) begin
+      read_id[read] = '0;
+      for (int index = 0; index < ENTRIES; index++) begin
+        if (i_read_pick[read][index]) read_id[read] = entry_id[index];
+      end
+      read_known[read] = 1'b1;
+      if (i_read_file_pick[read]) begin
+        read_id[read] = file_id_r;
+        read_known[read] = i_rd_addr[read] == track_addr_r;
+      end
+    end
+    read_id[READ_PORTS] = file_id_r;
+    read_known[READ_PORTS] = i_scrub_addr == track_addr_r;
+  end
+
+  // Follow the source of the repair to its landing cycle
+  always_comb begin
+    source_valid = 1'b0;
+    source_id = read_id_r[READ_PORTS];
+    source_known = read_known_r[READ_PORTS];
+    for (int read = READ_PORTS - 1; read >= 0; read--) begin
+      if (i_read_single[read]) begin
+        source_valid = 1'b1;
+        source_id = read_id_r[read];
+        source_known = read_known_r[read];
+      end
+    end
+    if (i_scrub_single) source_valid = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_id_r    <= read_id;
+    read_known_r <= read_known;
+    land_id_r    <= source_id;
+    land_known_r <= source_known;
+    if (!i_rst_n) begin
+      land_valid_r <= 1'b0;
+    end else begin
+      land_valid_r <= source_valid;
+    end
+  end
+
+  // A landing repair writes the word that its read returned, and that word
+  // is still the newest in its place
+  always_comb begin
+    repair_fresh = 1'b1;
+    if (i_repair_file_en) begin
+      if (!land_valid_r) repair_fresh = 1'b0;
+      for (int port = 0; port < ISSUE; port++) begin
+        if (i_retire_en[port] && i_retire_addr[port] == i_repair_addr) repair_fresh = 1'b0;
+      end
+      if (i_repair_addr == track_addr_r && !(land_known_r && land_id_r == file_id_r)) begin
+        repair_fresh = 1'b0;
+      end
+    end
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (i_repair_entry_en[index] && !(land_valid_r && land_id_r == entry_id[index])) begin
+        repair_fresh = 1'b0;
+      end
+    end
+    for (int port = 0; port < ISSUE; port++) begin
+      if (i_retire_repair[port] && !(land_valid_r && land_id_r == entry_id_r[i_slot][port])) begin
+        repair_fresh = 1'b0;
+      end
+    end
+  end
+
 `ifdef FORMAL
   // Read the tracked register, and keep each target after reset and
   // outside the cycles that a rollback discarded
@@ -134,6 +275,9 @@ module pml_irf_check
 
   a_read_restored :
   assert property (@(posedge i_clk) !i_rst_n || &read_good);
+
+  a_repair_fresh :
+  assert property (@(posedge i_clk) !i_rst_n || repair_fresh);
 `else
   logic checks_on;
 
@@ -146,6 +290,10 @@ module pml_irf_check
   a_read_restored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) &read_good)
   else $error("register %0d reads differ from %0h", track_addr_r, value_r);
+
+  a_repair_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) repair_fresh)
+  else $error("a repair overwrote a newer write");
 `endif
 
 endmodule
@@ -165,5 +313,19 @@ bind pml_irf pml_irf_check #(
     .i_wr_addr          (i_wr_addr),
     .i_wr_data          (i_wr_data),
     .i_rd_addr          (i_rd_addr),
-    .o_rd_data          (o_rd_data)
+    .o_rd_data          (o_rd_data),
+    .i_scrub_valid      (i_scrub_valid),
+    .i_scrub_addr       (i_scrub_addr),
+    .i_slot             (slot_r),
+    .i_slot_clear       (slot_clear),
+    .i_retire_en        (retire_en),
+    .i_retire_addr      (retire_addr),
+    .i_retire_repair    (retire_repair),
+    .i_read_pick        (read_pick),
+    .i_read_file_pick   (read_file_pick),
+    .i_read_single      (read_single),
+    .i_scrub_single     (scrub_single),
+    .i_repair_file_en   (repair_file_en),
+    .i_repair_addr      (repair_target_r.addr),
+    .i_repair_entry_en  (repair_entry_en)
 );

@@ -20,46 +20,132 @@ module pml_irf
     input logic [ISSUE-1:0][      XLEN-1:0] i_wr_data,
 
     input  logic [READ_PORTS-1:0][REG_ADDR_W-1:0] i_rd_addr,
-    output logic [READ_PORTS-1:0][      XLEN-1:0] o_rd_data
+    output logic [READ_PORTS-1:0][      XLEN-1:0] o_rd_data,
+
+    input logic                  i_scrub_valid,
+    input logic [REG_ADDR_W-1:0] i_scrub_addr,
+
+    output logic   o_report,
+    output logic   o_corrected,
+    output logic   o_double,
+    output store_e o_double_where
 );
 
   localparam int SLOT_W = (WINDOW > 1) ? $clog2(WINDOW) : 1;
   localparam int ENTRIES = WINDOW * ISSUE;
-  localparam int ENTRY_W = REG_ADDR_W + XLEN;
-  localparam int ROW_W = ISSUE * ENTRY_W;
+  localparam int CHECK_W = word_check_w(XLEN);
+  localparam int CODE_W = CHECK_W + XLEN;
+  localparam int TAG_CHECK_W = RF_TAG_CODE_W - RF_TAG_W;
 
+  // Repair or read target: one buffer entry, or a file word
   typedef struct packed {
-    logic [REG_ADDR_W-1:0] tag;
-    logic [XLEN-1:0]       data;
-  } entry_t;
+    logic [ENTRIES-1:0]    entry;
+    logic                  file;
+    logic [REG_ADDR_W-1:0] addr;
+  } target_t;
 
   logic [SLOT_W-1:0] slot_r;
   logic [SLOT_W-1:0] slot_nxt;
-  logic [WINDOW-1:0][ISSUE-1:0] valid_r;
-  logic [WINDOW-1:0][ISSUE-1:0] valid_nxt;
+  logic [SLOT_W-1:0] slot_prev;
+  logic [WINDOW-1:0][ISSUE-1:0][RF_TAG_CODE_W-1:0] tag_code_r;
+  logic [WINDOW-1:0][ISSUE-1:0][RF_TAG_CODE_W-1:0] tag_code_nxt;
   logic [REG_COUNT-1:0] written_r;
   logic [REG_COUNT-1:0] written_nxt;
+
+  logic [ISSUE-1:0] copy_valid_r;
+  logic [ISSUE-1:0][REG_ADDR_W-1:0] copy_tag_r;
+  logic [ISSUE-1:0][XLEN-1:0] copy_data_r;
+  logic [ISSUE-1:0][CHECK_W-1:0] copy_check;
+  logic [ISSUE-1:0][TAG_CHECK_W-1:0] copy_tag_check;
+  logic [ISSUE-1:0] compare_miss;
 
   logic [WINDOW-1:0][SLOT_W-1:0] slot_age;
   logic [WINDOW-1:0] slot_clear;
   logic [ISSUE-1:0] write_keep;
-  logic [ISSUE-1:0][ENTRY_W-1:0] write_row;
-  logic [WINDOW:0][ROW_W-1:0] ring_rd_data;
-  logic [WINDOW:0][SLOT_W-1:0] ring_rd_addr;
-  entry_t [ENTRIES-1:0] entry;
+  logic [ISSUE-1:0][WINDOW+1:0][XLEN-1:0] ring_data;
+  logic [ISSUE-1:0][WINDOW:0][CHECK_W-1:0] ring_check;
+  logic [WINDOW+1:0][SLOT_W-1:0] ring_rd_addr;
+
+  logic [ENTRIES-1:0][REG_ADDR_W-1:0] entry_tag;
   logic [ENTRIES-1:0] entry_valid;
-  logic [ISSUE-1:0][ENTRY_W-1:0] retire_row;
+  logic [ENTRIES-1:0][XLEN-1:0] entry_data;
+  logic [ENTRIES-1:0][CHECK_W-1:0] entry_check;
+  logic [ENTRIES-1:0] entry_recent;
+  logic [ENTRIES-1:0] entry_tag_bad;
+  logic [ENTRIES-1:0] entry_stays;
+  logic [ISSUE-1:0][ENTRIES-1:0] entry_retiring;
+
+  logic [WINDOW-1:0][ISSUE-1:0][RF_TAG_W-1:0] tag_fixed;
+  logic [WINDOW-1:0][ISSUE-1:0][TAG_CHECK_W-1:0] tag_fixed_check;
+  logic [WINDOW-1:0][ISSUE-1:0] tag_found_single;
+  logic [WINDOW-1:0][ISSUE-1:0] tag_found_double;
+  logic [WINDOW-1:0][ISSUE-1:0] tag_single;
+  logic [WINDOW-1:0][ISSUE-1:0] tag_double;
+
   logic retire_drop;
   logic [ISSUE-1:0] retire_en;
+  logic [ISSUE-1:0] retire_last;
   logic [ISSUE-1:0][REG_ADDR_W-1:0] retire_addr;
-  logic [ISSUE-1:0][XLEN-1:0] retire_data;
-  logic [READ_PORTS-1:0][XLEN-1:0] file_rd_data;
+  logic [ISSUE-1:0][CODE_W-1:0] retire_word;
+  logic [ISSUE-1:0] retire_repair;
+
+  logic [2*READ_PORTS:0][REG_ADDR_W-1:0] file_rd_addr;
+  logic [2*READ_PORTS:0][CODE_W-1:0] file_rd_word;
+  logic [ISSUE:0] file_wr_en;
+  logic [ISSUE:0][REG_ADDR_W-1:0] file_wr_addr;
+  logic [ISSUE:0][CODE_W-1:0] file_wr_word;
+
+  logic [READ_PORTS-1:0][ENTRIES-1:0] read_pick;
+  logic [READ_PORTS-1:0] read_file_pick;
+  logic [READ_PORTS-1:0][XLEN-1:0] read_data_r;
+  logic [READ_PORTS-1:0][ENTRIES-1:0] read_pick_r;
+  logic [READ_PORTS-1:0] read_file_pick_r;
+  logic [READ_PORTS-1:0][REG_ADDR_W-1:0] read_addr_r;
+  logic [READ_PORTS-1:0][CHECK_W-1:0] read_check;
+  logic [READ_PORTS-1:0] read_checked_r;
+  logic [READ_PORTS-1:0] read_checked_nxt;
+  target_t [READ_PORTS-1:0] read_target_r;
+  target_t [READ_PORTS-1:0] read_target_nxt;
+  logic [READ_PORTS-1:0][XLEN-1:0] read_fixed;
+  logic [READ_PORTS-1:0] read_found_single;
+  logic [READ_PORTS-1:0] read_found_double;
+  logic [READ_PORTS-1:0] read_single;
+  logic [READ_PORTS-1:0] read_double;
+
+  logic [CODE_W-1:0] scrub_code_r;
+  logic scrub_checked_r;
+  target_t scrub_target_r;
+  target_t scrub_target_nxt;
+  logic [XLEN-1:0] scrub_fixed;
+  logic scrub_found_single;
+  logic scrub_found_double;
+  logic scrub_single;
+  logic scrub_double;
+
+  logic repair_found;
+  target_t repair_source;
+  target_t repair_target_r;
+  target_t repair_target_nxt;
+  logic [XLEN-1:0] repair_data_r;
+  logic [XLEN-1:0] repair_data_nxt;
+  logic [CHECK_W-1:0] repair_check;
+  logic repair_file_en;
+  logic [ENTRIES-1:0] repair_entry_en;
+  logic [ISSUE-1:0] repair_port_en;
+  logic [ISSUE-1:0][SLOT_W-1:0] repair_port_slot;
 
   // Advance the slot pointer every cycle
   always_comb begin
     slot_nxt = slot_r + 1'b1;
     if (slot_r == SLOT_W'(WINDOW - 1)) begin
       slot_nxt = '0;
+    end
+  end
+
+  always_comb begin
+    slot_prev = slot_r - 1'b1;
+    if (slot_r == '0) begin
+      slot_prev = SLOT_W'(WINDOW - 1);
     end
   end
 
@@ -83,64 +169,221 @@ module pml_irf
   // Keep this cycle's writes unless stalled or rolled back
   assign write_keep = i_wr_valid & {ISSUE{~i_hold & ~i_rollback_valid}};
 
-  for (genvar port = 0; port < ISSUE; port++) begin : g_write_row
-    assign write_row[port] = {i_wr_addr[port], i_wr_data[port]};
-  end
-
-  // Write one ring row a cycle, and read every row plus the oldest
-  for (genvar slot = 0; slot <= WINDOW; slot++) begin : g_ring_addr
+  // Read every row, then the oldest row and the row of the last cycle
+  for (genvar slot = 0; slot < WINDOW + 2; slot++) begin : g_ring_addr
     if (slot < WINDOW) begin : g_row
       assign ring_rd_addr[slot] = SLOT_W'(slot);
-    end else begin : g_oldest
+    end else if (slot == WINDOW) begin : g_oldest
       assign ring_rd_addr[slot] = slot_r;
+    end else begin : g_last
+      assign ring_rd_addr[slot] = slot_prev;
     end
   end
 
-  pml_ram_ar #(
-      .WIDTH (ROW_W),
-      .DEPTH (WINDOW),
-      .READS (WINDOW + 1),
-      .WRITES(1)
-  ) u_ring (
-      .i_clk    (i_clk),
-      .i_wr_en  (|write_keep),
-      .i_wr_addr(slot_r),
-      .i_wr_data(write_row),
-      .i_rd_addr(ring_rd_addr),
-      .o_rd_data(ring_rd_data)
-  );
+  // Store ring data raw and its check bits one cycle later
+  for (genvar port = 0; port < ISSUE; port++) begin : g_port
+    pml_ram_ar #(
+        .WIDTH (XLEN),
+        .DEPTH (WINDOW),
+        .READS (WINDOW + 2),
+        .WRITES(2)
+    ) u_data (
+        .i_clk    (i_clk),
+        .i_wr_en  ({write_keep[port], repair_port_en[port]}),
+        .i_wr_addr({slot_r, repair_port_slot[port]}),
+        .i_wr_data({i_wr_data[port], repair_data_r}),
+        .i_rd_addr(ring_rd_addr),
+        .o_rd_data(ring_data[port])
+    );
+
+    pml_ram_ar #(
+        .WIDTH (CHECK_W),
+        .DEPTH (WINDOW),
+        .READS (WINDOW + 1),
+        .WRITES(2)
+    ) u_check (
+        .i_clk    (i_clk),
+        .i_wr_en  ({copy_valid_r[port], repair_port_en[port]}),
+        .i_wr_addr({slot_prev, repair_port_slot[port]}),
+        .i_wr_data({copy_check[port], repair_check}),
+        .i_rd_addr(ring_rd_addr[WINDOW:0]),
+        .o_rd_data(ring_check[port])
+    );
+
+    pml_word_enc #(
+        .WIDTH(XLEN)
+    ) u_copy_enc (
+        .i_data (copy_data_r[port]),
+        .o_check(copy_check[port])
+    );
+
+    pml_word_enc #(
+        .WIDTH(RF_TAG_W)
+    ) u_copy_tag_enc (
+        .i_data ({copy_valid_r[port], copy_tag_r[port]}),
+        .o_check(copy_tag_check[port])
+    );
+
+    // Compare the entry of the last cycle with its copy
+    assign compare_miss[port] = (tag_code_r[slot_prev][port][RF_TAG_W-1:0] !=
+        {copy_valid_r[port], copy_tag_r[port]}) |
+        (copy_valid_r[port] & (ring_data[port][WINDOW+1] != copy_data_r[port]));
+  end
+
+  // Hold the kept writes for the compare
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_valid_r <= '0;
+      copy_tag_r   <= '0;
+      copy_data_r  <= '0;
+    end else begin
+      copy_valid_r <= write_keep;
+      for (int port = 0; port < ISSUE; port++) begin
+        copy_tag_r[port] <= write_keep[port] ? i_wr_addr[port] : '0;
+        if (write_keep[port]) begin
+          copy_data_r[port] <= i_wr_data[port];
+        end
+      end
+    end
+  end
 
   // Flatten the ring into entries, slot major
   for (genvar slot = 0; slot < WINDOW; slot++) begin : g_entry_slot
     for (genvar port = 0; port < ISSUE; port++) begin : g_entry_port
-      assign entry[slot*ISSUE+port] = entry_t'(ring_rd_data[slot][port*ENTRY_W+:ENTRY_W]);
-      assign entry_valid[slot*ISSUE+port] = valid_r[slot][port];
+      localparam int INDEX = slot * ISSUE + port;
+      assign entry_tag[INDEX] = tag_code_r[slot][port][REG_ADDR_W-1:0];
+      assign entry_valid[INDEX] = tag_code_r[slot][port][REG_ADDR_W];
+      assign entry_data[INDEX] = ring_data[port][slot];
+      assign entry_check[INDEX] = ring_check[port][slot];
+      assign entry_recent[INDEX] = SLOT_W'(slot) == slot_prev;
+      assign entry_tag_bad[INDEX] = tag_found_single[slot][port] | tag_found_double[slot][port];
+      assign entry_stays[INDEX] = ~slot_clear[slot] & (SLOT_W'(slot) != slot_r);
+      for (genvar retire = 0; retire < ISSUE; retire++) begin : g_retiring
+        if (retire == port) begin : g_own
+          assign entry_retiring[retire][INDEX] = SLOT_W'(slot) == slot_r;
+        end else begin : g_other
+          assign entry_retiring[retire][INDEX] = 1'b0;
+        end
+      end
     end
   end
 
-  // Retire the oldest slot unless a full-window rollback discards it. The
-  // distance is decoded directly to keep the age compare off the write path.
-  assign retire_row  = ring_rd_data[WINDOW];
+  // Decode every valid and tag, skipping the slot of the last cycle
+  for (genvar slot = 0; slot < WINDOW; slot++) begin : g_tag_slot
+    for (genvar port = 0; port < ISSUE; port++) begin : g_tag_port
+      pml_word_dec #(
+          .WIDTH(RF_TAG_W)
+      ) u_dec (
+          .i_data  (tag_code_r[slot][port][RF_TAG_W-1:0]),
+          .i_check (tag_code_r[slot][port][RF_TAG_CODE_W-1-:TAG_CHECK_W]),
+          .o_data  (tag_fixed[slot][port]),
+          .o_single(tag_found_single[slot][port]),
+          .o_double(tag_found_double[slot][port])
+      );
+
+      pml_word_enc #(
+          .WIDTH(RF_TAG_W)
+      ) u_enc (
+          .i_data (tag_fixed[slot][port]),
+          .o_check(tag_fixed_check[slot][port])
+      );
+
+      assign tag_single[slot][port] = tag_found_single[slot][port] & (SLOT_W'(slot) != slot_prev);
+      assign tag_double[slot][port] = tag_found_double[slot][port] & (SLOT_W'(slot) != slot_prev);
+    end
+  end
+
+  // Update valid, tag and check bits. A clear or a new write wins over
+  // a correction and over the check bits of the last cycle's write.
+  always_comb begin
+    tag_code_nxt = tag_code_r;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      for (int port = 0; port < ISSUE; port++) begin
+        if (tag_single[slot][port]) begin
+          tag_code_nxt[slot][port] = {tag_fixed_check[slot][port], tag_fixed[slot][port]};
+        end
+      end
+    end
+    for (int port = 0; port < ISSUE; port++) begin
+      tag_code_nxt[slot_prev][port][RF_TAG_CODE_W-1-:TAG_CHECK_W] = copy_tag_check[port];
+    end
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      if (slot_clear[slot]) begin
+        tag_code_nxt[slot] = '0;
+      end
+    end
+    for (int port = 0; port < ISSUE; port++) begin
+      tag_code_nxt[slot_r][port] = write_keep[port] ? {TAG_CHECK_W'(0), 1'b1, i_wr_addr[port]} : '0;
+    end
+  end
+
+  // Retire the oldest slot with its corrected tags unless a full-window
+  // rollback discards it. The distance is decoded directly to keep the age
+  // compare off the write path.
   assign retire_drop = i_rollback_valid & (i_rollback_distance == DIST_W'(WINDOW));
 
   for (genvar port = 0; port < ISSUE; port++) begin : g_retire
-    assign retire_en[port]   = valid_r[slot_r][port] & ~retire_drop;
-    assign retire_addr[port] = retire_row[port][ENTRY_W-1-:REG_ADDR_W];
-    assign retire_data[port] = retire_row[port][XLEN-1:0];
+    assign retire_en[port] = tag_fixed[slot_r][port][REG_ADDR_W] & ~retire_drop;
+    assign retire_addr[port] = tag_fixed[slot_r][port][REG_ADDR_W-1:0];
+    assign retire_repair[port] = |(repair_target_r.entry & entry_retiring[port]) & retire_en[port];
+    assign retire_word[port] = retire_repair[port] ? {repair_check, repair_data_r} :
+        {ring_check[port][WINDOW], ring_data[port][WINDOW]};
   end
 
+  // Mark retires that no higher port overwrites in the same cycle
+  always_comb begin
+    for (int port = 0; port < ISSUE; port++) begin
+      retire_last[port] = retire_en[port];
+      for (int higher = port + 1; higher < ISSUE; higher++) begin
+        if (retire_en[higher] && retire_addr[higher] == retire_addr[port]) begin
+          retire_last[port] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Move a target past this cycle's clears and retires. An entry that
+  // retires becomes its file word, and a file word that a retire writes is
+  // dropped.
+  function automatic target_t follow(input target_t target, input logic [ENTRIES-1:0] stays,
+                                     input logic [ISSUE-1:0][ENTRIES-1:0] retiring,
+                                     input logic [ISSUE-1:0] last, input logic [ISSUE-1:0] en,
+                                     input logic [ISSUE-1:0][REG_ADDR_W-1:0] addr);
+    target_t moved;
+    moved = target;
+    moved.entry = target.entry & stays;
+    for (int port = 0; port < ISSUE; port++) begin
+      if (en[port] && addr[port] == target.addr) begin
+        moved.file = 1'b0;
+      end
+    end
+    for (int port = 0; port < ISSUE; port++) begin
+      if (|(target.entry & retiring[port]) && last[port]) begin
+        moved.file = 1'b1;
+        moved.addr = addr[port];
+      end
+    end
+    return moved;
+  endfunction
+
+  // Write the file from the retires, with the repair as the lowest port
+  assign file_wr_en   = {retire_en, repair_file_en};
+  assign file_wr_addr = {retire_addr, repair_target_r.addr};
+  assign file_wr_word = {retire_word, repair_check, repair_data_r};
+  assign file_rd_addr = {read_addr_r, i_scrub_addr, i_rd_addr};
+
   pml_ram_ar #(
-      .WIDTH (XLEN),
+      .WIDTH (CODE_W),
       .DEPTH (REG_COUNT),
-      .READS (READ_PORTS),
-      .WRITES(ISSUE)
+      .READS (2 * READ_PORTS + 1),
+      .WRITES(ISSUE + 1)
   ) u_file (
       .i_clk    (i_clk),
-      .i_wr_en  (retire_en),
-      .i_wr_addr(retire_addr),
-      .i_wr_data(retire_data),
-      .i_rd_addr(i_rd_addr),
-      .o_rd_data(file_rd_data)
+      .i_wr_en  (file_wr_en),
+      .i_wr_addr(file_wr_addr),
+      .i_wr_data(file_wr_word),
+      .i_rd_addr(file_rd_addr),
+      .o_rd_data(file_rd_word)
   );
 
   // Track written registers so that the file reads zero after reset
@@ -153,26 +396,15 @@ module pml_irf
     end
   end
 
-  // Update slot valid bits
-  always_comb begin
-    valid_nxt = valid_r;
-    for (int slot = 0; slot < WINDOW; slot++) begin
-      if (slot_clear[slot]) begin
-        valid_nxt[slot] = '0;
-      end
-    end
-    valid_nxt[slot_r] = write_keep;
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_r    <= '0;
-      valid_r   <= '0;
-      written_r <= '0;
+      slot_r     <= '0;
+      tag_code_r <= '0;
+      written_r  <= '0;
     end else begin
-      slot_r    <= slot_nxt;
-      valid_r   <= valid_nxt;
-      written_r <= written_nxt;
+      slot_r     <= slot_nxt;
+      tag_code_r <= tag_code_nxt;
+      written_r  <= written_nxt;
     end
   end
 
@@ -187,7 +419,7 @@ module pml_irf
       localparam int OTHER_PORT = other % ISSUE;
       if (OLDER_SLOT != OTHER_SLOT) begin : g_slot
         assign younger[older][other] = slot_age[OTHER_SLOT] < slot_age[OLDER_SLOT];
-      end else begin : g_port
+      end else begin : g_same_slot
         assign younger[older][other] = OTHER_PORT > OLDER_PORT;
       end
     end
@@ -200,16 +432,192 @@ module pml_irf
     logic               file_pick;
 
     for (genvar index = 0; index < ENTRIES; index++) begin : g_entry
-      assign hit[index]  = entry_valid[index] & (entry[index].tag == i_rd_addr[read]);
+      assign hit[index]  = entry_valid[index] & (entry_tag[index] == i_rd_addr[read]);
       assign pick[index] = hit[index] & ~|(hit & younger[index]);
     end
 
     assign file_pick = ~|hit & written_r[i_rd_addr[read]];
+    assign read_pick[read] = pick;
+    assign read_file_pick[read] = file_pick;
 
     always_comb begin
-      o_rd_data[read] = {XLEN{file_pick}} & file_rd_data[read];
+      o_rd_data[read] = {XLEN{file_pick}} & file_rd_word[read][XLEN-1:0];
       for (int index = 0; index < ENTRIES; index++) begin
-        o_rd_data[read] |= {XLEN{pick[index]}} & entry[index].data;
+        o_rd_data[read] |= {XLEN{pick[index]}} & entry_data[index];
+      end
+    end
+
+    // Record where the word came from. A pick through an upset valid bit or
+    // tag is left to the tag report, because the entry's data may never have
+    // been written, and a file word that a retire replaces at the end of the
+    // cycle can no longer be checked.
+    assign read_target_nxt[read] = follow(
+        '{entry: read_pick[read], file: read_file_pick[read], addr: i_rd_addr[read]},
+        entry_stays,
+        entry_retiring,
+        retire_last,
+        retire_en,
+        retire_addr
+    );
+    assign read_checked_nxt[read] = (read_file_pick[read] & read_target_nxt[read].file) |
+        |(read_pick[read] & ~entry_recent & ~entry_tag_bad);
+
+    // Fetch the check bits a cycle later, off the read path. They are still
+    // those of the word returned: an entry's check bits change only in the
+    // cycle after its write, or by a repair of the same word.
+    always_comb begin
+      read_check[read] = {CHECK_W{read_file_pick_r[read]}} &
+          file_rd_word[READ_PORTS+1+read][CODE_W-1:XLEN];
+      for (int index = 0; index < ENTRIES; index++) begin
+        read_check[read] |= {CHECK_W{read_pick_r[read][index]}} & entry_check[index];
+      end
+    end
+
+    // Only the data of the read and only the check bits of the fetch are used
+    logic unused_halves;
+    assign unused_halves = ^{
+      file_rd_word[read][CODE_W-1:XLEN], file_rd_word[READ_PORTS+1+read][XLEN-1:0]
+    };
+
+    // Check the codeword a cycle later
+    pml_word_dec #(
+        .WIDTH(XLEN)
+    ) u_dec (
+        .i_data  (read_data_r[read]),
+        .i_check (read_check[read]),
+        .o_data  (read_fixed[read]),
+        .o_single(read_found_single[read]),
+        .o_double(read_found_double[read])
+    );
+  end
+
+  assign read_single = read_found_single & read_checked_r;
+  assign read_double = read_found_double & read_checked_r;
+
+  // Scrub a file word through its own read port
+  assign scrub_target_nxt = follow(
+      '{entry: '0, file: i_scrub_valid, addr: i_scrub_addr},
+      entry_stays,
+      entry_retiring,
+      retire_last,
+      retire_en,
+      retire_addr
+  );
+
+  pml_word_dec #(
+      .WIDTH(XLEN)
+  ) u_scrub_dec (
+      .i_data  (scrub_code_r[XLEN-1:0]),
+      .i_check (scrub_code_r[CODE_W-1:XLEN]),
+      .o_data  (scrub_fixed),
+      .o_single(scrub_found_single),
+      .o_double(scrub_found_double)
+  );
+
+  assign scrub_single = scrub_found_single & scrub_checked_r;
+  assign scrub_double = scrub_found_double & scrub_checked_r;
+
+  always_ff @(posedge i_clk) begin
+    read_data_r      <= o_rd_data;
+    read_pick_r      <= read_pick;
+    read_file_pick_r <= read_file_pick;
+    read_addr_r      <= i_rd_addr;
+    scrub_code_r     <= file_rd_word[READ_PORTS];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_checked_r  <= '0;
+      read_target_r   <= '0;
+      scrub_checked_r <= 1'b0;
+      scrub_target_r  <= '0;
+    end else begin
+      read_checked_r  <= read_checked_nxt;
+      read_target_r   <= read_target_nxt;
+      scrub_checked_r <= i_scrub_valid & written_r[i_scrub_addr];
+      scrub_target_r  <= scrub_target_nxt;
+    end
+  end
+
+  // Take the first single, read ports in order and then the scrubber
+  always_comb begin
+    repair_found    = 1'b0;
+    repair_source   = '0;
+    repair_data_nxt = scrub_fixed;
+    for (int read = 0; read < READ_PORTS; read++) begin
+      if (read_single[read] && !repair_found) begin
+        repair_found    = 1'b1;
+        repair_source   = read_target_r[read];
+        repair_data_nxt = read_fixed[read];
+      end
+    end
+    if (scrub_single && !repair_found) begin
+      repair_found  = 1'b1;
+      repair_source = scrub_target_r;
+    end
+  end
+
+  assign repair_target_nxt = follow(
+      repair_source, entry_stays, entry_retiring, retire_last, retire_en, retire_addr
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      repair_target_r <= '0;
+      repair_data_r   <= '0;
+    end else begin
+      repair_target_r <= repair_target_nxt;
+      if (repair_found) begin
+        repair_data_r <= repair_data_nxt;
+      end
+    end
+  end
+
+  // Land the repair with fresh check bits. An entry that retires in this
+  // cycle takes the repaired word into the file instead.
+  pml_word_enc #(
+      .WIDTH(XLEN)
+  ) u_repair_enc (
+      .i_data (repair_data_r),
+      .o_check(repair_check)
+  );
+
+  assign repair_entry_en = repair_target_r.entry & entry_stays;
+
+  always_comb begin
+    repair_file_en = repair_target_r.file;
+    for (int port = 0; port < ISSUE; port++) begin
+      if (retire_en[port] && retire_addr[port] == repair_target_r.addr) begin
+        repair_file_en = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < ISSUE; port++) begin
+      repair_port_en[port]   = 1'b0;
+      repair_port_slot[port] = '0;
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        if (repair_entry_en[slot*ISSUE+port]) begin
+          repair_port_en[port]   = 1'b1;
+          repair_port_slot[port] = SLOT_W'(slot);
+        end
+      end
+    end
+  end
+
+  // Report the checks of this cycle
+  assign o_report = (|read_single) | (|tag_single) | ((|compare_miss) & ~slot_clear[slot_prev]);
+  assign o_corrected = (|read_single) | (|tag_single) | scrub_single;
+  assign o_double = (|read_double) | (|tag_double) | scrub_double;
+
+  always_comb begin
+    o_double_where = STORE_RF_WORD;
+    if (!(|read_double)) begin
+      if (|tag_double) begin
+        o_double_where = STORE_RF_TAG;
+      end else if (scrub_double) begin
+        o_double_where = STORE_SCRUB;
       end
     end
   end
@@ -225,13 +633,21 @@ module pml_irf
   );
 
   logic reset_done_r;
-  logic [SLOT_W-1:0] slot_last_r;
   logic [ISSUE-1:0] keep_last_r;
+  logic [ISSUE-1:0] stored_valid;
+  logic [ENTRIES-1:0] fixed_valid;
 
   always_ff @(posedge i_clk) begin
     reset_done_r <= i_rst_n;
-    slot_last_r  <= slot_r;
     keep_last_r  <= write_keep;
+  end
+
+  for (genvar port = 0; port < ISSUE; port++) begin : g_stored
+    assign stored_valid[port] = tag_code_r[slot_prev][port][REG_ADDR_W];
+  end
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_fixed
+    assign fixed_valid[index] = tag_fixed[index/ISSUE][index%ISSUE][REG_ADDR_W];
   end
 
   a_distance_in_window :
@@ -245,8 +661,8 @@ module pml_irf
 
   a_slot_keeps_own_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    reset_done_r |-> valid_r[slot_last_r] == keep_last_r)
-  else $error("the slot of the last cycle does not hold exactly its kept writes");
+    reset_done_r && stored_valid != keep_last_r |-> |compare_miss)
+  else $error("the slot of the last cycle lost its kept writes with no compare miss");
 
   a_hold_drops_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_hold |-> write_keep == '0)
@@ -260,6 +676,32 @@ module pml_irf
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (i_rollback_valid && 32'(i_rollback_distance) == WINDOW) |-> retire_en == '0)
   else $error("a full-window rollback retired a discarded slot");
+
+  a_repair_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
+      {repair_target_r.entry, repair_target_r.file}
+  ))
+  else $error("the repair names more than one target");
+
+  a_repair_entry_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (repair_entry_en & ~fixed_valid) == '0)
+  else $error("a repair landed on an invalid entry");
+
+  a_repair_entry_not_rewritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (repair_entry_en & entry_recent) == '0)
+  else $error("a repair landed on the slot of the last cycle");
+
+  for (genvar port = 0; port < ISSUE; port++) begin : g_retire_check
+    a_repair_file_not_retired :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      repair_file_en && retire_en[port] |-> retire_addr[port] != repair_target_r.addr)
+    else
+      $error(
+          "a repair landed on file word %0d as port %0d retired into it", repair_target_r.addr, port
+      );
+  end
 
   for (genvar read = 0; read < READ_PORTS; read++) begin : g_read_check
     a_one_pick :

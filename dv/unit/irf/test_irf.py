@@ -11,6 +11,14 @@ from irf_model import REG_COUNT, IrfModel
 PERIOD_NS = 10
 REG_ADDR_W = 5
 
+# Check results of a clean cycle, and the structures named by a double
+CLEAR = {"report": 0, "corrected": 0, "double": 0}
+TAG_CODE_W = 11
+REPORT = {"report": 1, "corrected": 1}
+STORE_RF_WORD = 0
+STORE_RF_TAG = 1
+STORE_SCRUB = 4
+
 
 def pack(values, width):
     word = 0
@@ -61,6 +69,8 @@ class IrfBench:
         dut.i_wr_addr.value = 0
         dut.i_wr_data.value = 0
         dut.i_rd_addr.value = 0
+        dut.i_scrub_valid.value = 0
+        dut.i_scrub_addr.value = 0
 
     async def reset(self, cycles=2):
         await FallingEdge(self.dut.i_clk)
@@ -71,9 +81,21 @@ class IrfBench:
         self.dut.i_rst_n.value = 1
         self.model.reset()
 
-    async def cycle(self, writes=(), reads=None, hold=False, rollback=None):
+    async def cycle(
+        self,
+        writes=(),
+        reads=None,
+        hold=False,
+        rollback=None,
+        scrub=None,
+        check_reads=True,
+        expect=None,
+    ):
         """Run one cycle. writes is a list of (port, address, data), reads a
-        list of addresses, one a read port, checked against the model."""
+        list of addresses, one a read port, checked against the model unless
+        check_reads is false. scrub is an address to scrub. expect holds the
+        check results of the cycle (all clear when None, unchecked when
+        False). Returns the read data and the check results."""
         dut = self.dut
         valid = [0] * self.issue
         addresses = [0] * self.issue
@@ -91,21 +113,46 @@ class IrfBench:
         dut.i_hold.value = int(hold)
         dut.i_rollback_valid.value = int(rollback is not None)
         dut.i_rollback_distance.value = 0 if rollback is None else rollback
+        dut.i_scrub_valid.value = int(scrub is not None)
+        dut.i_scrub_addr.value = 0 if scrub is None else scrub
         await Timer(PERIOD_NS // 4, unit="ns")
 
         got = unpack(int(dut.o_rd_data.value), self.xlen, self.read_ports)
-        for port, address in enumerate(reads):
-            expected = self.model.read(address)
-            assert got[port] == expected, (
-                f"cycle {self.model.cycle}: read port {port} x{address} "
-                f"gave {got[port]:#x}, expected {expected:#x}"
-            )
-        self.reads_checked += len(reads)
+        if check_reads:
+            for port, address in enumerate(reads):
+                expected = self.model.read(address)
+                assert got[port] == expected, (
+                    f"cycle {self.model.cycle}: read port {port} x{address} "
+                    f"gave {got[port]:#x}, expected {expected:#x}"
+                )
+            self.reads_checked += len(reads)
+
+        flags = self.flags()
+        if expect is not False:
+            wanted = dict(CLEAR)
+            wanted.update(expect or {})
+            for name, value in wanted.items():
+                assert flags[name] == value, (
+                    f"cycle {self.model.cycle}: {name} is {flags[name]}, expected {value} "
+                    f"(all results {flags})"
+                )
 
         port_order = [(address, value) for _, address, value in sorted(writes)]
         await RisingEdge(dut.i_clk)
         self.model.step(port_order, hold=hold, rollback=rollback)
         await FallingEdge(dut.i_clk)
+        return got, flags
+
+    def flags(self):
+        dut = self.dut
+        flags = {
+            "report": int(dut.o_report.value),
+            "corrected": int(dut.o_corrected.value),
+            "double": int(dut.o_double.value),
+        }
+        if flags["double"]:
+            flags["where"] = int(dut.o_double_where.value)
+        return flags
 
     async def read_all(self):
         """Read every register on every read port."""
@@ -119,6 +166,51 @@ class IrfBench:
 
     def image(self):
         return self.model.image()
+
+    # Storage of the check bits, read and flipped from outside
+    @property
+    def check_w(self):
+        return len(self.dut.g_port[0].u_check.mem_r[0].value)
+
+    def slot(self):
+        """Ring slot that the current cycle writes."""
+        return int(self.dut.slot_r.value)
+
+    def ring_data(self, port, slot):
+        return self.dut.g_port[port].u_data.mem_r[slot]
+
+    def ring_check(self, port, slot):
+        return self.dut.g_port[port].u_check.mem_r[slot]
+
+    def file_word(self, address):
+        return self.dut.u_file.mem_r[address]
+
+    @staticmethod
+    def flip(handle, *bits):
+        value = int(handle.value)
+        for bit in bits:
+            value ^= 1 << bit
+        handle.value = value
+
+    def tag_code(self, slot, port):
+        word = int(self.dut.tag_code_r.value)
+        return (word >> ((slot * self.issue + port) * TAG_CODE_W)) & ((1 << TAG_CODE_W) - 1)
+
+    def flip_tag_code(self, slot, port, *bits):
+        base = (slot * self.issue + port) * TAG_CODE_W
+        self.flip(self.dut.tag_code_r, *(base + bit for bit in bits))
+
+    def flip_copy(self, name, port, width, bit):
+        self.flip(getattr(self.dut, name), port * width + bit)
+
+    async def idle(self, count, expect=None):
+        for _ in range(count):
+            await self.cycle(expect=expect)
+
+    async def retire_word(self, address, value, port=0):
+        """Write a register and wait until it sits in the file."""
+        await self.cycle(writes=[(port, address, value)])
+        await self.idle(self.window + 1)
 
 
 @cocotb.test()
@@ -293,6 +385,7 @@ async def random_stream(dut):
     await bench.start()
     for seed in (101, 202, 303):
         rng = random.Random(seed)
+        scrub_rng = random.Random(seed + 1)
         hot = rng.sample(range(REG_COUNT), 6)
         for _ in range(1500):
             writes = []
@@ -308,6 +401,342 @@ async def random_stream(dut):
             if rng.random() < 0.06:
                 rollback = rng.randrange(bench.window + 1)
             hold = rng.random() < 0.05
-            await bench.cycle(writes=writes, reads=reads, hold=hold, rollback=rollback)
+            scrub = scrub_rng.randrange(REG_COUNT) if scrub_rng.random() < 0.3 else None
+            await bench.cycle(
+                writes=writes, reads=reads, hold=hold, rollback=rollback, scrub=scrub
+            )
         dut._log.info("seed %d done, %d reads checked", seed, bench.reads_checked)
         await bench.read_all()
+
+
+# Flipped bits in covered storage. The coordinator's answer to a report in
+# cycle r is a rollback of distance 2 in cycle r + 1, which the tests drive.
+
+YOUNG = range(20, 28)
+
+
+def young_writes(bench, rng, register):
+    """Writes to registers other than the one under test and register 0."""
+    return [
+        (port, rng.choice([r for r in YOUNG if r != register]), bench.random_data(rng))
+        for port in range(bench.issue)
+        if rng.random() < 0.7
+    ]
+
+
+async def ring_single_case(bench, rng, where, read_age, port, register):
+    """Flip one bit of a ring entry and read it read_age cycles after its
+    write. Return where the repaired word ended up."""
+    value = bench.random_data(rng)
+    slot = bench.slot()
+    write_cycle = bench.model.cycle
+    await bench.cycle(writes=[(port, register, value)])
+    for _ in range(read_age - 1):
+        await bench.cycle(writes=young_writes(bench, rng, register))
+
+    data = bench.ring_data(port, slot)
+    check = bench.ring_check(port, slot)
+    good_data, good_check = int(data.value), int(check.value)
+    assert good_data == value
+    if where == "data":
+        bit = rng.randrange(bench.xlen)
+        bench.flip(data, bit)
+    else:
+        bit = rng.randrange(bench.check_w)
+        bench.flip(check, bit)
+
+    # Read, report and rollback
+    got, _ = await bench.cycle(
+        writes=young_writes(bench, rng, register),
+        reads=[register] * bench.read_ports,
+        check_reads=where == "check",
+    )
+    if where == "data":
+        assert got[0] == value ^ (1 << bit), "the read path must return the raw word"
+    await bench.cycle(writes=young_writes(bench, rng, register), expect=REPORT)
+    await bench.cycle(writes=young_writes(bench, rng, register), rollback=2)
+
+    # The entry retires at the end of its write cycle plus the window
+    landing = bench.model.cycle - 1
+    if landing < write_cycle + bench.window:
+        assert int(data.value) == good_data and int(check.value) == good_check, (
+            f"entry {slot}/{port} not repaired: {int(check.value):#x} {int(data.value):#x}"
+        )
+        place = "entry"
+    else:
+        word = int(bench.file_word(register).value)
+        assert word == (good_check << bench.xlen) | good_data, (
+            f"file word {register} not repaired: {word:#x}"
+        )
+        place = "file"
+    await bench.read_all()
+    return place
+
+
+@cocotb.test()
+async def ring_word_single(dut):
+    """A single in a ring entry's data or check bits, read at every age, is
+    reported in the next cycle and repaired by the cycle of the rollback,
+    with younger writes in the slots that the rollback clears. An entry that
+    retires before or in that cycle takes the repair into its file word."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(31)
+    for where in ("data", "check"):
+        for read_age in range(2, bench.window + 1):
+            port = read_age % bench.issue
+            register = 1 + read_age
+            place = await ring_single_case(bench, rng, where, read_age, port, register)
+            dut._log.info(
+                "ring %s single read at age %d on port %d repaired in the %s",
+                where,
+                read_age,
+                port,
+                place,
+            )
+
+
+@cocotb.test()
+async def ring_entry_cleared(dut):
+    """A repair aimed at an entry that a rollback clears is dropped."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(32)
+    for delay in (1, 2):
+        register = 4 + delay
+        slot = bench.slot()
+        write_cycle = bench.model.cycle
+        await bench.cycle(writes=[(0, register, bench.random_data(rng))])
+        await bench.idle(1)
+        data = bench.ring_data(0, slot)
+        flipped = int(data.value) ^ 1
+        bench.flip(data, 0)
+        await bench.cycle(reads=[register] * bench.read_ports, check_reads=False)
+        if delay == 2:
+            await bench.cycle(expect=REPORT)
+        distance = bench.model.cycle - write_cycle
+        await bench.cycle(rollback=distance, expect=REPORT if delay == 1 else None)
+        if delay == 1:
+            await bench.idle(1)
+        assert int(data.value) == flipped, "a repair landed on a cleared entry"
+        await bench.read_all()
+        dut._log.info("entry cleared by a rollback of %d, repair dropped", distance)
+
+
+@cocotb.test()
+async def ring_tag_single(dut):
+    """A single in an entry's valid bit, tag or tag check bits is reported
+    and corrected in the cycle it is seen, and a retire uses the corrected
+    tag."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(33)
+    for bit in (0, 4, 5, 6, 10):
+        port = bit % bench.issue
+        register = 8 + bit % 4
+        slot = bench.slot()
+        await bench.cycle(writes=[(port, register, bench.random_data(rng))])
+        empty_slot = bench.slot()
+        await bench.idle(1)
+
+        # Flip a live entry
+        good = bench.tag_code(slot, port)
+        bench.flip_tag_code(slot, port, bit)
+        await bench.cycle(expect=REPORT)
+        assert bench.tag_code(slot, port) == good, "the tag was not corrected"
+
+        # Flip an empty entry, seen in the same cycle as the rollback. Its
+        # stale word may be read as register 0 and checked in the next cycle.
+        bench.flip_tag_code(empty_slot, 0, bit)
+        await bench.cycle(rollback=2, check_reads=False, expect=REPORT)
+        assert bench.tag_code(empty_slot, 0) == 0, "the cleared entry was not cleared"
+        await bench.cycle(expect=False)
+        await bench.read_all()
+        dut._log.info("tag bit %d corrected on a live and an empty entry", bit)
+
+    # Flip the tag of an entry in its retire cycle
+    for bit in range(REG_ADDR_W):
+        register = 12 + bit
+        slot = bench.slot()
+        await bench.cycle(writes=[(0, register, bench.random_data(rng))])
+        await bench.idle(bench.window - 1)
+        assert bench.slot() == slot
+        bench.flip_tag_code(slot, 0, bit)
+        await bench.cycle(check_reads=False, expect=REPORT)
+        await bench.cycle(rollback=2)
+        await bench.read_all()
+        dut._log.info("tag bit %d corrected in the retire cycle", bit)
+
+
+@cocotb.test()
+async def ring_tag_double(dut):
+    """Two flips in an entry's valid and tag are a double, seen every
+    cycle until the entry is rewritten."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(34)
+    slot = bench.slot()
+    await bench.cycle(writes=[(0, 3, bench.random_data(rng))])
+    await bench.idle(1)
+    bench.flip_tag_code(slot, 0, 1, 7)
+    double = {"double": 1, "where": STORE_RF_TAG}
+    await bench.cycle(expect=double)
+    await bench.cycle(expect=double)
+    dut._log.info("tag double reported in two cycles")
+
+
+async def file_single_case(bench, rng, register, bits, scrub):
+    value = bench.random_data(rng)
+    await bench.retire_word(register, value)
+    word = bench.file_word(register)
+    good = int(word.value)
+    assert good & ((1 << bench.xlen) - 1) == value
+    bench.flip(word, *bits)
+    data_flipped = any(bit < bench.xlen for bit in bits)
+    if scrub:
+        await bench.cycle(scrub=register)
+    else:
+        await bench.cycle(
+            reads=[register] + [0] * (bench.read_ports - 1), check_reads=not data_flipped
+        )
+    return word, good
+
+
+@cocotb.test()
+async def file_word_single(dut):
+    """A single in a file word, read or scrubbed, is repaired two cycles
+    after the read. Only a read raises a report."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(35)
+    for scrub in (False, True):
+        for bit in (0, bench.xlen - 1, bench.xlen, bench.xlen + bench.check_w - 1):
+            register = 1 + bit % 16
+            word, good = await file_single_case(bench, rng, register, [bit], scrub)
+            if scrub:
+                await bench.cycle(expect={"corrected": 1})
+                await bench.cycle()
+            else:
+                await bench.cycle(expect=REPORT)
+                await bench.cycle(rollback=2)
+            assert int(word.value) == good, f"file word {register} not repaired"
+            await bench.read_all()
+            dut._log.info("file bit %d repaired, found by %s", bit, "scrub" if scrub else "read")
+
+    # A scrub of a word never written checks nothing
+    await bench.cycle(scrub=0)
+    await bench.cycle()
+    dut._log.info("unwritten word scrubbed without a result")
+
+
+@cocotb.test()
+async def file_word_double(dut):
+    """A double in a file word is named as a read or a scrub double."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(36)
+    for scrub, where in ((False, STORE_RF_WORD), (True, STORE_SCRUB)):
+        await file_single_case(bench, rng, 9, [2, bench.xlen + 1], scrub)
+        await bench.cycle(expect={"double": 1, "where": where})
+        dut._log.info("file double named %d", where)
+
+
+@cocotb.test()
+async def scrub_meets_retire(dut):
+    """A scrub repair is dropped when a retire writes the word in the read
+    cycle or either of the next two, and a later retire overwrites it."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(37)
+    for offset in range(4):
+        register = 4 + offset
+        await bench.retire_word(register, bench.random_data(rng))
+        bench.flip(bench.file_word(register), 3)
+        await bench.cycle(writes=[(0, register, bench.random_data(rng))])
+        await bench.idle(bench.window - offset - 1)
+        await bench.cycle(scrub=register)
+        await bench.cycle(expect={"corrected": 1})
+        await bench.idle(3)
+        await bench.read_all()
+        dut._log.info("scrub with a retire %d cycles after it checked", offset)
+
+
+@cocotb.test()
+async def two_singles_one_cycle(dut):
+    """Two singles found in one cycle: the lowest read port is repaired and
+    the other word is repaired after its next read. A scrub single found in
+    the same cycle as a read single is not repaired."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(38)
+    if bench.read_ports < 2:
+        dut._log.info("single read port in this build")
+        return
+    goods = {}
+    for register in (10, 11, 12):
+        await bench.cycle(writes=[(0, register, bench.random_data(rng))])
+    await bench.idle(bench.window + 1)
+    for register in (10, 11, 12):
+        goods[register] = int(bench.file_word(register).value)
+        bench.flip(bench.file_word(register), bench.xlen)
+    reads = [10, 11] + [0] * (bench.read_ports - 2)
+    await bench.cycle(reads=reads, scrub=12)
+    await bench.cycle(expect=REPORT)
+    await bench.cycle(rollback=2)
+    assert int(bench.file_word(10).value) == goods[10]
+    assert int(bench.file_word(11).value) != goods[11]
+    assert int(bench.file_word(12).value) != goods[12]
+    for register in (11, 12):
+        await bench.cycle(reads=[register] * bench.read_ports)
+        await bench.cycle(expect=REPORT)
+        await bench.cycle(rollback=2)
+        assert int(bench.file_word(register).value) == goods[register]
+    await bench.read_all()
+    dut._log.info("two singles in one cycle repaired in two rollbacks")
+
+
+@cocotb.test()
+async def write_compare(dut):
+    """An upset of a write's entry or its copy in the cycle after the write
+    is reported in that cycle, except in a broadcast cycle, and the read of
+    that entry is not checked."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(39)
+    port = bench.issue - 1
+    # An upset valid bit or tag keeps the check bits of the copy, so the tag
+    # check also reports it in the rollback cycle, before the clear.
+    cases = [
+        ("copy_data_r", lambda: bench.flip_copy("copy_data_r", port, bench.xlen, 7), None),
+        ("copy_tag_r", lambda: bench.flip_copy("copy_tag_r", port, REG_ADDR_W, 2), REPORT),
+        ("copy_valid_r", lambda: bench.flip_copy("copy_valid_r", port, 1, 0), REPORT),
+        ("ring data", lambda: bench.flip(bench.ring_data(port, slot), 5), None),
+        ("ring tag", lambda: bench.flip_tag_code(slot, port, 3), REPORT),
+        ("ring valid", lambda: bench.flip_tag_code(slot, port, 5), REPORT),
+    ]
+    for name, upset, after in cases:
+        for broadcast in (False, True):
+            register = 14
+            slot = bench.slot()
+            await bench.cycle(writes=[(port, register, bench.random_data(rng))])
+            upset()
+            if broadcast:
+                await bench.cycle(rollback=1)
+            else:
+                await bench.cycle(
+                    reads=[register] * bench.read_ports,
+                    check_reads=False,
+                    expect={"report": 1},
+                )
+                await bench.cycle(rollback=2, expect=after)
+            await bench.read_all()
+            dut._log.info("%s upset checked, broadcast %s", name, broadcast)
+
+    # Check bits of the entry are rewritten from the copy
+    slot = bench.slot()
+    await bench.cycle(writes=[(port, 15, bench.random_data(rng))])
+    bench.flip_tag_code(slot, port, 8)
+    await bench.cycle()
+    await bench.idle(2)
+    await bench.read_all()
+    dut._log.info("tag check bits rewritten from the copy")
