@@ -35,8 +35,92 @@ module pml_chan
     output logic               o_restore_valid,
     output logic [STATE_W-1:0] o_restore_state,
 
-    output logic o_csr_overflow
+    output logic o_csr_overflow,
+
+    input  logic   [SCRUB_INTERVAL_W-1:0] i_scrub_interval,
+    output logic   [   SCRUB_INDEX_W-1:0] o_scrub_index,
+    output logic   [   SCRUB_SWEEP_W-1:0] o_scrub_sweeps,
+    output logic                          o_store_report,
+    output logic                          o_store_corrected,
+    output logic                          o_store_double,
+    output store_e                        o_store_where,
+    output logic                          o_restrobe
 );
+
+  logic   [SCRUB_INTERVAL_W-1:0] scrub_count_r;
+  logic   [SCRUB_INTERVAL_W-1:0] scrub_count_nxt;
+  logic   [   SCRUB_INDEX_W-1:0] scrub_index_r;
+  logic   [   SCRUB_INDEX_W-1:0] scrub_index_nxt;
+  logic   [   SCRUB_SWEEP_W-1:0] scrub_sweeps_r;
+  logic   [   SCRUB_SWEEP_W-1:0] scrub_sweeps_nxt;
+  logic                          scrub_step;
+
+  logic                          rf_scrub_valid;
+  logic   [      REG_ADDR_W-1:0] rf_scrub_addr;
+  logic                          csr_scrub_valid;
+  logic   [      CSR_ADDR_W-1:0] csr_scrub_addr;
+
+  logic                          rf_report;
+  logic                          rf_corrected;
+  logic                          rf_double;
+  store_e                        rf_double_where;
+  logic                          csr_report;
+  logic                          csr_corrected;
+  logic                          csr_double;
+  store_e                        csr_double_where;
+  logic                          shadow_corrected;
+  logic                          shadow_double;
+
+  // Count the cycles to the next scrub step
+  // An interval written below the running count steps at once, and 0 parks
+  // the walker on its current word.
+  always_comb begin
+    scrub_step      = 1'b0;
+    scrub_count_nxt = '0;
+    if (i_scrub_interval != '0) begin
+      if (scrub_count_r >= i_scrub_interval) begin
+        scrub_step      = 1'b1;
+        scrub_count_nxt = SCRUB_INTERVAL_W'(1);
+      end else begin
+        scrub_count_nxt = scrub_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Walk the register file, then the control file
+  always_comb begin
+    scrub_index_nxt  = scrub_index_r;
+    scrub_sweeps_nxt = scrub_sweeps_r;
+    if (scrub_step) begin
+      if (scrub_index_r == SCRUB_INDEX_W'(SCRUB_WORDS - 1)) begin
+        scrub_index_nxt  = '0;
+        scrub_sweeps_nxt = scrub_sweeps_r + 1'b1;
+      end else begin
+        scrub_index_nxt = scrub_index_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_count_r  <= '0;
+      scrub_index_r  <= '0;
+      scrub_sweeps_r <= '0;
+    end else begin
+      scrub_count_r  <= scrub_count_nxt;
+      scrub_index_r  <= scrub_index_nxt;
+      scrub_sweeps_r <= scrub_sweeps_nxt;
+    end
+  end
+
+  assign o_scrub_index   = scrub_index_r;
+  assign o_scrub_sweeps  = scrub_sweeps_r;
+
+  // Send the step to the file that holds the word
+  assign rf_scrub_valid  = scrub_step & (scrub_index_r < SCRUB_INDEX_W'(REG_COUNT));
+  assign rf_scrub_addr   = scrub_index_r[REG_ADDR_W-1:0];
+  assign csr_scrub_valid = scrub_step & (scrub_index_r >= SCRUB_INDEX_W'(REG_COUNT));
+  assign csr_scrub_addr  = CSR_ADDR_W'(scrub_index_r - SCRUB_INDEX_W'(REG_COUNT));
 
   // Integer register file
   pml_irf #(
@@ -54,7 +138,13 @@ module pml_chan
       .i_wr_addr          (i_rf_wr_addr),
       .i_wr_data          (i_rf_wr_data),
       .i_rd_addr          (i_rf_rd_addr),
-      .o_rd_data          (o_rf_rd_data)
+      .o_rd_data          (o_rf_rd_data),
+      .i_scrub_valid      (rf_scrub_valid),
+      .i_scrub_addr       (rf_scrub_addr),
+      .o_report           (rf_report),
+      .o_corrected        (rf_corrected),
+      .o_double           (rf_double),
+      .o_double_where     (rf_double_where)
   );
 
   // Control registers
@@ -75,7 +165,13 @@ module pml_chan
       .i_wr_data          (i_csr_wr_data),
       .i_rd_addr          (i_csr_rd_addr),
       .o_rd_data          (o_csr_rd_data),
-      .o_overflow         (o_csr_overflow)
+      .o_overflow         (o_csr_overflow),
+      .i_scrub_valid      (csr_scrub_valid),
+      .i_scrub_addr       (csr_scrub_addr),
+      .o_report           (csr_report),
+      .o_corrected        (csr_corrected),
+      .o_double           (csr_double),
+      .o_double_where     (csr_double_where)
   );
 
   // State list snapshots
@@ -89,8 +185,26 @@ module pml_chan
       .i_rollback_distance(i_rollback_distance),
       .i_state            (i_state),
       .o_restore_valid    (o_restore_valid),
-      .o_restore_state    (o_restore_state)
+      .o_restore_state    (o_restore_state),
+      .o_restrobe         (o_restrobe),
+      .o_corrected        (shadow_corrected),
+      .o_double           (shadow_double)
   );
+
+  // Merge the check results
+  assign o_store_report    = rf_report | csr_report;
+  assign o_store_corrected = rf_corrected | csr_corrected | shadow_corrected;
+  assign o_store_double    = rf_double | csr_double | shadow_double;
+
+  always_comb begin
+    if (rf_double) begin
+      o_store_where = rf_double_where;
+    end else if (csr_double) begin
+      o_store_where = csr_double_where;
+    end else begin
+      o_store_where = STORE_SNAPSHOT;
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -108,8 +222,19 @@ module pml_chan
   else $error("rollback distance %0d beyond window %0d", i_rollback_distance, WINDOW);
 
   a_restore_with_rollback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_restore_valid == i_rollback_valid)
-  else $error("restore strobe without a rollback");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_restore_valid == (i_rollback_valid | o_restrobe))
+  else $error("restore strobe without a rollback or a re-strobe");
+
+  a_scrub_index_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    32'(scrub_index_r) < SCRUB_WORDS)
+  else $error("scrub index %0d beyond the last word", scrub_index_r);
+
+  a_scrub_step_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    scrub_step |-> i_scrub_interval != '0)
+  else $error("scrub step with the scrubber stopped");
 `endif
 
 endmodule

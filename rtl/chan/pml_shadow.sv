@@ -14,19 +14,44 @@ module pml_shadow
 
     input  logic [STATE_W-1:0] i_state,
     output logic               o_restore_valid,
-    output logic [STATE_W-1:0] o_restore_state
+    output logic [STATE_W-1:0] o_restore_state,
+
+    output logic o_restrobe,
+    output logic o_corrected,
+    output logic o_double
 );
+
+  // Store every slice as {check, data}, one after the other
+  localparam int SLICES = slice_count(STATE_W);
+  localparam int SLICE_CHECK_W = word_check_w(SLICE_W);
+  localparam int SLICE_CODE_W = SLICE_W + SLICE_CHECK_W;
+  localparam int SYNDROME_W = snapshot_check_w(STATE_W);
+  localparam int STORED_W = STATE_W + SYNDROME_W;
 
   // Split the ring into banks of at most ARRAY_MAX_BITS
   localparam int ARRAY_MAX_BITS = 4096;
-  localparam int BANKS = (STATE_W * WINDOW + ARRAY_MAX_BITS - 1) / ARRAY_MAX_BITS;
-  localparam int BANK_W = (STATE_W + BANKS - 1) / BANKS;
+  localparam int BANKS = (STORED_W * WINDOW + ARRAY_MAX_BITS - 1) / ARRAY_MAX_BITS;
+  localparam int BANK_W = (STORED_W + BANKS - 1) / BANKS;
   localparam int SLOT_W = (WINDOW > 1) ? $clog2(WINDOW) : 1;
 
-  logic [ SLOT_W-1:0] slot_r;
-  logic [ SLOT_W-1:0] slot_nxt;
-  logic [ SLOT_W-1:0] restore_slot;
-  logic [STATE_W-1:0] snapshot;
+  logic [    SLOT_W-1:0] slot_r;
+  logic [    SLOT_W-1:0] slot_nxt;
+  logic [    SLOT_W-1:0] restore_slot;
+  logic                  write_en;
+  logic [  STORED_W-1:0] stored_wr;
+  logic [  STORED_W-1:0] stored_rd;
+  logic [    SLOT_W-1:0] read_slot;
+  logic [   STATE_W-1:0] snapshot;
+  logic [   STATE_W-1:0] repaired;
+  logic [SYNDROME_W-1:0] syndrome;
+  logic [    SLICES-1:0] slice_single;
+  logic [    SLICES-1:0] slice_double;
+  logic                  restore_checked;
+
+  logic [    SLOT_W-1:0] pending_slot_r;
+  logic [SYNDROME_W-1:0] syndrome_r;
+  logic                  pending_r;
+  logic                  flagged_r;
 
   // Advance the write pointer every cycle
   always_comb begin
@@ -55,10 +80,57 @@ module pml_shadow
     restore_slot = back[SLOT_W-1:0];
   end
 
-  // Write a snapshot every cycle
+  // Encode, check and repair each slice
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    localparam int LOW = slice * SLICE_W;
+    localparam int WIDTH = (LOW + SLICE_W > STATE_W) ? STATE_W - LOW : SLICE_W;
+    localparam int CHECK_W = word_check_w(WIDTH);
+    localparam int CODE_LOW = slice * SLICE_CODE_W;
+    localparam int CHECK_LOW = slice * SLICE_CHECK_W;
+
+    logic [CHECK_W-1:0] check;
+    logic [  WIDTH-1:0] flip;
+
+    pml_word_enc #(
+        .WIDTH(WIDTH)
+    ) u_enc (
+        .i_data (i_state[LOW+:WIDTH]),
+        .o_check(check)
+    );
+
+    assign stored_wr[CODE_LOW+:WIDTH+CHECK_W] = {check, i_state[LOW+:WIDTH]};
+
+    pml_word_syn #(
+        .WIDTH(WIDTH)
+    ) u_syn (
+        .i_data    (stored_rd[CODE_LOW+:WIDTH]),
+        .i_check   (stored_rd[CODE_LOW+WIDTH+:CHECK_W]),
+        .o_syndrome(syndrome[CHECK_LOW+:CHECK_W])
+    );
+
+    // A double leaves the flip mask empty, so its slice passes raw.
+    pml_word_fix #(
+        .WIDTH(WIDTH)
+    ) u_fix (
+        .i_syndrome(syndrome_r[CHECK_LOW+:CHECK_W]),
+        .o_flip    (flip),
+        .o_single  (slice_single[slice]),
+        .o_double  (slice_double[slice])
+    );
+
+    assign snapshot[LOW+:WIDTH] = stored_rd[CODE_LOW+:WIDTH];
+    assign repaired[LOW+:WIDTH] = stored_rd[CODE_LOW+:WIDTH] ^ flip;
+  end
+
+  // Read the pending row again when no new rollback comes
+  assign read_slot = i_rollback_valid ? restore_slot : pending_slot_r;
+
+  // Write a snapshot in every cycle that restores nothing
+  assign write_en  = ~o_restore_valid;
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     localparam int LOW = bank * BANK_W;
-    localparam int WIDTH = (bank == BANKS - 1) ? STATE_W - LOW : BANK_W;
+    localparam int WIDTH = (bank == BANKS - 1) ? STORED_W - LOW : BANK_W;
 
     pml_ram_ar #(
         .WIDTH (WIDTH),
@@ -67,17 +139,52 @@ module pml_shadow
         .WRITES(1)
     ) u_ring (
         .i_clk    (i_clk),
-        .i_wr_en  (1'b1),
+        .i_wr_en  (write_en),
         .i_wr_addr(slot_r),
-        .i_wr_data(i_state[LOW+:WIDTH]),
-        .i_rd_addr(restore_slot),
-        .o_rd_data(snapshot[LOW+:WIDTH])
+        .i_wr_data(stored_wr[LOW+:WIDTH]),
+        .i_rd_addr(read_slot),
+        .o_rd_data(stored_rd[LOW+:WIDTH])
     );
   end
 
-  // Restore the current state at distance 0
-  assign o_restore_valid = i_rollback_valid;
-  assign o_restore_state = (i_rollback_distance == '0) ? i_state : snapshot;
+  // Hold the syndromes of a stored restore for one cycle
+  // The any-error flag is registered so that the re-strobe, which stalls the
+  // primary, comes from flops and not from an OR over every syndrome.
+  assign restore_checked = i_rollback_valid & (i_rollback_distance != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      flagged_r <= 1'b0;
+    end else begin
+      pending_r <= restore_checked;
+      flagged_r <= restore_checked & (|syndrome);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rollback_valid) begin
+      pending_slot_r <= restore_slot;
+      syndrome_r     <= syndrome;
+    end
+  end
+
+  // Re-strobe unless a new rollback takes precedence
+  assign o_restrobe      = flagged_r & ~i_rollback_valid;
+  assign o_restore_valid = i_rollback_valid | o_restrobe;
+  assign o_corrected     = pending_r & (|slice_single);
+  assign o_double        = pending_r & (|slice_double);
+
+  // Select the restore data
+  always_comb begin
+    if (!i_rollback_valid) begin
+      o_restore_state = repaired;
+    end else if (i_rollback_distance == '0) begin
+      o_restore_state = i_state;
+    end else begin
+      o_restore_state = snapshot;
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -103,6 +210,19 @@ module pml_shadow
     end
   end
 
+  logic restore_checked_d1_r;
+  logic restrobe_d1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_checked_d1_r <= 1'b0;
+      restrobe_d1_r        <= 1'b0;
+    end else begin
+      restore_checked_d1_r <= restore_checked;
+      restrobe_d1_r        <= o_restrobe;
+    end
+  end
+
   a_distance_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_rollback_valid |-> 32'(i_rollback_distance) <= WINDOW)
@@ -112,6 +232,26 @@ module pml_shadow
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_rollback_valid |-> 32'(i_rollback_distance) <= 32'(filled_r))
   else $error("restore of a snapshot not taken since reset");
+
+  a_restrobe_after_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_restrobe |-> restore_checked_d1_r)
+  else $error("re-strobe without a restore of a stored snapshot in the cycle before");
+
+  a_restrobe_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_restrobe |-> !restrobe_d1_r)
+  else $error("re-strobe in two cycles in a row");
+
+  a_no_write_on_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    (i_rollback_valid || o_restrobe) |-> !write_en)
+  else $error("snapshot written in a broadcast or re-strobe cycle");
+
+  a_flag_matches_syndromes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    pending_r |-> flagged_r == (o_corrected || o_double))
+  else $error("registered error flag disagrees with the registered syndromes");
 `endif
 
 endmodule

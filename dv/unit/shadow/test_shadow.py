@@ -11,60 +11,125 @@ from shadow_model import ShadowModel
 PERIOD_NS = 10
 
 
+def lowest_bit(value):
+    return (value & -value).bit_length() - 1
+
+
 class ShadowBench:
     def __init__(self, dut):
         self.dut = dut
         self.state_w = int(dut.STATE_W.value)
         self.window = int(dut.WINDOW.value)
-        self.model = ShadowModel(self.window)
+        self.model = ShadowModel(self.state_w, self.window)
+        self.layout = self.model.layout
         self.restores = 0
-        dut._log.info("build: STATE_W %d, WINDOW %d", self.state_w, self.window)
+        self.restrobes = 0
+        self.stale = 0
+        self.check_rows = True
+        dut._log.info(
+            "build: STATE_W %d, WINDOW %d, %d slices, %d banks of %d bits",
+            self.state_w, self.window, len(self.layout.slices), self.layout.banks, self.layout.bank_w,
+        )
 
     async def start(self):
         # Hold reset from time 0, so that no edge samples an undriven input
-        self.dut.i_rst_n.value = 0
         self.dut.i_clk.value = 0
-        self.dut.i_rollback_valid.value = 0
-        self.dut.i_rollback_distance.value = 0
-        self.dut.i_state.value = 0
         cocotb.start_soon(Clock(self.dut.i_clk, PERIOD_NS, unit="ns").start(start_high=False))
         await self.reset()
 
     async def reset(self, cycles=2):
         dut = self.dut
-        await FallingEdge(dut.i_clk)
         dut.i_rollback_valid.value = 0
         dut.i_rollback_distance.value = 0
         dut.i_state.value = 0
         dut.i_rst_n.value = 0
         for _ in range(cycles):
             await FallingEdge(dut.i_clk)
+            self.model.reset_edge()
         dut.i_rst_n.value = 1
-        self.model.reset()
+
+    def row_handle(self, bank, slot):
+        return self.dut.g_bank[bank].u_ring.mem_r[slot]
+
+    def read_row(self, slot):
+        row = 0
+        for bank in range(self.layout.banks):
+            row |= int(self.row_handle(bank, slot).value) << (bank * self.layout.bank_w)
+        return row
+
+    def flip(self, slot, positions):
+        """Flip stored bits of one ring row in the bench and in the model."""
+        # Write whole rows from the model, because a value read back in the
+        # same time step does not show an earlier deposit yet
+        self.model.flip(slot, positions)
+        row = self.model.ring[slot]
+        for bank in {self.layout.bank_of(position)[0] for position in positions}:
+            low = bank * self.layout.bank_w
+            width = min(self.layout.bank_w, self.layout.stored_w - low)
+            self.row_handle(bank, slot).value = (row >> low) & ((1 << width) - 1)
+
+    def compare_rows(self):
+        for slot, expected in enumerate(self.model.ring):
+            if expected is None:
+                continue
+            got = self.read_row(slot)
+            assert got == expected, (
+                f"cycle {self.model.cycle}: ring slot {slot} differs from the model, lowest wrong "
+                f"stored bit {lowest_bit(got ^ expected)}"
+            )
 
     async def cycle(self, state, rollback=None):
         dut = self.dut
+        model = self.model
         dut.i_state.value = state
         dut.i_rollback_valid.value = int(rollback is not None)
         dut.i_rollback_distance.value = 0 if rollback is None else rollback
         await Timer(PERIOD_NS // 4, unit="ns")
-        valid = int(dut.o_restore_valid.value)
-        assert valid == int(rollback is not None), (
-            f"cycle {self.model.cycle}: restore valid {valid}"
-        )
-        if rollback is not None:
-            got = int(dut.o_restore_state.value)
-            expected = self.model.restore(state, rollback)
-            wrong = got ^ expected
-            lowest = (wrong & -wrong).bit_length() - 1
+        expected = model.expect(state, rollback)
+        got = {
+            "restore valid": int(dut.o_restore_valid.value),
+            "re-strobe": int(dut.o_restrobe.value),
+            "corrected": int(dut.o_corrected.value),
+            "double": int(dut.o_double.value),
+        }
+        wanted = {
+            "restore valid": int(expected.valid),
+            "re-strobe": int(expected.restrobe),
+            "corrected": int(expected.corrected),
+            "double": int(expected.double),
+        }
+        assert got == wanted, f"cycle {model.cycle}, rollback {rollback}: got {got}, expected {wanted}"
+        if expected.valid:
+            restored = int(dut.o_restore_state.value)
+            wrong = restored ^ expected.state
+            what = "re-strobe" if expected.restrobe else f"restore of distance {rollback}"
             assert wrong == 0, (
-                f"cycle {self.model.cycle}: restore of distance {rollback} has "
-                f"{bin(wrong).count('1')} wrong bits, lowest at bit {lowest}"
+                f"cycle {model.cycle}: {what} has {bin(wrong).count('1')} wrong bits, "
+                f"lowest at bit {lowest_bit(wrong)}"
             )
             self.restores += 1
+            self.restrobes += expected.restrobe
+            if rollback and not model.target_is_current(rollback):
+                self.stale += 1
         await RisingEdge(dut.i_clk)
-        self.model.step(state)
+        model.step(state, rollback)
         await FallingEdge(dut.i_clk)
+        if self.check_rows:
+            self.compare_rows()
+        return expected
+
+    async def fill(self, rng, cycles=None):
+        for _ in range(self.window if cycles is None else cycles):
+            await self.cycle(rng.getrandbits(self.state_w))
+
+    def data_positions(self, rng, slice_index, count):
+        code = self.layout.slices[slice_index][2]
+        return [self.layout.data_bit(slice_index, bit) for bit in rng.sample(range(code.width), count)]
+
+    def any_positions(self, rng, slice_index, count):
+        code = self.layout.slices[slice_index][2]
+        bits = rng.sample(range(code.code_w), count)
+        return [self.layout.slices[slice_index][1] + bit for bit in bits]
 
 
 @cocotb.test()
@@ -73,14 +138,15 @@ async def restore_every_distance(dut):
     bench = ShadowBench(dut)
     await bench.start()
     rng = random.Random(31)
-    for _ in range(bench.window):
-        await bench.cycle(rng.getrandbits(bench.state_w))
+    await bench.fill(rng)
     for phase in range(bench.window):
         for distance in range(bench.window + 1):
-            await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+            expected = await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
             await bench.cycle(rng.getrandbits(bench.state_w))
+            assert not expected.restrobe
         await bench.cycle(rng.getrandbits(bench.state_w))
         dut._log.info("distances 0 to %d checked at phase %d", bench.window, phase)
+    assert bench.restrobes == 0
 
 
 @cocotb.test()
@@ -93,7 +159,10 @@ async def back_to_back_restores(dut):
         await bench.cycle(ones if index % 2 else 0)
     for distance in range(bench.window, -1, -1):
         await bench.cycle(ones if distance % 2 else 0, rollback=distance)
-    dut._log.info("back-to-back restores checked, %d restores", bench.restores)
+    dut._log.info(
+        "back-to-back restores checked, %d restores, %d of them of a discarded cycle's slot",
+        bench.restores, bench.stale,
+    )
 
 
 @cocotb.test()
@@ -103,8 +172,7 @@ async def restore_after_reset(dut):
     bench = ShadowBench(dut)
     await bench.start()
     rng = random.Random(32)
-    for _ in range(bench.window + 3):
-        await bench.cycle(rng.getrandbits(bench.state_w))
+    await bench.fill(rng, bench.window + 3)
     await bench.reset(cycles=1)
     await bench.cycle(rng.getrandbits(bench.state_w), rollback=0)
     for _ in range(bench.window):
@@ -119,9 +187,163 @@ async def random_restores(dut):
     await bench.start()
     for seed in (401, 402):
         rng = random.Random(seed)
+        await bench.fill(rng)
         for _ in range(1000):
             rollback = None
             if rng.random() < 0.3:
                 rollback = rng.randrange(bench.model.reach() + 1)
             await bench.cycle(rng.getrandbits(bench.state_w), rollback=rollback)
         dut._log.info("seed %d done, %d restores checked", seed, bench.restores)
+    assert bench.restrobes == 0
+
+
+@cocotb.test()
+async def single_restrobes(dut):
+    """A single in one slice of the restored snapshot, at every distance and
+    phase: raw restore, then a re-strobe with the corrected state."""
+    bench = ShadowBench(dut)
+    await bench.start()
+    rng = random.Random(33)
+    await bench.fill(rng)
+    slices = len(bench.layout.slices)
+    for phase in range(bench.window):
+        for distance in range(1, bench.window + 1):
+            clean = bench.model.ring[bench.model.target_slot(distance)]
+            target_state = bench.layout.raw(clean)
+            slice_index = rng.randrange(slices)
+            in_data = (phase + distance) % 2 == 0
+            if in_data:
+                positions = bench.data_positions(rng, slice_index, 1)
+            else:
+                code = bench.layout.slices[slice_index][2]
+                positions = [bench.layout.check_bit(slice_index, rng.randrange(code.check_w))]
+            bench.flip(bench.model.target_slot(distance), positions)
+
+            first = await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+            wrong = first.state ^ target_state
+            assert bin(wrong).count("1") == (1 if in_data else 0), "model restore is not the raw snapshot"
+            second = await bench.cycle(rng.getrandbits(bench.state_w))
+            assert second.restrobe and second.corrected and not second.double
+            assert second.state == target_state
+            await bench.fill(rng)
+        dut._log.info("singles at distances 1 to %d re-strobed at phase %d", bench.window, phase)
+    assert bench.restrobes == bench.window * bench.window
+
+
+@cocotb.test()
+async def double_restrobes(dut):
+    """Two flips in one slice set the double flag, and that slice passes raw
+    while a single in another slice is still corrected."""
+    bench = ShadowBench(dut)
+    await bench.start()
+    rng = random.Random(34)
+    await bench.fill(rng)
+    slices = len(bench.layout.slices)
+    for distance in range(1, bench.window + 1):
+        slot = bench.model.target_slot(distance)
+        clean_state = bench.layout.raw(bench.model.ring[slot])
+        double_slice = rng.randrange(slices)
+        double_positions = bench.data_positions(rng, double_slice, 2)
+        bench.flip(slot, double_positions)
+        with_single = slices > 1 and distance % 2 == 0
+        if with_single:
+            single_slice = (double_slice + 1 + rng.randrange(slices - 1)) % slices
+            bench.flip(slot, bench.data_positions(rng, single_slice, 1))
+        await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+        second = await bench.cycle(rng.getrandbits(bench.state_w))
+        assert second.restrobe and second.double and second.corrected == with_single
+        left = second.state ^ clean_state
+        assert bin(left).count("1") == 2, "the double slice should pass raw and nothing else stay wrong"
+        await bench.fill(rng)
+    dut._log.info("doubles at distances 1 to %d flagged", bench.window)
+
+    # Check bits only
+    slot = bench.model.target_slot(1)
+    code = bench.layout.slices[0][2]
+    bench.flip(slot, [bench.layout.check_bit(0, bit) for bit in rng.sample(range(code.check_w), 2)])
+    await bench.cycle(rng.getrandbits(bench.state_w), rollback=1)
+    second = await bench.cycle(rng.getrandbits(bench.state_w))
+    assert second.restrobe and second.double and not second.corrected
+    dut._log.info("double in check bits flagged")
+
+
+@cocotb.test()
+async def broadcast_suppresses_restrobe(dut):
+    """A new rollback in k + 1 restores its own snapshot, and the flags of the
+    earlier restore still show."""
+    bench = ShadowBench(dut)
+    await bench.start()
+    rng = random.Random(35)
+    await bench.fill(rng)
+    slices = len(bench.layout.slices)
+    for first_distance in range(1, bench.window + 1):
+        for second_distance in range(0, bench.window + 1):
+            if second_distance > bench.model.reach():
+                continue
+            slot = bench.model.target_slot(first_distance)
+            bench.flip(slot, bench.data_positions(rng, rng.randrange(slices), 1))
+            await bench.cycle(rng.getrandbits(bench.state_w), rollback=first_distance)
+            second = await bench.cycle(rng.getrandbits(bench.state_w), rollback=second_distance)
+            assert not second.restrobe and second.corrected
+            await bench.cycle(rng.getrandbits(bench.state_w))
+            await bench.fill(rng)
+        dut._log.info("re-strobe after distance %d suppressed by every later rollback", first_distance)
+
+    # Upset both snapshots: the later rollback re-strobes in k + 2
+    for distance in range(1, bench.window + 1):
+        bench.flip(bench.model.target_slot(distance), bench.data_positions(rng, 0, 1))
+        later_slot = (bench.model.slot + 1 - distance) % bench.window
+        bench.flip(later_slot, bench.data_positions(rng, slices - 1, 1))
+        await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+        second = await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+        third = await bench.cycle(rng.getrandbits(bench.state_w))
+        assert second.corrected and not second.restrobe
+        assert third.restrobe and third.corrected
+        await bench.fill(rng)
+    dut._log.info("re-strobes of back-to-back rollbacks checked, %d re-strobes", bench.restrobes)
+
+
+@cocotb.test()
+async def upsets_not_restored(dut):
+    """Upsets outside the restored row, and at distance 0, raise nothing."""
+    bench = ShadowBench(dut)
+    await bench.start()
+    rng = random.Random(36)
+    await bench.fill(rng)
+    slices = len(bench.layout.slices)
+    for distance in range(0, bench.window + 1):
+        target = bench.model.target_slot(distance)
+        for slot in range(bench.window):
+            if slot != target or distance == 0:
+                bench.flip(slot, bench.data_positions(rng, rng.randrange(slices), 2))
+        await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+        second = await bench.cycle(rng.getrandbits(bench.state_w))
+        assert not (second.restrobe or second.corrected or second.double)
+        await bench.fill(rng)
+    assert bench.restrobes == 0
+    dut._log.info("upsets outside the restored snapshot ignored at distances 0 to %d", bench.window)
+
+
+@cocotb.test()
+async def random_upsets(dut):
+    """Random rollbacks with random one- and two-bit upsets in any row."""
+    bench = ShadowBench(dut)
+    await bench.start()
+    rng = random.Random(403)
+    await bench.fill(rng)
+    upsets = 0
+    for _ in range(1500):
+        if rng.random() < 0.3:
+            slot = rng.randrange(bench.window)
+            slice_index = rng.randrange(len(bench.layout.slices))
+            bench.flip(slot, bench.any_positions(rng, slice_index, rng.choice((1, 1, 2))))
+            upsets += 1
+        rollback = None
+        if rng.random() < 0.3:
+            rollback = rng.randrange(bench.model.reach() + 1)
+        await bench.cycle(rng.getrandbits(bench.state_w), rollback=rollback)
+    dut._log.info(
+        "%d upsets, %d restores, %d re-strobes checked against the model",
+        upsets, bench.restores, bench.restrobes,
+    )
+    assert bench.restrobes > 0
