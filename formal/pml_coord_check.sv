@@ -14,6 +14,7 @@ module pml_coord_check
     input logic [TIMEOUT_W-1:0] i_safe_timeout,
     input logic                 i_egress_idle,
     input logic                 i_link_wait,
+    input logic                 i_restrobe,
 
     input logic               o_rollback_valid,
     input logic [ DIST_W-1:0] o_rollback_distance,
@@ -23,12 +24,14 @@ module pml_coord_check
     input logic               o_safe_state,
     input logic               o_safe_request,
     input logic [RETRY_W-1:0] o_retry_count,
+    input logic               o_escalate_valid,
 
     input logic [TIMEOUT_W-1:0] safe_elapsed_r
 );
 
   logic                 first_r = 1'b1;
   logic [          2:1] broadcast_r;
+  logic [          2:1] restrobe_r;
   logic                 safe_r;
   logic                 safe_idle_r;
   logic [TIMEOUT_W-1:0] timeout_r;
@@ -47,11 +50,13 @@ module pml_coord_check
     timeout_r <= i_safe_timeout;
     if (!i_rst_n) begin
       broadcast_r <= '0;
+      restrobe_r  <= '0;
       safe_r      <= 1'b0;
       safe_idle_r <= 1'b0;
       elapsed_r   <= '0;
     end else begin
       broadcast_r <= {broadcast_r[1], o_rollback_valid};
+      restrobe_r  <= {restrobe_r[1], i_restrobe};
       safe_r      <= o_safe_state;
       safe_idle_r <= o_safe_state & i_egress_idle;
       if (o_safe_state && elapsed_r != '1) elapsed_r <= elapsed_r + ELAPSED_W'(1);
@@ -89,6 +94,11 @@ module pml_coord_check
     if (safe_r && i_rst_n) assume (i_safe_timeout == timeout_r);
   end
 
+  // Re-strobe only in the cycle after a broadcast
+  always_comb begin
+    if (i_rst_n && i_restrobe) assume (broadcast_r[1] && !o_rollback_valid);
+  end
+
   a_distance_range :
   assert property (@(posedge i_clk)
       !i_rst_n || !o_rollback_valid || (o_rollback_distance >= 1
@@ -101,6 +111,12 @@ module pml_coord_check
   assert property (@(posedge i_clk) !i_rst_n || !safe_r || o_safe_state);
   a_checker_stall :
   assert property (@(posedge i_clk) !i_rst_n || broadcast_r == '0 || o_chk_stall);
+  a_restrobe_stall :
+  assert property (@(posedge i_clk) !i_rst_n || !i_restrobe || (o_pri_stall && o_chk_stall));
+  a_restrobe_checker_stall :
+  assert property (@(posedge i_clk) !i_rst_n || restrobe_r == '0 || o_chk_stall);
+  a_restrobe_safe :
+  assert property (@(posedge i_clk) !i_rst_n || !i_restrobe || !o_safe_state || o_escalate_valid);
   a_request_in_safe :
   assert property (@(posedge i_clk) !i_rst_n || !o_safe_request || o_safe_state);
   a_request_when_idle :
@@ -143,6 +159,16 @@ module pml_coord_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_rollback_valid |=> o_chk_stall ##1 o_chk_stall)
   else $error("checker not stalled for two cycles after a broadcast");
+
+  a_restrobe_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_restrobe |-> o_pri_stall && o_chk_stall ##1 o_chk_stall ##1 o_chk_stall)
+  else $error("primary running in a re-strobe or checker not stalled for three cycles");
+
+  a_restrobe_safe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_restrobe && o_safe_state |-> o_escalate_valid)
+  else $error("re-strobe after the first cycle of the safe state");
 
   a_request_in_safe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_safe_request |-> o_safe_state)
@@ -192,6 +218,7 @@ bind pml_coord pml_coord_check #(
     .i_safe_timeout      (i_safe_timeout),
     .i_egress_idle       (i_egress_idle),
     .i_link_wait         (i_link_wait),
+    .i_restrobe          (i_restrobe),
     .o_rollback_valid    (o_rollback_valid),
     .o_rollback_distance (o_rollback_distance),
     .o_chk_rollback_valid(o_chk_rollback_valid),
@@ -200,5 +227,6 @@ bind pml_coord pml_coord_check #(
     .o_safe_state        (o_safe_state),
     .o_safe_request      (o_safe_request),
     .o_retry_count       (o_retry_count),
+    .o_escalate_valid    (o_escalate_valid),
     .safe_elapsed_r      (safe_elapsed_r)
 );

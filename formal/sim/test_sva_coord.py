@@ -18,7 +18,8 @@ async def random_reports(dut):
     # Idle inputs before reset ends
     for port in ("i_cmp_state_valid", "i_cmp_output_valid", "i_tcm_valid", "i_tcm_age",
                  "i_link_valid", "i_link_age", "i_overflow", "i_data_fault", "i_egress_idle",
-                 "i_link_wait"):
+                 "i_link_wait", "i_pri_store_valid", "i_chk_store_valid", "i_store_fault",
+                 "i_restrobe"):
         getattr(dut, port).value = 0
     dut.i_retry_limit.value = 2
     dut.i_safe_timeout.value = rng.randrange(24)
@@ -26,11 +27,17 @@ async def random_reports(dut):
 
     reset_left = 0
     wait_left = 0
+    restrobe_due = False
     async for cycle in run.cycles():
         # Reset some time after each escalation, with a new time-out
+        # Re-strobe now and then in the cycle after a broadcast
+        broadcast = bool(int(dut.o_rollback_valid.value))
+        dut.i_restrobe.value = int(restrobe_due and not broadcast)
+        restrobe_due = broadcast and rng.random() < 0.3
         if reset_left:
             reset_left -= 1
             dut.i_rst_n.value = int(reset_left == 0)
+            restrobe_due = False
             continue
         if int(dut.o_safe_state.value) and rng.random() < 1 / 40:
             dut.i_rst_n.value = 0
@@ -66,4 +73,7 @@ async def random_reports(dut):
         dut.i_link_age.value = link_age
         dut.i_overflow.value = int(rng.random() < 0.0005)
         dut.i_data_fault.value = int(rng.random() < 0.0005)
+        dut.i_pri_store_valid.value = int(rng.random() < 0.005)
+        dut.i_chk_store_valid.value = int(rng.random() < 0.005)
+        dut.i_store_fault.value = int(rng.random() < 0.0002)
         dut.i_egress_idle.value = int(rng.random() < 0.2)

@@ -18,8 +18,14 @@ module pml_coord
     input logic [     AGE_W-1:0]            i_tcm_age,
     input logic [LINK_PORTS-1:0]            i_link_valid,
     input logic [LINK_PORTS-1:0][AGE_W-1:0] i_link_age,
+    input logic                             i_pri_store_valid,
+    input logic                             i_chk_store_valid,
     input logic                             i_overflow,
     input logic                             i_data_fault,
+    input logic                             i_store_fault,
+
+    // Primary re-strobe in the cycle after a broadcast
+    input logic i_restrobe,
 
     // Links awaiting the answer to a hub cut
     input logic i_link_wait,
@@ -47,12 +53,18 @@ module pml_coord
     output logic      [RETRY_W-1:0] o_retry_count
 );
 
-  // Report slots: the two comparator reports, TCM, then one a link
+  // Report slots: the two comparator reports, TCM, covered state, then one a link
   localparam int SLOT_STATE = 0;
   localparam int SLOT_OUTPUT = 1;
   localparam int SLOT_TCM = 2;
-  localparam int SLOT_LINK = 3;
+  localparam int SLOT_PRI_STORE = 3;
+  localparam int SLOT_CHK_STORE = 4;
+  localparam int SLOT_LINK = 5;
   localparam int SLOTS = SLOT_LINK + LINK_PORTS;
+
+  // Covered-state report ages in the primary's timeline
+  localparam int STORE_AGE = 1;
+  localparam int CHK_STORE_AGE = STORE_AGE + 2;
 
   localparam int MAP_DEPTH = WINDOW + 4;
   localparam int AGE_MAX = 2 ** AGE_W - 1;
@@ -78,8 +90,9 @@ module pml_coord
   logic                                  chk_rollback_r;
   logic      [   DIST_W-1:0]             chk_distance_r;
   logic      [  MAP_DEPTH:1]             discarded_r;
-  logic      [  MAP_DEPTH:1]             broadcast_r;
-  logic      [    CMP_AGE:1][DIST_W-1:0] past_distance_r;
+  logic      [  MAP_DEPTH:1]             restored_r;
+  logic      [    CMP_AGE:1][DIST_W-1:0] restore_distance_r;
+  logic      [          1:0]             restrobe_r;
   logic      [    AGE_W-1:0]             cycle_r;
   logic      [    GAP_W-1:0]             gap_r;
   logic      [  RETRY_W-1:0]             retry_count_r;
@@ -94,8 +107,9 @@ module pml_coord
 
   // History seen from the report cycle
   logic      [    AGE_MAX:0]             discarded_now;
-  logic      [    AGE_MAX:0]             broadcast_now;
+  logic      [    AGE_MAX:0]             restored_now;
   logic      [    CMP_AGE:0][DIST_W-1:0] distance_now;
+  logic      [   DIST_W-1:0]             restore_distance_nxt;
 
   // Restored-state report
   logic                                  restore_seen;
@@ -127,34 +141,40 @@ module pml_coord
   logic      [   DIST_W-1:0]             distance_nxt;
   logic      [   DIST_W-1:0]             chk_distance_nxt;
 
-  // Present the maps with the current broadcast included
+  // Present the maps with the current broadcast and re-strobe included
+  // The restore map takes a re-strobe only once registered. In its own cycle it
+  // undoes exactly what its broadcast one cycle earlier undid, so the state
+  // report's checks need no path from i_restrobe.
   always_comb begin
     discarded_now = '0;
-    broadcast_now = '0;
-    discarded_now[0] = rollback_r;
-    broadcast_now[0] = rollback_r;
+    restored_now = '0;
+    discarded_now[0] = rollback_r || i_restrobe;
+    restored_now[0] = rollback_r;
     for (int j = 1; j <= MAP_DEPTH; j++) begin
       discarded_now[j] = discarded_r[j] || (j <= WINDOW && rollback_r && reach_r[j]);
-      broadcast_now[j] = broadcast_r[j];
+      restored_now[j]  = restored_r[j];
     end
   end
 
-  // Line up the recent distances
+  // Line up the recent restore distances
   always_comb begin
     distance_now[0] = distance_r;
-    for (int j = 1; j <= CMP_AGE; j++) distance_now[j] = past_distance_r[j];
+    for (int j = 1; j <= CMP_AGE; j++) distance_now[j] = restore_distance_r[j];
   end
+
+  // Count a re-strobe as a restore of C + 1
+  assign restore_distance_nxt = i_restrobe ? distance_now[1] + DIST_W'(1) : distance_r;
 
   // Retarget a state report on the first cycle after a restore
   // The state seen then was loaded from the snapshot of cycle k' - C', so the
   // suspect work is the cycle before the snapshot and the age grows by C' + 1.
-  assign restore_seen = broadcast_now[CMP_AGE];
+  assign restore_seen = restored_now[CMP_AGE];
   assign remap_age = AGE_W'(distance_now[CMP_AGE]) + AGE_W'(CMP_AGE + 1);
 
   always_comb begin
     remap_undone = 1'b0;
     for (int j = 0; j < CMP_AGE; j++) begin
-      if (broadcast_now[j] && AGE_W'(distance_now[j]) + AGE_W'(j) >= remap_age) begin
+      if (restored_now[j] && AGE_W'(distance_now[j]) + AGE_W'(j) >= remap_age) begin
         remap_undone = 1'b1;
       end
     end
@@ -162,7 +182,7 @@ module pml_coord
 
   assign state_keep = restore_seen ? !remap_undone : !discarded_now[CMP_AGE];
   assign state_age = restore_seen ? remap_age : AGE_W'(CMP_AGE);
-  assign state_orphan = restore_seen && broadcast_now[remap_age];
+  assign state_orphan = restore_seen && restored_now[remap_age];
 
   // Collect the report slots
   always_comb begin
@@ -181,6 +201,14 @@ module pml_coord
     slot_valid[SLOT_TCM] = i_tcm_valid;
     slot_keep[SLOT_TCM] = !discarded_now[i_tcm_age];
     slot_age[SLOT_TCM] = i_tcm_age;
+
+    slot_valid[SLOT_PRI_STORE] = i_pri_store_valid;
+    slot_keep[SLOT_PRI_STORE] = !discarded_now[STORE_AGE];
+    slot_age[SLOT_PRI_STORE] = AGE_W'(STORE_AGE);
+
+    slot_valid[SLOT_CHK_STORE] = i_chk_store_valid;
+    slot_keep[SLOT_CHK_STORE] = !discarded_now[CHK_STORE_AGE];
+    slot_age[SLOT_CHK_STORE] = AGE_W'(CHK_STORE_AGE);
 
     for (int p = 0; p < LINK_PORTS; p++) begin
       slot_valid[SLOT_LINK+p] = i_link_valid[p];
@@ -230,14 +258,16 @@ module pml_coord
   assign retry_exhausted = retry && retry_count_r >= i_retry_limit;
 
   // Decide between rollback and escalation
-  assign escalate = active && (i_overflow || i_data_fault || (any_kept && (before_reset || local_too_far
-      || link_too_far || (kept[SLOT_STATE] && state_orphan) || retry_exhausted)));
+  assign escalate = active && (i_overflow || i_data_fault || i_store_fault || (any_kept && (
+      before_reset || local_too_far || link_too_far || (kept[SLOT_STATE] && state_orphan)
+      || retry_exhausted)));
   assign rollback_nxt = any_kept && !escalate;
 
   // Rank the escalation causes
   always_comb begin
     if (i_overflow) escalate_cause = ESC_OVERFLOW;
     else if (i_data_fault) escalate_cause = ESC_DATA;
+    else if (i_store_fault) escalate_cause = ESC_STORE;
     else if (before_reset) escalate_cause = ESC_RESET;
     else if (local_too_far || (kept[SLOT_STATE] && state_orphan)) escalate_cause = ESC_DISTANCE;
     else if (link_too_far) escalate_cause = ESC_LINK;
@@ -262,16 +292,16 @@ module pml_coord
     end
   end
 
-  // Age the discarded-cycle and broadcast maps
+  // Age the discarded-cycle and restore maps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       discarded_r <= '0;
-      broadcast_r <= '0;
-      past_distance_r <= '0;
+      restored_r <= '0;
+      restore_distance_r <= '0;
     end else begin
       discarded_r <= discarded_now[MAP_DEPTH-1:0];
-      broadcast_r <= broadcast_now[MAP_DEPTH-1:0];
-      past_distance_r <= distance_now[CMP_AGE-1:0];
+      restored_r <= {restored_now[MAP_DEPTH-1:1], rollback_r || i_restrobe};
+      restore_distance_r <= {distance_now[CMP_AGE-1:1], restore_distance_nxt};
     end
   end
 
@@ -306,6 +336,12 @@ module pml_coord
     else hold_r <= {hold_r[0], rollback_r};
   end
 
+  // Hold the checker one cycle more after a re-strobe to keep the skew
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) restrobe_r <= '0;
+    else restrobe_r <= {restrobe_r[0], i_restrobe};
+  end
+
   // Enter and hold the safe state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -333,8 +369,8 @@ module pml_coord
   assign o_rollback_distance = distance_r;
   assign o_chk_rollback_valid = chk_rollback_r;
   assign o_chk_rollback_distance = chk_distance_r;
-  assign o_pri_stall = !i_rst_n || safe_r;
-  assign o_chk_stall = !i_rst_n || safe_r || |hold_r;
+  assign o_pri_stall = !i_rst_n || safe_r || i_restrobe;
+  assign o_chk_stall = !i_rst_n || safe_r || |hold_r || restrobe_r[1];
   assign o_safe_state = safe_r;
   assign o_safe_request = safe_request_r;
   assign o_escalate_valid = escalate_r;
@@ -389,6 +425,22 @@ module pml_coord
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_escalate_valid |-> o_safe_state ##1 !o_escalate_valid)
   else $error("escalation is not a single pulse into the safe state");
+
+  a_restrobe_after_broadcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_restrobe |-> $past(
+      o_rollback_valid
+  ) && !o_rollback_valid)
+  else $error("re-strobe outside the cycle after a broadcast");
+
+  a_restrobe_not_safe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_restrobe |-> !o_safe_state || o_escalate_valid)
+  else $error("re-strobe after the first cycle of the safe state");
+
+  a_restrobe_stalls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_restrobe |-> o_pri_stall && o_chk_stall ##1 o_chk_stall ##1 o_chk_stall)
+  else $error("primary running in a re-strobe or checker not stalled for three cycles");
 
   a_window_paused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -9,9 +9,10 @@ module pml_tcm
     input logic i_clk,
     input logic i_rst_n,
 
-    // Rollback broadcast
+    // Rollback broadcast and the primary's re-strobe
     input logic              i_rollback_valid,
     input logic [DIST_W-1:0] i_rollback_distance,
+    input logic              i_restrobe,
 
     // Primary request and TCM port
     input  logic                  i_pri_req,
@@ -168,7 +169,7 @@ module pml_tcm
   assign live_data = hit_any_r ? entry_word : i_tcm_rdata[TCM_DATA_W-1:0];
   assign live_poison = hit_any_r & entry_poison;
   assign o_pri_data = replay_r ? replay_word[TCM_DATA_W-1:0] : live_data;
-  assign o_pri_poison = i_rst_n & (replay_r ? replay_word[POISON_BIT] : live_poison);
+  assign o_pri_poison = i_rst_n & ~i_restrobe & (replay_r ? replay_word[POISON_BIT] : live_poison);
 
   // Keep what the primary received for the history record
   always_ff @(posedge i_clk) begin
@@ -181,16 +182,17 @@ module pml_tcm
   assign replay_slot_nxt = (replay_sum >= SUM_W'(WINDOW)) ? SLOT_W'(replay_sum - SUM_W'(WINDOW))
       : SLOT_W'(replay_sum);
 
+  // Hold the replay over a re-strobe, which comes only in k + 1
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       replay_r <= 1'b0;
     end else begin
-      replay_r <= i_rollback_valid;
+      replay_r <= i_rollback_valid | i_restrobe;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    replay_slot_r <= replay_slot_nxt;
+    if (!i_restrobe) replay_slot_r <= replay_slot_nxt;
   end
 
   // Load the codeword, or a flipped copy into the idle decoder. The flip goes
@@ -251,6 +253,8 @@ module pml_tcm
 
   // Record the word of the previous cycle, corrected when it came raw. Records
   // of discarded cycles may stay uncorrected, since no rollback targets them.
+  // A re-strobe skips its write, which belongs to the broadcast cycle, so that
+  // the slot of k - C for C = N lasts until the word is delivered in k + 2.
   assign record_fix = code_valid_r & ~code_hit_r;
   assign record_word = record_fix ? {double_error, corrected} : delivered_r;
   assign wptr_nxt = (wptr_r == SLOT_W'(WINDOW - 1)) ? '0 : wptr_r + SLOT_W'(1);
@@ -270,7 +274,7 @@ module pml_tcm
       .WRITES(1)
   ) u_history (
       .i_clk    (i_clk),
-      .i_wr_en  (1'b1),
+      .i_wr_en  (~i_restrobe),
       .i_wr_addr(wptr_r),
       .i_wr_data(record_word),
       .i_rd_addr(replay_slot_r),
@@ -371,11 +375,13 @@ module pml_tcm
   // Delay the strobes that the checks below look back at
   logic [1:0] past_req_r;
   logic [1:0] past_rollback_r;
+  logic       past_restrobe_r;
   logic [2:0] past_selftest_r;
 
   always_ff @(posedge i_clk) begin
     past_req_r      <= {past_req_r[0], i_pri_req};
     past_rollback_r <= {past_rollback_r[0], i_rollback_valid};
+    past_restrobe_r <= i_restrobe;
     past_selftest_r <= {past_selftest_r[1:0], i_selftest_valid};
   end
 
@@ -391,10 +397,14 @@ module pml_tcm
   else $error("rollback distance %0d outside 1 to %0d", i_rollback_distance, WINDOW);
 
   a_replay_after_broadcast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) replay_r |-> $past(
-      i_rollback_valid
-  ))
-  else $error("replayed word outside the cycle after a broadcast");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    replay_r |-> past_rollback_r[0] || past_restrobe_r)
+  else $error("replayed word outside the cycle after a broadcast or a re-strobe");
+
+  a_restrobe_after_broadcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_restrobe |-> past_rollback_r[0] && !i_rollback_valid && !i_pri_req)
+  else $error("re-strobe outside the cycle after a broadcast, or with a request");
 
   a_entry_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $countones(

@@ -3,6 +3,8 @@
 from dataclasses import dataclass, field
 
 CMP_AGE = 3
+STORE_AGE = 1
+CHK_STORE_AGE = STORE_AGE + 2
 DIST_MAX = 15
 
 # Escalation causes
@@ -13,11 +15,13 @@ ESC_OVERFLOW = 3
 ESC_RESET = 4
 ESC_LINK = 5
 ESC_DATA = 6
+ESC_STORE = 7
 
 # Decision source bits
 SRC_CMP_STATE = 0
 SRC_CMP_OUTPUT = 1
 SRC_TCM = 2
+SRC_STORE = 3
 SRC_LINK = 4
 SRC_OVERFLOW = 5
 
@@ -29,9 +33,13 @@ class Reports:
     tcm: bool = False
     tcm_age: int = 0
     links: list = field(default_factory=list)  # (valid, age) a port
+    pri_store: bool = False
+    chk_store: bool = False
     overflow: bool = False
     data_fault: bool = False
+    store_fault: bool = False
     link_wait: bool = False
+    restrobe: bool = False
 
 
 class CoordModel:
@@ -44,6 +52,8 @@ class CoordModel:
     def reset(self):
         self.cycle = 0
         self.broadcasts = {}  # cycle -> C
+        self.restores = {}  # cycle -> restore distance, of broadcasts and re-strobes
+        self.restrobes = set()
         self.discarded = set()
         self.waits = set()  # cycles in which a link awaited a cut's answer
         self.retry_count = 0
@@ -54,18 +64,19 @@ class CoordModel:
         self.escalate_cause = ESC_NONE
         self.log = []
 
-    # Outputs presented in the current cycle
-    def outputs(self):
+    # Outputs presented in the current cycle, given this cycle's re-strobe input
+    def outputs(self, restrobe=False):
         r = self.cycle
         c = self.broadcasts.get(r)
         chk = c is not None and c >= 2
         held = r < 2 or (r - 1) in self.broadcasts or (r - 2) in self.broadcasts
+        held = held or (r - 2) in self.restrobes
         return {
             "o_rollback_valid": int(c is not None),
             "o_rollback_distance": c or 0,
             "o_chk_rollback_valid": int(chk),
             "o_chk_rollback_distance": c - 2 if chk else 0,
-            "o_pri_stall": int(self.safe),
+            "o_pri_stall": int(self.safe or restrobe),
             "o_chk_stall": int(self.safe or held),
             "o_safe_state": int(self.safe),
             "o_safe_request": int(self.safe_request),
@@ -84,26 +95,30 @@ class CoordModel:
             c += 1
         return count
 
-    def _discarded_now(self, x):
-        """Discarded as far as the map reaches, current broadcast included."""
+    def _discarded_now(self, x, restrobe=False):
+        """Discarded as far as the map reaches, current broadcast and re-strobe included."""
         r = self.cycle
         if r - x > self.map_depth:
             return False
-        if x in self.discarded:
+        if x in self.discarded or (restrobe and x == r):
             return True
         c = self.broadcasts.get(r)
         return c is not None and r - c <= x <= r
 
-    def _target_of_state_report(self):
+    def _target_of_state_report(self, restrobe=False):
         """Return (target, orphan) or None when the report is dropped."""
         r = self.cycle
         x = r - CMP_AGE
-        if x in self.broadcasts:
-            target = x - self.broadcasts[x] - 1
-            for k, c in self.broadcasts.items():
+        restores = dict(self.restores)
+        if restrobe:
+            restores[r] = self.broadcasts[r - 1] + 1
+        if x in restores:
+            # A re-strobe restores the snapshot of its broadcast, one cycle later
+            target = x - restores[x] - 1
+            for k, c in restores.items():
                 if x < k <= r and k - c <= target:
                     return None
-            return target, target in self.broadcasts
+            return target, target in restores
         if self._discarded_now(x):
             return None
         return x, False
@@ -113,22 +128,29 @@ class CoordModel:
         r = self.cycle
         window = self.window
         active = not self.safe
+        strobe = rep.restrobe
+        if strobe:
+            assert (r - 1) in self.broadcasts and r not in self.broadcasts, "re-strobe off its place"
 
         # Keep the reports about live work
         kept = []  # (source bit, target, is_link)
         orphan = False
         if active:
             if rep.state:
-                res = self._target_of_state_report()
+                res = self._target_of_state_report(strobe)
                 if res is not None:
                     kept.append((SRC_CMP_STATE, res[0], False))
                     orphan = orphan or res[1]
-            if rep.output and not self._discarded_now(r - CMP_AGE):
+            if rep.output and not self._discarded_now(r - CMP_AGE, strobe):
                 kept.append((SRC_CMP_OUTPUT, r - CMP_AGE, False))
-            if rep.tcm and not self._discarded_now(r - rep.tcm_age):
+            if rep.tcm and not self._discarded_now(r - rep.tcm_age, strobe):
                 kept.append((SRC_TCM, r - rep.tcm_age, False))
+            if rep.pri_store and not self._discarded_now(r - STORE_AGE, strobe):
+                kept.append((SRC_STORE, r - STORE_AGE, False))
+            if rep.chk_store and not self._discarded_now(r - CHK_STORE_AGE, strobe):
+                kept.append((SRC_STORE, r - CHK_STORE_AGE, False))
             for valid, age in rep.links:
-                if valid and not self._discarded_now(r - age):
+                if valid and not self._discarded_now(r - age, strobe):
                     kept.append((SRC_LINK, r - age, True))
 
         distance = 0
@@ -142,6 +164,8 @@ class CoordModel:
                 cause = ESC_DISTANCE
             elif any(r + 1 - t > window for _, t, link in kept if link):
                 cause = ESC_LINK
+        if active and rep.store_fault:
+            cause = ESC_STORE
         if active and rep.data_fault:
             cause = ESC_DATA
         if active and rep.overflow:
@@ -164,8 +188,13 @@ class CoordModel:
         if self.broadcasts.get(r) is not None:
             c = self.broadcasts[r]
             self.discarded.update(range(r - c, r + 1))
+        if strobe:
+            self.restrobes.add(r)
+            self.discarded.add(r)
+            self.restores[r] = self.broadcasts[r - 1] + 1
         if rollback:
             self.broadcasts[r + 1] = r + 1 - oldest
+            self.restores[r + 1] = r + 1 - oldest
             self.retry_count = self.retry_count + 1 if retry else 0
             self.log.append(("rollback", r + 1, r + 1 - oldest))
         elif not window_open:

@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from coord_model import (
+    CHK_STORE_AGE,
     CMP_AGE,
     ESC_DATA,
     ESC_DISTANCE,
@@ -14,6 +15,8 @@ from coord_model import (
     ESC_OVERFLOW,
     ESC_RESET,
     ESC_RETRY,
+    ESC_STORE,
+    STORE_AGE,
     CoordModel,
     Reports,
 )
@@ -59,8 +62,12 @@ class Harness:
             ages |= a << (p * AGE_W)
         dut.i_link_valid.value = valid
         dut.i_link_age.value = ages
+        dut.i_pri_store_valid.value = int(rep.pri_store)
+        dut.i_chk_store_valid.value = int(rep.chk_store)
         dut.i_overflow.value = int(rep.overflow)
         dut.i_data_fault.value = int(rep.data_fault)
+        dut.i_store_fault.value = int(rep.store_fault)
+        dut.i_restrobe.value = int(rep.restrobe)
         dut.i_link_wait.value = int(rep.link_wait)
         dut.i_retry_limit.value = self.limit
         dut.i_safe_timeout.value = self.timeout
@@ -87,12 +94,12 @@ class Harness:
             return seen
         self.in_reset = False
         seen = self._read()
-        self._check(seen)
+        self._check(seen, restrobe=rep.restrobe)
         self.model.step(rep, self.limit, self.timeout, self.idle)
         return seen
 
-    def _check(self, seen, only_reset=False):
-        want = self.model.outputs()
+    def _check(self, seen, only_reset=False, restrobe=False):
+        want = self.model.outputs(restrobe)
         if only_reset:
             want = dict(want, o_pri_stall=1, o_chk_stall=1)
         bad = {k: (seen[k], want[k]) for k in want if seen[k] != want[k]}
@@ -660,3 +667,277 @@ async def random_traffic(dut):
         escalations += seen["o_escalate_valid"]
     dut._log.info("%d rollbacks, %d escalations, %d resets", rollbacks, escalations, resets)
     assert rollbacks > 50 and escalations > 5
+
+
+async def broadcast_at(h, distance, at=40):
+    """Run to cycle at - 1 and give a report that broadcasts distance in cycle at."""
+    await h.run_to(at - 1)
+    await h.cycle(Reports(tcm=True, tcm_age=distance - 1))
+    assert h.model.broadcasts.get(h.now) == distance
+    return h.now
+
+
+@cocotb.test()
+async def store_reports(dut):
+    """Covered-state reports give C = 2 for the primary and C = 4 for the checker."""
+    h = await setup(dut)
+    n = h.window
+    for name, age in (("pri_store", STORE_AGE), ("chk_store", CHK_STORE_AGE)):
+        await h.reset()
+        await h.run_to(40)
+        await h.cycle(Reports(**{name: True}))
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == age + 1, (name, seen)
+        assert seen["o_chk_rollback_valid"] == 1 and seen["o_chk_rollback_distance"] == age - 1
+        await h.idle_cycles(n + 4)
+        dut._log.info("%s report gives C = %d", name, age + 1)
+
+    # The older named cycle sets C when both arrive together
+    await h.reset()
+    await h.run_to(40)
+    await h.cycle(Reports(pri_store=True, chk_store=True, tcm=True, tcm_age=2))
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == CHK_STORE_AGE + 1
+
+    # Drop a report whose named cycle a broadcast discarded
+    dropped = kept = 0
+    for c in range(1, n + 1):
+        for delay in range(0, 6):
+            for name, age in (("pri_store", STORE_AGE), ("chk_store", CHK_STORE_AGE)):
+                await h.reset(1)
+                k = await broadcast_at(h, c)
+                await h.idle_cycles(delay)
+                named = h.now - age
+                await h.cycle(Reports(**{name: True}))
+                seen = await h.cycle()
+                discard = k - c <= named <= k
+                assert seen["o_rollback_valid"] == int(not discard), (c, delay, name, seen)
+                if discard:
+                    dropped += 1
+                else:
+                    kept += 1
+                    assert seen["o_rollback_distance"] == age + 1
+    dut._log.info("%d covered-state reports dropped and %d kept after a broadcast", dropped, kept)
+
+
+async def prime_retry(h, at):
+    """Leave a broadcast two cycles before cycle at, so that a report there is a retry."""
+    h.limit = 0
+    await h.reset()
+    await broadcast_at(h, 1, at - 2)
+    await h.run_to(at)
+
+
+@cocotb.test()
+async def store_fault_ranking(dut):
+    """A double in covered state escalates with its cause ranked third of seven."""
+    h = await setup(dut)
+    n = h.window
+    early = [
+        (Reports(store_fault=True), ESC_STORE),
+        (Reports(store_fault=True, pri_store=True, output=True), ESC_STORE),
+        (Reports(store_fault=True, overflow=True), ESC_OVERFLOW),
+        (Reports(store_fault=True, data_fault=True), ESC_DATA),
+        (Reports(overflow=True, data_fault=True, store_fault=True, tcm=True, tcm_age=5), ESC_OVERFLOW),
+        (Reports(data_fault=True, store_fault=True, tcm=True, tcm_age=5), ESC_DATA),
+        (Reports(store_fault=True, tcm=True, tcm_age=5, links=link_report(h, 0, n)), ESC_STORE),
+        (Reports(tcm=True, tcm_age=5, links=link_report(h, 0, n)), ESC_RESET),
+    ]
+    late = [
+        (Reports(store_fault=True, tcm=True, tcm_age=n, links=link_report(h, 0, n), pri_store=True),
+         ESC_STORE),
+        (Reports(tcm=True, tcm_age=n, links=link_report(h, 0, n), pri_store=True), ESC_DISTANCE),
+        (Reports(links=link_report(h, 0, n), pri_store=True), ESC_LINK),
+        (Reports(pri_store=True), ESC_RETRY),
+        (Reports(store_fault=True, pri_store=True), ESC_STORE),
+    ]
+    for at, cases in ((4, early), (40, late)):
+        for rep, cause in cases:
+            await prime_retry(h, at)
+            await h.cycle(rep)
+            seen = await h.cycle()
+            assert seen["o_rollback_valid"] == 0 and seen["o_escalate_valid"] == 1, (at, rep, seen)
+            assert seen["o_escalate_cause"] == cause, (at, rep, seen["o_escalate_cause"], cause)
+            assert seen["o_safe_state"] == 1
+            await h.idle_cycles(3)
+    h.limit = DEFAULT_LIMIT
+
+    # Ignored in the safe state, like every other cause
+    await h.reset()
+    await h.run_to(40)
+    await h.cycle(Reports(overflow=True))
+    for _ in range(4):
+        seen = await h.cycle(Reports(store_fault=True, pri_store=True))
+        assert seen["o_escalate_cause"] == ESC_OVERFLOW
+    dut._log.info("%d ranking cases checked", len(early) + len(late))
+
+
+@cocotb.test()
+async def restrobe_stall_and_discard(dut):
+    """A re-strobe stalls the primary for its cycle, the checker for one more, and is discarded."""
+    h = await setup(dut)
+    n = h.window
+    for c in range(1, n + 1):
+        await h.reset(1)
+        k = await broadcast_at(h, c)
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == 1 and seen["o_pri_stall"] == 0
+        stalls = []
+        for step in range(5):
+            seen = await h.cycle(Reports(restrobe=step == 0))
+            stalls.append((seen["o_pri_stall"], seen["o_chk_stall"]))
+        assert stalls == [(1, 1), (0, 1), (0, 1), (0, 0), (0, 0)], (c, stalls)
+        assert h.model.retry_count == 0 and k + 1 in h.model.restrobes
+    dut._log.info("re-strobe stalls checked for C = 1 to %d", n)
+
+    # Reports that name the re-strobe cycle k + 1 are dropped, k + 2 is live
+    cases = [
+        (1, Reports(tcm=True, tcm_age=0, restrobe=True), None),
+        (2, Reports(pri_store=True), None),
+        (4, Reports(chk_store=True), None),
+        (4, Reports(output=True), None),
+        (3, Reports(tcm=True, tcm_age=2), None),
+        (3, Reports(pri_store=True), 2),
+        (5, Reports(chk_store=True), 4),
+        (5, Reports(output=True), 4),
+    ]
+    for c in (2, n):
+        for offset, rep, want in cases:
+            await h.reset(1)
+            k = await broadcast_at(h, c)
+            await h.cycle()
+            if offset > 1:
+                await h.cycle(Reports(restrobe=True))
+                await h.run_to(k + offset)
+            assert h.now == k + offset
+            await h.cycle(rep)
+            assert k + 1 in h.model.restrobes
+            seen = await h.cycle()
+            assert seen["o_rollback_valid"] == int(want is not None), (c, offset, rep, seen)
+            if want is not None:
+                assert seen["o_rollback_distance"] == want
+    dut._log.info("%d reports around a re-strobe checked", 2 * len(cases))
+
+    # The retry window runs from the broadcast, not from the re-strobe
+    for gap, count in ((n + 1, 1), (n + 2, 0)):
+        await h.reset(1)
+        k = await broadcast_at(h, 1)
+        await h.cycle()
+        await h.cycle(Reports(restrobe=True))
+        await h.run_to(k + gap - 1)
+        await h.cycle(Reports(pri_store=True))
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == 1 and seen["o_retry_count"] == count, (gap, seen)
+    dut._log.info("a re-strobe leaves the retry window and count alone")
+
+    # A re-strobe in the first cycle of the safe state changes nothing
+    await h.reset(1)
+    await broadcast_at(h, 2)
+    seen = await h.cycle(Reports(overflow=True))
+    assert seen["o_rollback_valid"] == 1
+    seen = await h.cycle(Reports(restrobe=True))
+    assert seen["o_safe_state"] == 1 and seen["o_escalate_valid"] == 1 and seen["o_pri_stall"] == 1
+    await h.idle_cycles(4)
+
+
+@cocotb.test()
+async def restrobe_state_report(dut):
+    """A state report about the re-strobe's state names the cycle before the snapshot's cycle."""
+    h = await setup(dut)
+    n = h.window
+    for c in range(1, min(n, 5) + 1):
+        for late in (False, True):
+            await h.reset()
+            k = await broadcast_at(h, c)
+            await h.cycle()
+            await h.cycle(Reports(restrobe=True))
+            await h.run_to(k + 3 + int(late))
+            await h.cycle(Reports(state=True))
+            seen = await h.cycle()
+            # In k + 3 the report is about the broadcast's state, in k + 4 about the re-strobe's
+            want = c + 5 + int(late)
+            if want <= n:
+                assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want
+                assert h.model.broadcasts[h.now - 1] == want
+            else:
+                assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == ESC_DISTANCE
+            dut._log.info("C = %d, state report in k + %d gives %d", c, 3 + int(late), want)
+            await h.idle_cycles(n + 4)
+
+    # The snapshot's cycle follows a broadcast cycle: escalate
+    await h.reset()
+    k1 = await broadcast_at(h, 1)
+    await h.cycle()
+    await h.cycle(Reports(tcm=True, tcm_age=0))  # names k1 + 1, broadcast k2 = k1 + 2, C = 1
+    k2 = h.now
+    assert h.model.broadcasts.get(k2) == 1
+    await h.cycle()
+    await h.cycle(Reports(restrobe=True))
+    await h.run_to(k2 + 4)
+    await h.cycle(Reports(state=True))
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 0 and seen["o_escalate_valid"] == 1
+    assert seen["o_escalate_cause"] == ESC_DISTANCE
+    dut._log.info("retarget onto broadcast cycle %d escalates", k1)
+
+    # The snapshot's cycle follows a re-strobe cycle: escalate
+    await h.reset()
+    k1 = await broadcast_at(h, 1)
+    await h.cycle()
+    await h.cycle(Reports(restrobe=True))
+    await h.cycle(Reports(tcm=True, tcm_age=0))  # names k1 + 2, broadcast k2 = k1 + 3, C = 1
+    k2 = h.now
+    assert h.model.broadcasts.get(k2) == 1
+    await h.run_to(k2 + 3)
+    await h.cycle(Reports(state=True))
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 0 and seen["o_escalate_valid"] == 1
+    assert seen["o_escalate_cause"] == ESC_DISTANCE
+    dut._log.info("retarget onto re-strobe cycle %d escalates", k1 + 1)
+
+    # Target undone by a later broadcast: drop
+    if n >= 6:
+        await h.reset()
+        k = await broadcast_at(h, 1)
+        await h.cycle()
+        await h.cycle(Reports(restrobe=True))
+        await h.cycle(Reports(links=link_report(h, 0, 5)))  # names k - 3, broadcast k + 3, C = 6
+        assert h.model.broadcasts.get(k + 3) == 6
+        await h.run_to(k + 4)
+        await h.cycle(Reports(state=True))
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == 0 and seen["o_escalate_valid"] == 0
+        dut._log.info("state report about an undone re-strobe is dropped")
+
+
+@cocotb.test()
+async def random_traffic_restrobes(dut):
+    """Seeded random reports with re-strobes, covered-state reports and faults, against the model."""
+    h = await setup(dut)
+    rng = random.Random(SEED + 11 * h.window)
+    rollbacks = restrobes = escalations = 0
+    for _ in range(6000):
+        if h.model.safe and rng.random() < 0.05:
+            await h.reset(rng.randint(1, 3))
+            h.limit = rng.choice([1, 2, 2, 3, 15])
+            continue
+        p = 0.06 if rng.random() < 0.5 else 0.015
+        strobe = (h.now - 1) in h.model.broadcasts and h.now not in h.model.broadcasts
+        links = [(rng.random() < p / 2, rng.choice(range(0, h.window + 2))) for _ in range(h.link_ports)]
+        rep = Reports(
+            state=rng.random() < p,
+            output=rng.random() < p,
+            tcm=rng.random() < p,
+            tcm_age=rng.choice([2, 2, rng.randrange(0, 8)]),
+            links=links,
+            pri_store=rng.random() < p,
+            chk_store=rng.random() < p,
+            store_fault=rng.random() < 0.0005,
+            restrobe=strobe and rng.random() < 0.5,
+        )
+        seen = await h.cycle(rep)
+        rollbacks += seen["o_rollback_valid"]
+        restrobes += int(rep.restrobe)
+        escalations += seen["o_escalate_valid"]
+    dut._log.info("%d rollbacks, %d re-strobes, %d escalations", rollbacks, restrobes, escalations)
+    assert rollbacks > 50 and restrobes > 20 and escalations > 2

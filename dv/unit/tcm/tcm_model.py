@@ -23,9 +23,9 @@ class Entry:
 
 
 class Inputs:
-    __slots__ = ("req", "addr", "rb_valid", "rb_dist", "rdata", "st_valid", "st_flip")
+    __slots__ = ("req", "addr", "rb_valid", "rb_dist", "rdata", "st_valid", "st_flip", "restrobe")
 
-    def __init__(self, req, addr, rb_valid, rb_dist, rdata, st_valid, st_flip):
+    def __init__(self, req, addr, rb_valid, rb_dist, rdata, st_valid, st_flip, restrobe=False):
         self.req = req
         self.addr = addr
         self.rb_valid = rb_valid
@@ -33,6 +33,7 @@ class Inputs:
         self.rdata = rdata
         self.st_valid = st_valid
         self.st_flip = st_flip
+        self.restrobe = restrobe
 
 
 class Expect:
@@ -60,6 +61,7 @@ class TcmModel:
         self.t = 0
         self.requests = {}
         self.broadcasts = {}
+        self.restrobes = set()
         self.codes = {}
         self.hits = {}
         self.delivered = {}
@@ -77,6 +79,8 @@ class TcmModel:
         return [entry for entry in self.entries if self.live(entry, cycle)]
 
     def discarded(self, cycle):
+        if cycle in self.restrobes:
+            return True
         for broadcast, distance in self.broadcasts.items():
             if broadcast - distance <= cycle <= broadcast:
                 return True
@@ -109,10 +113,18 @@ class TcmModel:
             self.requests[t] = inputs.addr
         if inputs.rb_valid:
             self.broadcasts[t] = inputs.rb_dist
+        if inputs.restrobe:
+            assert (t - 1) in self.broadcasts and not inputs.rb_valid and not inputs.req
+            self.restrobes.add(t)
         self.codes[t] = inputs.rdata
 
-        # Word delivered in this cycle
-        if (t - 1) in self.broadcasts:
+        # Word delivered in this cycle, none in a re-strobe, which delays the replay
+        if inputs.restrobe:
+            data, source = None, "restrobe"
+        elif (t - 1) in self.restrobes:
+            data = self.history.get(t - 2 - self.broadcasts[t - 2])
+            source = "replay"
+        elif (t - 1) in self.broadcasts:
             data = self.history.get(t - 1 - self.broadcasts[t - 1])
             source = "replay"
         elif (t - 1) in self.requests:
@@ -195,3 +207,4 @@ class TcmModel:
                 del table[key]
         for key in [key for key in self.broadcasts if key < horizon]:
             del self.broadcasts[key]
+        self.restrobes = {key for key in self.restrobes if key >= horizon}

@@ -36,11 +36,13 @@ class TcmBench:
         self.flips = {}
         self.random_inject = 0.0
         self.random_selftest = 0.0
+        self.random_restrobe = 0.0
         self.coordinate = True
         self.reports_seen = 0
         self.words_checked = 0
         self.commits_checked = 0
         self.selftests_seen = 0
+        self.restrobes_seen = 0
         self.epoch_start()
         dut._log.info("build: WINDOW %d, ENTRIES %d", self.window, self.model.entry_count)
 
@@ -55,6 +57,8 @@ class TcmBench:
         self.pending = None
         self.pcs = {}
         self.broadcasts = {}
+        self.restrobes = set()
+        self.restrobe_plan = set()
         self.read_golden = {}
         self.read_code = {}
         self.requests = {}
@@ -85,11 +89,13 @@ class TcmBench:
 
     # Discarded cycles of the current epoch
     def discarded(self, cycle):
+        if cycle in self.restrobes:
+            return True
         return any(k - c <= cycle <= k for k, c in self.broadcasts.items())
 
     def target_ok(self, k, distance):
         target = k - distance
-        if target < 0:
+        if target < 0 or target in self.restrobes:
             return False
         return not any(b - c <= target <= b for b, c in self.broadcasts.items() if b < k)
 
@@ -116,6 +122,7 @@ class TcmBench:
         dut = self.dut
         dut.i_rollback_valid.value = 0
         dut.i_rollback_distance.value = 0
+        dut.i_restrobe.value = 0
         dut.i_pri_req.value = 0
         dut.i_pri_addr.value = 0
         dut.i_tcm_rdata.value = 0
@@ -132,6 +139,7 @@ class TcmBench:
             dut.i_pri_addr.value = self.rng.getrandbits(ADDR_W)
             dut.i_tcm_rdata.value = self.rng.getrandbits(CODE_W)
             dut.i_rollback_valid.value = 0
+            dut.i_restrobe.value = 0
             dut.i_selftest_valid.value = 1
             dut.i_selftest_flip.value = 1
             await Timer(6, unit="ns")
@@ -157,13 +165,31 @@ class TcmBench:
             addr, value = self.writes[landing]
             self.set_word(addr, value)
 
-        # Primary step, restarted after a broadcast
-        if (t - 1) in self.broadcasts:
+        # Re-strobe in the cycle after a broadcast, unless a new broadcast comes
+        distance = self.pending
+        strobe = (t - 1) in self.broadcasts and distance is None and (
+            t in self.restrobe_plan
+            or (self.random_restrobe and self.rng.random() < self.random_restrobe)
+        )
+        self.restrobe_plan.discard(t)
+        if strobe:
+            self.restrobes.add(t)
+            self.restrobes_seen += 1
+
+        # Primary step, restarted after a broadcast and stalled in a re-strobe
+        if strobe:
+            pc = self.pcs[t - 1]
+        elif (t - 1) in self.restrobes:
+            pc = self.pcs[t - 2 - self.broadcasts[t - 2]]
+        elif (t - 1) in self.broadcasts:
             pc = self.pcs[t - 1 - self.broadcasts[t - 1]]
         else:
             pc = self.pcs.get(t - 1, -1) + 1
         self.pcs[t] = pc
-        step = self.override[t] if t in self.override else self.step_at(pc)
+        if strobe:
+            step = IDLE
+        else:
+            step = self.override[t] if t in self.override else self.step_at(pc)
         req = step is not None and step[0] == "read"
         addr = step[1] if req else self.rng.getrandbits(ADDR_W)
         if step is not None and step[0] == "write":
@@ -180,7 +206,6 @@ class TcmBench:
             self.read_golden[t] = self.golden[addr]
 
         # Broadcast registered by the coordinator in the previous cycle
-        distance = self.pending
         if distance is not None:
             self.broadcasts[t] = distance
 
@@ -194,6 +219,7 @@ class TcmBench:
         dut.i_pri_addr.value = addr
         dut.i_rollback_valid.value = int(distance is not None)
         dut.i_rollback_distance.value = distance or 0
+        dut.i_restrobe.value = int(strobe)
         dut.i_tcm_rdata.value = rdata
         dut.i_selftest_valid.value = int(flip is not None)
         dut.i_selftest_flip.value = flip or 0
@@ -204,16 +230,29 @@ class TcmBench:
 
         expect = self.model.cycle(
             Inputs(
-                req, addr, distance is not None, distance or 0, rdata, flip is not None, flip or 0
+                req,
+                addr,
+                distance is not None,
+                distance or 0,
+                rdata,
+                flip is not None,
+                flip or 0,
+                strobe,
             )
         )
         self.check_outputs(t, req, addr, expect)
+        if strobe:
+            assert int(dut.o_pri_poison.value) == 0, f"cycle {t}: poison high in a re-strobe"
 
         # What the primary consumed, and what it should have been
         data = int(dut.o_pri_data.value)
         poison = int(dut.o_pri_poison.value)
         self.actual[t] = (data, poison)
-        if (t - 1) in self.broadcasts:
+        if strobe:
+            self.consumed[t] = None
+        elif (t - 1) in self.restrobes:
+            self.consumed[t] = self.consumed.get(t - 2 - self.broadcasts[t - 2])
+        elif (t - 1) in self.broadcasts:
             self.consumed[t] = self.consumed.get(t - 1 - self.broadcasts[t - 1])
         else:
             self.consumed[t] = self.read_golden.get(t - 1)
@@ -512,6 +551,62 @@ async def test_replayed_input(dut):
 
 
 @cocotb.test()
+async def test_restrobe_replay(dut):
+    """A re-strobe in k + 1 delays the word of k - C to k + 2, for C = 3, N - 1 and N."""
+    bench = await setup(dut, 414)
+    window = bench.window
+    base = 0x3400
+
+    async def one_rollback(distance, flavour):
+        start = bench.t + 2 * window + 4
+        k = start + window + 2
+        bench.program_fn = None
+        for cycle in range(start, k + 4):
+            if cycle != k + 1:
+                bench.override[cycle] = read(base + cycle % 251)
+                bench.set_word(base + cycle % 251, bench.rng.getrandbits(DATA_W))
+        source = k - distance - 1
+        if flavour == "single":
+            bench.flips[base + source % 251] = 1 << bench.rng.randrange(CODE_W)
+        elif flavour == "double":
+            first, second = bench.rng.sample(range(CODE_W), 2)
+            bench.flips[base + source % 251] = (1 << first) | (1 << second)
+
+        # Leave the report of an upset word without its own rollback, so that
+        # the broadcast in k can restore the cycle that received it
+        bench.coordinate = flavour == "clean"
+        bench.inject[k] = distance
+        bench.restrobe_plan.add(k + 1)
+        await bench.run(k + 4 - bench.t)
+        assert bench.broadcasts.get(k) == distance and k + 1 in bench.restrobes
+        assert k + 1 not in bench.requests, "request in the re-strobe cycle"
+        assert bench.actual[k + 1][1] == 0, "poison high in the re-strobe cycle"
+        expected = bench.actual[k - distance]
+        if flavour == "single":
+            expected = (bench.golden[bench.requests[source]], 0)
+        elif flavour == "double":
+            expected = (expected[0], 1)
+        assert bench.actual[k + 2] == expected, (
+            f"C = {distance} {flavour}: cycle k + 2 got {bench.actual[k + 2]}, expected {expected}"
+        )
+        assert bench.consumed[k + 2] == bench.golden[bench.requests[source]]
+
+        # A request in k + 2 is answered live in k + 3
+        assert bench.actual[k + 3] == (bench.golden[bench.requests[k + 2]], 0)
+        dut._log.info("C = %d (%s): word of k - C presented in k + 2", distance, flavour)
+        await bench.drain()
+        bench.coordinate = True
+
+    distances = sorted({3, window - 1, window})
+    for distance in distances:
+        for flavour in ("clean", "single", "double"):
+            await one_rollback(distance, flavour)
+    for distance in range(1, window + 1):
+        await one_rollback(distance, "clean")
+    bench.summary()
+
+
+@cocotb.test()
 async def test_entry_expiry(dut):
     """An entry that is never read again expires, and the new TCM word is seen."""
     bench = await setup(dut, 505)
@@ -679,6 +774,10 @@ async def test_reset_in_traffic(dut):
 
 async def random_run(dut, seed, cycles):
     bench = await setup(dut, seed)
+    await random_run_on(bench, seed, cycles)
+
+
+async def random_run_on(bench, seed, cycles):
     window = bench.window
     rng = random.Random(seed)
     pool = [0x8000 + index * 3 for index in range(10)]
@@ -732,3 +831,13 @@ async def test_random_a(dut):
 async def test_random_b(dut):
     """Random reads, writes, upsets, rollbacks and self-tests, seed 2."""
     await random_run(dut, 2, 4000)
+
+
+@cocotb.test()
+async def test_random_restrobe(dut):
+    """Random traffic with a re-strobe after about half of the broadcasts, seed 3."""
+    bench = await setup(dut, 3)
+    bench.random_restrobe = 0.5
+    await random_run_on(bench, 3, 4000)
+    dut._log.info("%d re-strobes", bench.restrobes_seen)
+    assert bench.restrobes_seen > 20
