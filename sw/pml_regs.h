@@ -23,6 +23,9 @@
 #define PML_COUNT_CLEAR     0x070u
 #define PML_LOG_UNREAD      0x074u
 #define PML_LOG_LOST        0x078u
+#define PML_SCRUB_INTERVAL  0x080u
+#define PML_SCRUB_PROGRESS  0x084u
+#define PML_COUNT_MORE(i)   (0x090u + 4u * ((uint32_t)(i) - 9u))
 
 #define PML_ID_VALUE 0x504D4C01u
 
@@ -51,6 +54,7 @@
 #define PML_CAUSE_RESET    4u
 #define PML_CAUSE_LINK     5u
 #define PML_CAUSE_DATA     6u
+#define PML_CAUSE_STORE    7u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define PML_IRQ_ROLLBACK (1u << 0)
@@ -61,20 +65,43 @@
 #define PML_LOG_FILL(v) ((v) & 0xFFu)
 #define PML_LOG_HEAD(v) (((v) >> 8) & 0xFFu)
 
+/* SCRUB_INTERVAL fields, 0 stops the scrubbers */
+#define PML_SCRUB_INTERVAL_MASK  0xFFFFu
+#define PML_SCRUB_INTERVAL_RESET 256u
+
+/* SCRUB_PROGRESS fields */
+#define PML_SCRUB_INDEX(v)  ((v) & 0x7Fu)
+#define PML_SCRUB_SWEEPS(v) (((v) >> 16) & 0xFFFFu)
+#define PML_SCRUB_WORDS     96u
+#define PML_SCRUB_CSR_FIRST 32u
+
 /* Log entry fields, in LOG_DATA0 */
-#define PML_LOG0_CMP_STATE   (1u << 19)
-#define PML_LOG0_CMP_OUTPUT  (1u << 20)
-#define PML_LOG0_TCM         (1u << 21)
-#define PML_LOG0_TCM_DOUBLE  (1u << 22)
-#define PML_LOG0_LINK        (1u << 23)
-#define PML_LOG0_DISTANCE(v) (((v) >> 24) & 0xFu)
-#define PML_LOG0_ESCALATE    (1u << 28)
-#define PML_LOG0_CAUSE(v)    (((v) >> 29) & 0x7u)
+#define PML_LOG0_STORE_WHERE(v)   (((v) >> 12) & 0x7u)
+#define PML_LOG0_STORE_DOUBLE_CHK (1u << 15)
+#define PML_LOG0_STORE_DOUBLE     (1u << 16)
+#define PML_LOG0_STORE_CHK        (1u << 17)
+#define PML_LOG0_STORE_PRI        (1u << 18)
+#define PML_LOG0_CMP_STATE        (1u << 19)
+#define PML_LOG0_CMP_OUTPUT       (1u << 20)
+#define PML_LOG0_TCM              (1u << 21)
+#define PML_LOG0_TCM_DOUBLE       (1u << 22)
+#define PML_LOG0_LINK             (1u << 23)
+#define PML_LOG0_DISTANCE(v)      (((v) >> 24) & 0xFu)
+#define PML_LOG0_ESCALATE         (1u << 28)
+#define PML_LOG0_CAUSE(v)         (((v) >> 29) & 0x7u)
 
 /* Log entry fields, in LOG_DATA1 */
 #define PML_LOG1_GROUPS(v)   ((v) & 0xFFu)
 #define PML_LOG1_SYNDROME(v) (((v) >> 8) & 0xFFu)
 #define PML_LOG1_TCM_ADDR(v) (((v) >> 16) & 0xFFFFu)
+
+/* Structures of a covered-state double error */
+#define PML_STORE_RF_WORD  0u
+#define PML_STORE_RF_TAG   1u
+#define PML_STORE_CSR_WORD 2u
+#define PML_STORE_CSR_TAG  3u
+#define PML_STORE_SCRUB    4u
+#define PML_STORE_SNAPSHOT 5u
 
 /* LOG_DATA2 holds the cycle stamp. A read of LOG_DATA0 marks the entry read
    and copies the rest of it for LOG_DATA1 and LOG_DATA2, so read LOG_DATA0
@@ -85,21 +112,28 @@
 #define PML_LOG_DEPTH           8u
 
 /* Counter indices */
-#define PML_COUNT_CMP_STATE  0u
-#define PML_COUNT_CMP_OUTPUT 1u
-#define PML_COUNT_TCM_SINGLE 2u
-#define PML_COUNT_TCM_DOUBLE 3u
-#define PML_COUNT_LINK       4u
-#define PML_COUNT_ROLLBACK   5u
-#define PML_COUNT_ESCALATE   6u
-#define PML_COUNT_LATENT     7u
-#define PML_COUNT_SELFTEST   8u
-#define PML_COUNT_NUM        9u
+#define PML_COUNT_CMP_STATE   0u
+#define PML_COUNT_CMP_OUTPUT  1u
+#define PML_COUNT_TCM_SINGLE  2u
+#define PML_COUNT_TCM_DOUBLE  3u
+#define PML_COUNT_LINK        4u
+#define PML_COUNT_ROLLBACK    5u
+#define PML_COUNT_ESCALATE    6u
+#define PML_COUNT_LATENT      7u
+#define PML_COUNT_SELFTEST    8u
+#define PML_COUNT_PRI_STORE   9u
+#define PML_COUNT_CHK_STORE   10u
+#define PML_COUNT_HELD        11u
+#define PML_COUNT_LINK_SINGLE 12u
+#define PML_COUNT_NUM         13u
 
-/* COUNT_CLEAR bits, write 1 to clear */
-#define PML_COUNT_CLEAR_COUNT(i) (1u << (i))
+/* Offset of any counter */
+#define PML_COUNT_AT(i) ((uint32_t)(i) < 9u ? PML_COUNT(i) : PML_COUNT_MORE(i))
+
+/* COUNT_CLEAR bits, write 1 to clear. Counters 9 to 12 sit above LOG_LOST. */
+#define PML_COUNT_CLEAR_COUNT(i) ((uint32_t)(i) < 9u ? 1u << (i) : 1u << ((i) + 1u))
 #define PML_COUNT_CLEAR_LOST     (1u << 9)
-#define PML_COUNT_CLEAR_ALL      0x3FFu
+#define PML_COUNT_CLEAR_ALL      0x3FFFu
 
 /* Counters and LOG_LOST stop at this value */
 #define PML_COUNT_MAX 0xFFFFFFFFu

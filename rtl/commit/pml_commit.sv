@@ -81,7 +81,8 @@ module pml_commit
     input logic i_m_axi_rlast,
 
     output logic o_idle,
-    output logic o_uncorrectable
+    output logic o_uncorrectable,
+    output logic o_corrected
 );
 
   localparam int ADDR_CH_W = AXI_ADDR_CH_W;
@@ -119,6 +120,10 @@ module pml_commit
   addr_ch_t                     ar_out;
   w_ch_t                        w_in;
   w_ch_t                        w_out;
+  logic                         aw_corrected;
+  logic                         w_corrected;
+  logic                         ar_corrected;
+  logic                         burst_len_single;
   logic                         w_lane_bad;
   logic                         w_field_bad;
   logic                         aw_lane_bad;
@@ -228,6 +233,7 @@ module pml_commit
       .o_data             (aw_out),
       .o_lane_bad         (aw_lane_bad),
       .o_field_bad        (aw_field_bad),
+      .o_corrected        (aw_corrected),
       .o_fault            (aw_fault),
       .o_shown            (aw_shown),
       .o_empty            (aw_empty)
@@ -261,6 +267,7 @@ module pml_commit
       .o_data             (w_out),
       .o_lane_bad         (w_lane_bad),
       .o_field_bad        (w_field_bad),
+      .o_corrected        (w_corrected),
       .o_fault            (w_fault),
       .o_shown            (w_shown),
       .o_empty            (w_empty)
@@ -290,6 +297,7 @@ module pml_commit
       .o_data             (ar_out),
       .o_lane_bad         (ar_lane_bad),
       .o_field_bad        (ar_field_bad),
+      .o_corrected        (ar_corrected),
       .o_fault            (ar_fault),
       .o_shown            (ar_shown),
       .o_empty            (ar_empty)
@@ -326,6 +334,7 @@ module pml_commit
   ) u_burst_dec (
       .i_word     (burst_len_word),
       .o_data     (burst_len),
+      .o_single   (burst_len_single),
       .o_lane_bad (burst_len_lane_bad),
       .o_field_bad(burst_len_bad)
   );
@@ -333,8 +342,11 @@ module pml_commit
   assign burst_fault = burst_any_r & burst_len_bad;
 
   // The address queues hold a bad entry back, and the lengths have no lanes
+  // A burst length is not an entry that leaves, so its singles are not counted.
   logic unused_bad;
-  assign unused_bad = ^{aw_lane_bad, aw_field_bad, ar_lane_bad, ar_field_bad, burst_len_lane_bad};
+  assign unused_bad = ^{
+    aw_lane_bad, aw_field_bad, ar_lane_bad, ar_field_bad, burst_len_lane_bad, burst_len_single
+  };
 
   // Report uncorrectable held entries to the coordinator
   always_ff @(posedge i_clk) begin
@@ -346,6 +358,9 @@ module pml_commit
   end
 
   assign o_uncorrectable = uncorrectable_r;
+
+  // Flag egress handshakes of corrected entries
+  assign o_corrected = aw_corrected | w_corrected | ar_corrected;
 
   // Count the last beat of the burst on the egress
   // With no burst begun the beat belongs to the AW presented in this cycle.

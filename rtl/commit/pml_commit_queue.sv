@@ -30,6 +30,7 @@ module pml_commit_queue
     output logic [WIDTH-1:0] o_data,
     output logic             o_lane_bad,
     output logic             o_field_bad,
+    output logic             o_corrected,
     output logic             o_fault,
     output logic             o_shown,
     output logic             o_empty
@@ -70,6 +71,7 @@ module pml_commit_queue
   logic [        1:0][  PTR_W-1:0] rd_addr;
   logic [        1:0][STORE_W-1:0] word_out;
   logic [        1:0][  WIDTH-1:0] entry_data;
+  logic [        1:0]              entry_single;
   logic [        1:0]              entry_lane_bad;
   logic [        1:0]              entry_field_bad;
   logic                            entry_keep;
@@ -77,6 +79,7 @@ module pml_commit_queue
 
   // Egress register, the decoded head
   logic [  WIDTH-1:0]              head_data_r;
+  logic                            head_single_r;
   logic                            head_lane_bad_r;
   logic                            head_field_bad_r;
 
@@ -201,6 +204,7 @@ module pml_commit_queue
     ) u_dec (
         .i_word     (word_out[port]),
         .o_data     (entry_data[port]),
+        .o_single   (entry_single[port]),
         .o_lane_bad (entry_lane_bad[port]),
         .o_field_bad(entry_field_bad[port])
     );
@@ -216,6 +220,7 @@ module pml_commit_queue
   always_ff @(posedge i_clk) begin
     if (!entry_keep) begin
       head_data_r      <= entry_data[pop];
+      head_single_r    <= entry_single[pop];
       head_lane_bad_r  <= entry_lane_bad[pop];
       head_field_bad_r <= entry_field_bad[pop];
     end
@@ -224,6 +229,7 @@ module pml_commit_queue
   assign o_data = head_data_r;
   assign o_lane_bad = head_lane_bad_r;
   assign o_field_bad = head_field_bad_r;
+  assign o_corrected = pop & head_single_r;
   assign o_ready = ready_r;
   assign o_shown = shown_r;
   assign o_empty = (count_r == '0);

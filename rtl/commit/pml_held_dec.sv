@@ -10,6 +10,7 @@ module pml_held_dec
 ) (
     input  logic [STORE_W-1:0] i_word,
     output logic [  WIDTH-1:0] o_data,
+    output logic               o_single,
     output logic               o_lane_bad,
     output logic               o_field_bad
 );
@@ -20,6 +21,7 @@ module pml_held_dec
 
   logic [WIDTH-1:0] corrected;
   logic [WIDTH-1:0] correction;
+  logic             lane_single;
   logic             field_single;
 
   // Correct the data lanes
@@ -30,10 +32,12 @@ module pml_held_dec
         .i_data         (i_word[LANE_DATA_W-1:0]),
         .i_check        (i_word[FIELD_CHECK_LSB-1:WIDTH]),
         .o_data         (corrected[LANE_DATA_W-1:0]),
+        .o_single       (lane_single),
         .o_uncorrectable(o_lane_bad)
     );
   end else begin : g_no_lanes
-    assign o_lane_bad = 1'b0;
+    assign lane_single = 1'b0;
+    assign o_lane_bad  = 1'b0;
   end
 
   // Correct the other fields
@@ -52,8 +56,7 @@ module pml_held_dec
   assign correction = corrected ^ i_word[WIDTH-1:0];
   assign o_data = i_word[WIDTH-1:0] ^ correction;
 
-  // A corrected single error needs no report
-  logic unused_single;
-  assign unused_single = field_single;
+  // Flag a corrected single in any codeword, for counting only
+  assign o_single = lane_single | field_single;
 
 endmodule

@@ -8,29 +8,31 @@ module pml_secded_correct
     input  logic [LANES-1:0][ TCM_DATA_W-1:0] i_data,
     input  logic [LANES-1:0][TCM_CHECK_W-1:0] i_check,
     output logic [LANES-1:0][ TCM_DATA_W-1:0] o_data,
+    output logic                              o_single,
     output logic                              o_uncorrectable
 );
 
+  logic [LANES-1:0] lane_single;
   logic [LANES-1:0] lane_double;
 
   // Decode each lane as one codeword
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [TCM_CHECK_W-1:0] syndrome;
-    logic                   single;
 
     pml_secded_dec u_dec (
         .i_code    ({i_check[lane], i_data[lane]}),
         .o_syndrome(syndrome),
-        .o_single  (single),
+        .o_single  (lane_single[lane]),
         .o_double  (lane_double[lane]),
         .o_data    (o_data[lane])
     );
 
-    // Only the correction and the double flag leave this module
+    // Only the correction and the flags leave this module
     logic unused_lane;
-    assign unused_lane = ^{syndrome, single};
+    assign unused_lane = ^syndrome;
   end
 
+  assign o_single = |lane_single;
   assign o_uncorrectable = |lane_double;
 
   // Assertions

@@ -24,6 +24,19 @@ module pml_emu
     input logic                   i_link_valid,
     input logic                   i_tree_fault,
 
+    // Covered state of the report cycle
+    input logic   i_pri_store_valid,
+    input logic   i_chk_store_valid,
+    input logic   i_store_double,
+    input logic   i_store_double_chk,
+    input store_e i_store_where,
+
+    // Corrected single errors
+    input logic i_pri_store_corrected,
+    input logic i_chk_store_corrected,
+    input logic i_held_corrected,
+    input logic i_link_corrected,
+
     // Latent-fault self-tests
     input  logic   [          15:0] i_selftest_period,
     output logic                    o_cmp_selftest_valid,
@@ -61,37 +74,54 @@ module pml_emu
   localparam int LOG_ADDR_W = 16;
   localparam int LOG_PAD_W = LOG_W - STAMP_W - LOG_ADDR_W - TCM_CHECK_W - GROUP_COUNT - $bits(
       escalate_e
-  ) - 1 - DIST_W - 5;
+  ) - 1 - DIST_W - 5 - 4 - $bits(
+      store_e
+  );
 
   // Evidence of the report cycle
-  logic                   cmp_state_r;
-  logic                   cmp_output_r;
-  logic [GROUP_COUNT-1:0] cmp_groups_r;
-  logic                   tcm_valid_r;
-  logic                   tcm_double_r;
-  logic [ TCM_ADDR_W-1:0] tcm_addr_r;
-  logic [TCM_CHECK_W-1:0] tcm_syndrome_r;
-  logic                   link_valid_r;
+  logic                     cmp_state_r;
+  logic                     cmp_output_r;
+  logic   [GROUP_COUNT-1:0] cmp_groups_r;
+  logic                     tcm_valid_r;
+  logic                     tcm_double_r;
+  logic   [ TCM_ADDR_W-1:0] tcm_addr_r;
+  logic   [TCM_CHECK_W-1:0] tcm_syndrome_r;
+  logic                     link_valid_r;
+  logic                     pri_store_r;
+  logic                     chk_store_r;
+  logic                     store_double_r;
+  logic                     store_double_chk_r;
+  store_e                   store_where_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cmp_state_r    <= 1'b0;
-      cmp_output_r   <= 1'b0;
-      cmp_groups_r   <= '0;
-      tcm_valid_r    <= 1'b0;
-      tcm_double_r   <= 1'b0;
-      tcm_addr_r     <= '0;
-      tcm_syndrome_r <= '0;
-      link_valid_r   <= 1'b0;
+      cmp_state_r        <= 1'b0;
+      cmp_output_r       <= 1'b0;
+      cmp_groups_r       <= '0;
+      tcm_valid_r        <= 1'b0;
+      tcm_double_r       <= 1'b0;
+      tcm_addr_r         <= '0;
+      tcm_syndrome_r     <= '0;
+      link_valid_r       <= 1'b0;
+      pri_store_r        <= 1'b0;
+      chk_store_r        <= 1'b0;
+      store_double_r     <= 1'b0;
+      store_double_chk_r <= 1'b0;
+      store_where_r      <= STORE_RF_WORD;
     end else begin
-      cmp_state_r    <= i_cmp_state_valid;
-      cmp_output_r   <= i_cmp_output_valid;
-      cmp_groups_r   <= i_cmp_groups;
-      tcm_valid_r    <= i_tcm_valid;
-      tcm_double_r   <= i_tcm_valid & i_tcm_double;
-      tcm_addr_r     <= i_tcm_valid ? i_tcm_addr : '0;
-      tcm_syndrome_r <= i_tcm_valid ? i_tcm_syndrome : '0;
-      link_valid_r   <= i_link_valid;
+      cmp_state_r        <= i_cmp_state_valid;
+      cmp_output_r       <= i_cmp_output_valid;
+      cmp_groups_r       <= i_cmp_groups;
+      tcm_valid_r        <= i_tcm_valid;
+      tcm_double_r       <= i_tcm_valid & i_tcm_double;
+      tcm_addr_r         <= i_tcm_valid ? i_tcm_addr : '0;
+      tcm_syndrome_r     <= i_tcm_valid ? i_tcm_syndrome : '0;
+      link_valid_r       <= i_link_valid;
+      pri_store_r        <= i_pri_store_valid;
+      chk_store_r        <= i_chk_store_valid;
+      store_double_r     <= i_store_double;
+      store_double_chk_r <= i_store_double & i_store_double_chk;
+      store_where_r      <= i_store_double ? i_store_where : STORE_RF_WORD;
     end
   end
 
@@ -189,6 +219,11 @@ module pml_emu
     tcm_valid_r,
     cmp_output_r,
     cmp_state_r,
+    pri_store_r,
+    chk_store_r,
+    store_double_r,
+    store_double_chk_r,
+    store_where_r,
     LOG_PAD_W'(0)
   };
 
@@ -255,6 +290,10 @@ module pml_emu
   assign count_step[COUNT_LATENT] = EVENT_W'(i_tree_fault | cmp_selftest_fail)
       + EVENT_W'(tcm_selftest_fail);
   assign count_step[COUNT_SELFTEST] = EVENT_W'(i_cmp_selftest_done) + EVENT_W'(i_tcm_selftest_done);
+  assign count_step[COUNT_PRI_STORE] = EVENT_W'(i_pri_store_corrected);
+  assign count_step[COUNT_CHK_STORE] = EVENT_W'(i_chk_store_corrected);
+  assign count_step[COUNT_HELD] = EVENT_W'(i_held_corrected);
+  assign count_step[COUNT_LINK_SINGLE] = EVENT_W'(i_link_corrected);
   assign count_step[COUNT_INDEX_COUNT] = EVENT_W'(log_lost);
 
   // Register the steps so that the TCM decode does not reach the adders

@@ -28,16 +28,19 @@ module pml_regs
     output logic                  o_pslverr,
 
     // Control
-    output logic [  RETRY_W-1:0] o_retry_limit,
+    output logic [RETRY_W-1:0] o_retry_limit,
     output logic [TIMEOUT_W-1:0] o_safe_timeout,
-    output logic [ PERIOD_W-1:0] o_selftest_period,
+    output logic [PERIOD_W-1:0] o_selftest_period,
+    output logic [SCRUB_INTERVAL_W-1:0] o_scrub_interval,
 
     // Status
-    input logic            i_safe_state,
-    input logic            i_safe_request,
-    input logic      [3:0] i_retry_count,
-    input logic            i_escalate_valid,
-    input escalate_e       i_escalate_cause,
+    input logic                          i_safe_state,
+    input logic                          i_safe_request,
+    input logic      [              3:0] i_retry_count,
+    input logic                          i_escalate_valid,
+    input escalate_e                     i_escalate_cause,
+    input logic      [SCRUB_INDEX_W-1:0] i_scrub_index,
+    input logic      [SCRUB_SWEEP_W-1:0] i_scrub_sweeps,
 
     // Error management unit
     input  logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] i_count,
@@ -67,8 +70,16 @@ module pml_regs
   };
 
   localparam int COUNT_SEL_W = $clog2(COUNT_INDEX_COUNT);
+  localparam int FIRST_COUNT = 9;
+  localparam int MORE_COUNT = COUNT_INDEX_COUNT - FIRST_COUNT;
   localparam int WORD_W = 32;
   localparam int BYTE_W = 8;
+  localparam int SWEEP_LSB = 16;
+
+  // COUNT_CLEAR bits as software sees them
+  // LOG_LOST keeps bit 9, so the later counters sit above it.
+  localparam int CLEAR_LOST_BIT = FIRST_COUNT;
+  localparam int CLEAR_MORE_LSB = FIRST_COUNT + 1;
 
   // Access phases
   // Read data is captured in every cycle of a selected access until it
@@ -85,19 +96,26 @@ module pml_regs
   end
 
   // Address decode
+  logic                   count_first_hit;
+  logic                   count_more_hit;
   logic                   count_hit;
   logic [COUNT_SEL_W-1:0] count_index;
   logic                   writable;
   logic                   readable;
 
-  assign count_hit = (i_paddr >= REG_COUNT_BASE)
-      && (i_paddr < REG_COUNT_BASE + APB_ADDR_W'(4 * COUNT_INDEX_COUNT)) && (i_paddr[1:0] == 2'b00);
-  assign count_index = COUNT_SEL_W'((i_paddr - REG_COUNT_BASE) >> 2);
+  assign count_first_hit = (i_paddr >= REG_COUNT_BASE)
+      && (i_paddr < REG_COUNT_BASE + APB_ADDR_W'(4 * FIRST_COUNT)) && (i_paddr[1:0] == 2'b00);
+  assign count_more_hit = (i_paddr >= REG_COUNT_MORE_BASE)
+      && (i_paddr < REG_COUNT_MORE_BASE + APB_ADDR_W'(4 * MORE_COUNT)) && (i_paddr[1:0] == 2'b00);
+  assign count_hit = count_first_hit | count_more_hit;
+  assign count_index = count_more_hit ?
+      COUNT_SEL_W'(FIRST_COUNT) + COUNT_SEL_W'((i_paddr - REG_COUNT_MORE_BASE) >> 2) :
+      COUNT_SEL_W'((i_paddr - REG_COUNT_BASE) >> 2);
 
   always_comb begin
     unique case (i_paddr)
       REG_CONTROL, REG_SAFE_TIMEOUT, REG_SELFTEST_PERIOD, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-          REG_LOG_INDEX, REG_COUNT_CLEAR:
+          REG_LOG_INDEX, REG_COUNT_CLEAR, REG_SCRUB_INTERVAL:
       writable = 1'b1;
       default: writable = 1'b0;
     endcase
@@ -107,22 +125,24 @@ module pml_regs
     unique case (i_paddr)
       REG_ID, REG_CONFIG, REG_CONTROL, REG_SAFE_TIMEOUT, REG_SELFTEST_PERIOD, REG_STATUS,
           REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LOG_STATUS, REG_LOG_INDEX, REG_LOG_DATA0,
-          REG_LOG_DATA1, REG_LOG_DATA2, REG_COUNT_CLEAR, REG_LOG_UNREAD, REG_LOG_LOST:
+          REG_LOG_DATA1, REG_LOG_DATA2, REG_COUNT_CLEAR, REG_LOG_UNREAD, REG_LOG_LOST,
+          REG_SCRUB_INTERVAL, REG_SCRUB_PROGRESS:
       readable = 1'b1;
       default: readable = count_hit;
     endcase
   end
 
   // Control registers
-  logic      [    RETRY_W-1:0] retry_limit_r;
-  logic      [  TIMEOUT_W-1:0] safe_timeout_r;
-  logic      [   PERIOD_W-1:0] selftest_period_r;
-  logic      [  IRQ_COUNT-1:0] irq_status_r;
-  logic      [  IRQ_COUNT-1:0] irq_enable_r;
-  logic      [LOG_INDEX_W-1:0] log_index_r;
-  escalate_e                   escalate_cause_r;
-  logic      [  IRQ_COUNT-1:0] irq_event;
-  logic      [  IRQ_COUNT-1:0] irq_clear;
+  logic      [         RETRY_W-1:0] retry_limit_r;
+  logic      [       TIMEOUT_W-1:0] safe_timeout_r;
+  logic      [        PERIOD_W-1:0] selftest_period_r;
+  logic      [       IRQ_COUNT-1:0] irq_status_r;
+  logic      [       IRQ_COUNT-1:0] irq_enable_r;
+  logic      [     LOG_INDEX_W-1:0] log_index_r;
+  logic      [SCRUB_INTERVAL_W-1:0] scrub_interval_r;
+  escalate_e                        escalate_cause_r;
+  logic      [       IRQ_COUNT-1:0] irq_event;
+  logic      [       IRQ_COUNT-1:0] irq_clear;
 
   assign irq_event[IRQ_ROLLBACK] = i_event_rollback;
   assign irq_event[IRQ_ESCALATE] = i_event_escalate;
@@ -137,6 +157,7 @@ module pml_regs
       selftest_period_r <= '0;
       irq_enable_r      <= '0;
       log_index_r       <= '0;
+      scrub_interval_r  <= SCRUB_INTERVAL_W'(SCRUB_RESET_INTERVAL);
     end else if (write_access) begin
       unique case (i_paddr)
         REG_CONTROL:
@@ -149,6 +170,8 @@ module pml_regs
         irq_enable_r <= IRQ_COUNT'((i_pwdata & write_mask) | (APB_DATA_W'(irq_enable_r) & ~write_mask));
         REG_LOG_INDEX:
         log_index_r <= LOG_INDEX_W'((i_pwdata & write_mask) | (APB_DATA_W'(log_index_r) & ~write_mask));
+        REG_SCRUB_INTERVAL:
+        scrub_interval_r <= SCRUB_INTERVAL_W'((i_pwdata & write_mask) | (APB_DATA_W'(scrub_interval_r) & ~write_mask));
         default: ;
       endcase
     end
@@ -167,8 +190,13 @@ module pml_regs
   end
 
   // Counter clears
-  assign o_count_clear = (write_access && i_paddr == REG_COUNT_CLEAR) ?
-      COUNT_CLEAR_W'(i_pwdata & write_mask) : '0;
+  // The unit takes counters 0 to 12 in order and LOG_LOST on top.
+  logic [APB_DATA_W-1:0] clear_bits;
+
+  assign clear_bits = (write_access && i_paddr == REG_COUNT_CLEAR) ? i_pwdata & write_mask : '0;
+  assign o_count_clear = {
+    clear_bits[CLEAR_LOST_BIT], clear_bits[CLEAR_MORE_LSB+:MORE_COUNT], clear_bits[FIRST_COUNT-1:0]
+  };
 
   // Log reads
   // A read of LOG_DATA0 takes the entry in its capture cycle and keeps the
@@ -189,6 +217,7 @@ module pml_regs
   assign o_safe_timeout = safe_timeout_r;
   assign o_selftest_period = selftest_period_r;
   assign o_log_index = log_index_r;
+  assign o_scrub_interval = scrub_interval_r;
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // Read data
@@ -228,6 +257,9 @@ module pml_regs
       REG_COUNT_CLEAR: read_data = '0;
       REG_LOG_UNREAD: read_data = APB_DATA_W'(i_log_unread);
       REG_LOG_LOST: read_data = APB_DATA_W'(i_log_lost);
+      REG_SCRUB_INTERVAL: read_data = APB_DATA_W'(scrub_interval_r);
+      REG_SCRUB_PROGRESS:
+      read_data = (APB_DATA_W'(i_scrub_sweeps) << SWEEP_LSB) | APB_DATA_W'(i_scrub_index);
       default: begin
         for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
           if (count_hit && count_index == COUNT_SEL_W'(index)) begin

@@ -40,10 +40,13 @@ module pml_chk_present
 
   r_entry_t r_out;
   b_entry_t b_out;
+  logic     r_single;
   logic     r_lane_bad;
   logic     r_field_bad;
+  logic     b_single;
   logic     b_lane_bad;
   logic     b_field_bad;
+  logic     irq_single;
   logic     irq_lane_bad;
   logic     irq_field_bad;
 
@@ -56,6 +59,7 @@ module pml_chk_present
   ) u_r_dec (
       .i_word     (i_r_word),
       .o_data     (r_out),
+      .o_single   (r_single),
       .o_lane_bad (r_lane_bad),
       .o_field_bad(r_field_bad)
   );
@@ -72,6 +76,7 @@ module pml_chk_present
   ) u_b_dec (
       .i_word     (i_b_word),
       .o_data     (b_out),
+      .o_single   (b_single),
       .o_lane_bad (b_lane_bad),
       .o_field_bad(b_field_bad)
   );
@@ -86,6 +91,7 @@ module pml_chk_present
   ) u_irq_dec (
       .i_word     (i_irq_word),
       .o_data     (o_irq_id),
+      .o_single   (irq_single),
       .o_lane_bad (irq_lane_bad),
       .o_field_bad(irq_field_bad)
   );
@@ -110,7 +116,8 @@ module pml_chk_present
   end
 
   logic unused_bad;
-  assign unused_bad = ^{r_lane_bad, r_field_bad, b_lane_bad, b_field_bad, irq_lane_bad, irq_field_bad};
+  assign unused_bad = ^{r_lane_bad, r_field_bad, b_lane_bad, b_field_bad, irq_lane_bad, irq_field_bad,
+                        r_single, b_single, irq_single};
 
   // Assertions
 `ifndef SYNTHESIS

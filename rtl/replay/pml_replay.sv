@@ -50,7 +50,8 @@ module pml_replay
     output logic [  IRQ_ID_W-1:0] o_irq_id,
     output logic [IRQ_WORD_W-1:0] o_irq_word,
     input  logic                  i_irq_ack,
-    output logic                  o_uncorrectable
+    output logic                  o_uncorrectable,
+    output logic                  o_corrected
 );
 
   localparam int LANES = AXI_DATA_W / TCM_DATA_W;
@@ -74,6 +75,9 @@ module pml_replay
   logic     r_bad;
   logic     b_bad;
   logic     irq_bad;
+  logic     r_corrected;
+  logic     b_corrected;
+  logic     irq_corrected;
   logic     uncorrectable_r;
 
   // R log
@@ -103,7 +107,8 @@ module pml_replay
       .i_out_ready        (i_axi_rready),
       .o_out_data         (r_out),
       .o_out_word         (o_axi_r_word),
-      .o_out_bad          (r_bad)
+      .o_out_bad          (r_bad),
+      .o_out_corrected    (r_corrected)
   );
 
   assign o_axi_rid = r_out.id;
@@ -133,7 +138,8 @@ module pml_replay
       .i_out_ready        (i_axi_bready),
       .o_out_data         (b_out),
       .o_out_word         (o_axi_b_word),
-      .o_out_bad          (b_bad)
+      .o_out_bad          (b_bad),
+      .o_out_corrected    (b_corrected)
   );
 
   assign o_axi_bid   = b_out.id;
@@ -159,7 +165,8 @@ module pml_replay
       .i_out_ready        (i_irq_ack),
       .o_out_data         (o_irq_id),
       .o_out_word         (o_irq_word),
-      .o_out_bad          (irq_bad)
+      .o_out_bad          (irq_bad),
+      .o_out_corrected    (irq_corrected)
   );
 
   // Report every cycle in which a log holds back an uncorrectable entry
@@ -172,6 +179,9 @@ module pml_replay
   end
 
   assign o_uncorrectable = uncorrectable_r;
+
+  // Flag the primary's handshakes of corrected entries
+  assign o_corrected = r_corrected | b_corrected | irq_corrected;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -29,7 +29,8 @@ module pml_replay_log
     input  logic               i_out_ready,
     output logic [  WIDTH-1:0] o_out_data,
     output logic [STORE_W-1:0] o_out_word,
-    output logic               o_out_bad
+    output logic               o_out_bad,
+    output logic               o_out_corrected
 );
 
   // Pointers carry a wrap bit
@@ -57,6 +58,7 @@ module pml_replay_log
   // Stored entries with their check bits
   logic [ STORE_W-1:0] word_in;
   logic [ STORE_W-1:0] word_out;
+  logic                out_single;
   logic                out_lane_bad;
   logic                out_field_bad;
   logic                out_uncorrectable;
@@ -149,12 +151,14 @@ module pml_replay_log
   ) u_dec (
       .i_word     (word_out),
       .o_data     (o_out_data),
+      .o_single   (out_single),
       .o_lane_bad (out_lane_bad),
       .o_field_bad(out_field_bad)
   );
 
   assign out_uncorrectable = out_lane_bad | out_field_bad;
   assign o_out_word = word_out;
+  assign o_out_corrected = deliver & out_single;
 
   assign o_in_ready = ready_r;
 
@@ -214,6 +218,7 @@ module pml_replay_log
   // Fault-injection tests force the correction term of u_dec, which must
   // reach the core without tripping this check.
   logic [WIDTH-1:0] check_data;
+  logic             check_single;
   logic             check_lane_bad;
   logic             check_field_bad;
 
@@ -223,6 +228,7 @@ module pml_replay_log
   ) u_check_dec (
       .i_word     (word_out),
       .o_data     (check_data),
+      .o_single   (check_single),
       .o_lane_bad (check_lane_bad),
       .o_field_bad(check_field_bad)
   );
@@ -239,6 +245,11 @@ module pml_replay_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_out_valid |-> !check_lane_bad && !check_field_bad)
   else $error("uncorrectable entry presented");
+
+  a_corrected_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_out_corrected |-> check_single)
+  else $error("corrected delivery flagged without a single error");
 
   a_hold_no_delivery :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_hold |-> !deliver)

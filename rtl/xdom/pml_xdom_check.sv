@@ -54,6 +54,7 @@ module pml_xdom_check
     input  logic                   i_offer_log,
     output logic [RECV_WORD_W-1:0] o_offer_word,
     output logic [     RECV_W-1:0] o_offer_data,
+    output logic                   o_offer_single,
     output logic                   o_offer_bad
 );
 
@@ -76,12 +77,12 @@ module pml_xdom_check
   logic [ RECV_WORD_W-1:0] peer_next_word;
   logic [ RECV_WORD_W-1:0] offer_words_r          [2];
   logic [      RECV_W-1:0] offer_data             [2];
+  logic [             1:0] offer_single;
   logic [             1:0] offer_bad;
   logic [ HEAD_FULL_W-1:0] peer_next_head_unused;
   logic                    head_single_unused;
   logic                    cut_single_unused;
   logic                    cut_next_single_unused;
-  logic [             1:0] offer_single_unused;
 
   // Encode the outgoing entry
   // Both headers are encoded ahead of the late choice between them.
@@ -216,13 +217,14 @@ module pml_xdom_check
         .i_data  (offer_words_r[source][RECV_W-1:0]),
         .i_check (offer_words_r[source][RECV_WORD_W-1:RECV_W]),
         .o_data  (offer_data[source]),
-        .o_single(offer_single_unused[source]),
+        .o_single(offer_single[source]),
         .o_double(offer_bad[source])
     );
   end
 
   assign o_offer_word = offer_words_r[i_offer_log];
   assign o_offer_data = offer_data[i_offer_log];
-  assign o_offer_bad  = offer_bad[i_offer_log];
+  assign o_offer_single = offer_single[i_offer_log];
+  assign o_offer_bad = offer_bad[i_offer_log];
 
 endmodule

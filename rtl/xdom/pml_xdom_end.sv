@@ -65,6 +65,7 @@ module pml_xdom_end
     input  logic                   i_deliver_ready,
     output logic [     RECV_W-1:0] o_deliver_data,
     output logic [RECV_WORD_W-1:0] o_deliver_word,
+    output logic                   o_deliver_corrected,
 
     // Consumptions voided by a cut
     output logic              o_void_valid,
@@ -202,6 +203,7 @@ module pml_xdom_end
   logic                                cut_bad;
   logic [RECV_WORD_W-1:0]              offer_word;
   logic [     RECV_W-1:0]              offer_data;
+  logic                                offer_single;
   logic                                offer_bad;
 
   logic                                stop;
@@ -254,6 +256,7 @@ module pml_xdom_end
       .i_offer_log          (deliver_log),
       .o_offer_word         (offer_word),
       .o_offer_data         (offer_data),
+      .o_offer_single       (offer_single),
       .o_offer_bad          (offer_bad)
   );
 
@@ -383,6 +386,10 @@ module pml_xdom_end
 
   assign deliver = o_deliver_valid & i_deliver_ready & !ignore;
   assign deliver_stream = deliver & i_up & !deliver_log;
+
+  // Flag a taken delivery whose decode corrected a single
+  // A link that is down delivers the lost value, which is never decoded.
+  assign o_deliver_corrected = deliver & i_up & offer_single;
   assign drop = i_up & !apply & !stop & head_visible & head_void;
   assign pop = drop | deliver_stream;
   assign o_peer_pop = pop;

@@ -40,6 +40,7 @@ module pml_xdom_hub
     input  logic                      i_rsp_ready,
     output logic [     COP_RSP_W-1:0] o_rsp_data,
     output logic [COP_RSP_CODE_W-1:0] o_rsp_word,
+    output logic                      o_rsp_corrected,
 
     // Link state
     output logic o_link_ready,
@@ -154,6 +155,7 @@ module pml_xdom_hub
       .i_deliver_ready     (i_rsp_ready),
       .o_deliver_data      (o_rsp_data),
       .o_deliver_word      (o_rsp_word),
+      .o_deliver_corrected (o_rsp_corrected),
       .o_void_valid        (void_valid),
       .o_void_ok           (void_ok),
       .o_void_age          (void_age),

@@ -73,6 +73,7 @@ module pml_xdom_port
   logic [    DIST_W-1:0] rollback_distance;
   logic                  held_unused;
   logic [REQ_WORD_W-1:0] word_unused;
+  logic                  corrected_unused;
 
   pml_reset_sync #(
       .STAGES(2)
@@ -157,6 +158,7 @@ module pml_xdom_port
       .i_deliver_ready     (i_cop_req_ready),
       .o_deliver_data      (o_cop_req_data),
       .o_deliver_word      (word_unused),
+      .o_deliver_corrected (corrected_unused),
       .o_void_valid        (void_valid),
       .o_void_ok           (void_ok),
       .o_void_age          (void_age),

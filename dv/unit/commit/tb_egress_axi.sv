@@ -48,6 +48,8 @@ module tb_egress_axi
     output logic                   o_idle,
     output logic                   o_write_uncorrectable,
     output logic                   o_read_uncorrectable,
+    output logic                   o_write_corrected,
+    output logic                   o_read_corrected,
 
     // AXI4 bus to the memory model
     output logic                   m_axi_awvalid,
@@ -166,7 +168,8 @@ module tb_egress_axi
       .i_m_axi_rready     (m_axi_rready),
       .i_m_axi_rlast      (m_axi_rlast),
       .o_idle             (o_idle),
-      .o_uncorrectable    (o_write_uncorrectable)
+      .o_uncorrectable    (o_write_uncorrectable),
+      .o_corrected        (o_write_corrected)
   );
 
   pml_replay #(
@@ -205,7 +208,8 @@ module tb_egress_axi
       .o_irq_valid        (irq_valid),
       .o_irq_id           (irq_id),
       .i_irq_ack          (1'b0),
-      .o_uncorrectable    (o_read_uncorrectable)
+      .o_uncorrectable    (o_read_uncorrectable),
+      .o_corrected        (o_read_corrected)
   );
 
 endmodule

@@ -35,6 +35,7 @@ class CommitBench:
         self.forced_rollback = {}
         self.uncorrectable_next = False
         self.uncorrectable_seen = 0
+        self.corrected_seen = 0
         self.after_reset = True
         self.release = False
         self.trace = []
@@ -142,6 +143,14 @@ class CommitBench:
         flagged = int(dut.o_uncorrectable.value)
         assert flagged == int(self.uncorrectable_next), f"cycle {cycle}: o_uncorrectable {flagged}"
         self.uncorrectable_seen += flagged
+
+        # A corrected entry is flagged only in the cycle of an egress handshake
+        corrected = int(dut.o_corrected.value)
+        if corrected:
+            handshake = any(int(getattr(dut, f"o_m_axi_{name}valid").value)
+                            and int(getattr(dut, f"i_m_axi_{name}ready").value) for name in ("aw", "w", "ar"))
+            assert handshake, f"cycle {cycle}: o_corrected with no egress handshake"
+        self.corrected_seen += corrected
 
         # Idle and core-side readies come from state held at the cycle start
         idle = int(dut.o_idle.value)
@@ -268,6 +277,7 @@ async def test_random_rollbacks(dut):
         await bench.drain()
         bench.check_streams()
         bench.check_window()
+        assert bench.corrected_seen == 0, f"{bench.corrected_seen} corrected handshakes with no upset"
         dut._log.info("seed %d: %d cycles, ready low %s", seed, bench.cycle, bench.ready_low)
 
 
@@ -592,10 +602,15 @@ async def test_upset_single(dut):
     dut._log.info("w: entry 1 holds single flips in two codewords")
 
     bench.egress_rate = {"aw": 1.0, "w": 1.0, "ar": 1.0}
+    entries = {name: len(HeldStore(bench, name).held()) for name in ("aw", "w", "ar")}
     await bench.drain()
     bench.check_streams()
     assert bench.uncorrectable_seen == 0, "a single flip was reported"
     dut._log.info("every single flip corrected on the egress, none reported")
+
+    # Each flipped entry leaves in a flagged cycle, and queues may leave together
+    dut._log.info("corrected handshakes in %d cycles for %s flipped entries", bench.corrected_seen, entries)
+    assert max(entries.values()) <= bench.corrected_seen <= sum(entries.values())
     cover(dut._log, "Single flip corrected in every field class of each commit structure",
           all(len(flips[name]) == len(HeldStore(bench, name).layout.classes())
               for name in flips))

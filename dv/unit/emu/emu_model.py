@@ -11,12 +11,18 @@ LOG_DEPTH = 8
 SELFTEST_MIN = 4
 LOG_W = 96
 
-# Counter indices, in the order of the COUNT registers
-# and the lost-entry count after them, which COUNT_CLEAR bit 9 clears
-CMP_STATE, CMP_OUTPUT, TCM_SINGLE, TCM_DOUBLE, LINK, ROLLBACK, ESCALATE, LATENT, SELFTEST, LOST = range(10)
+# Counter indices, in the order of the COUNT registers, and the lost-entry
+# count after them. The unit's clear input has one bit per index in this
+# order; the register block moves the LOG_LOST bit of COUNT_CLEAR here.
+(CMP_STATE, CMP_OUTPUT, TCM_SINGLE, TCM_DOUBLE, LINK, ROLLBACK, ESCALATE, LATENT, SELFTEST,
+ PRI_STORE, CHK_STORE, HELD, LINK_SINGLE, LOST) = range(14)
 COUNT_NAMES = ["cmp state", "cmp output", "tcm single", "tcm double", "link", "rollback",
-               "escalate", "latent", "selftest"]
+               "escalate", "latent", "selftest", "pri store single", "chk store single",
+               "held single", "link single"]
 CLEAR_NAMES = COUNT_NAMES + ["log lost"]
+
+# Structures of a covered-state double
+STORE_NAMES = ["rf word", "rf tag", "csr word", "csr tag", "scrub", "snapshot"]
 
 # Log entry fields as (low bit, width)
 STAMP = (64, 32)
@@ -31,6 +37,11 @@ REPORT_DOUBLE = (22, 1)
 REPORT_TCM = (21, 1)
 REPORT_OUTPUT = (20, 1)
 REPORT_STATE = (19, 1)
+STORE_PRI = (18, 1)
+STORE_CHK = (17, 1)
+STORE_DOUBLE = (16, 1)
+STORE_DOUBLE_CHK = (15, 1)
+STORE_WHERE = (12, 3)
 
 
 def field(value, place):
@@ -60,6 +71,15 @@ class Inputs:
     syndrome: int = 0
     link: bool = False
     tree_fault: bool = False
+    pri_store: bool = False
+    chk_store: bool = False
+    store_double: bool = False
+    store_double_chk: bool = False
+    store_where: int = 0
+    pri_corrected: bool = False
+    chk_corrected: bool = False
+    held_corrected: bool = False
+    link_corrected: bool = False
     period: int = 0
     cmp_done: bool = False
     cmp_pass: bool = False
@@ -134,6 +154,11 @@ class EmuModel:
         value |= field(int(tcm), REPORT_TCM)
         value |= field(int(report.cmp_output), REPORT_OUTPUT)
         value |= field(int(report.cmp_state), REPORT_STATE)
+        value |= field(int(report.pri_store), STORE_PRI)
+        value |= field(int(report.chk_store), STORE_CHK)
+        value |= field(int(report.store_double), STORE_DOUBLE)
+        value |= field(int(report.store_double and report.store_double_chk), STORE_DOUBLE_CHK)
+        value |= field(report.store_where if report.store_double else 0, STORE_WHERE)
         return value
 
     @staticmethod
@@ -159,6 +184,10 @@ class EmuModel:
         step[ESCALATE] = int(inputs.escalate)
         step[LATENT] = int(inputs.tree_fault or cmp_fail) + int(tcm_fail)
         step[SELFTEST] = int(inputs.cmp_done) + int(inputs.tcm_done)
+        step[PRI_STORE] = int(inputs.pri_corrected)
+        step[CHK_STORE] = int(inputs.chk_corrected)
+        step[HELD] = int(inputs.held_corrected)
+        step[LINK_SINGLE] = int(inputs.link_corrected)
         return step
 
     def unread_mask(self):

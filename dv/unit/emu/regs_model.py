@@ -20,14 +20,25 @@ COUNT_BASE = 0x040
 COUNT_CLEAR = 0x070
 LOG_UNREAD = 0x074
 LOG_LOST = 0x078
+SCRUB_INTERVAL = 0x080
+SCRUB_PROGRESS = 0x084
+COUNT_MORE_BASE = 0x090
 
-COUNTERS = 9
+# Counters 0 to 8 sit at COUNT_BASE and 9 to 12 at COUNT_MORE_BASE
+FIRST_COUNTERS = 9
+COUNTERS = 13
 CLEAR_BITS = COUNTERS + 1
-COUNTS = [COUNT_BASE + 4 * index for index in range(COUNTERS)]
-WRITABLE = {CONTROL: 0xF, SAFE_TIMEOUT: 0xFFFF, SELFTEST_PERIOD: 0xFFFF, IRQ_ENABLE: 0x7, LOG_INDEX: 0x7}
+LOST_BIT = 9
+COUNTS = [COUNT_BASE + 4 * index if index < FIRST_COUNTERS else COUNT_MORE_BASE + 4 * (index - FIRST_COUNTERS)
+          for index in range(COUNTERS)]
+SCRUB_RESET_INTERVAL = 256
+WRITABLE = {CONTROL: 0xF, SAFE_TIMEOUT: 0xFFFF, SELFTEST_PERIOD: 0xFFFF, IRQ_ENABLE: 0x7, LOG_INDEX: 0x7,
+            SCRUB_INTERVAL: 0xFFFF}
 READABLE = [ID, CONFIG, CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, STATUS, IRQ_STATUS, IRQ_ENABLE, LOG_STATUS,
-            LOG_INDEX, LOG_DATA0, LOG_DATA1, LOG_DATA2, COUNT_CLEAR, LOG_UNREAD, LOG_LOST] + COUNTS
-UNMAPPED = [0x034, 0x038, 0x03C, 0x064, 0x068, 0x06C, 0x07C, 0x080, 0x0A8, 0x400, 0x428, 0x470, 0xFFC]
+            LOG_INDEX, LOG_DATA0, LOG_DATA1, LOG_DATA2, COUNT_CLEAR, LOG_UNREAD, LOG_LOST, SCRUB_INTERVAL,
+            SCRUB_PROGRESS] + COUNTS
+UNMAPPED = [0x034, 0x038, 0x03C, 0x064, 0x068, 0x06C, 0x07C, 0x088, 0x08C, 0x0A0, 0x0A8, 0x400, 0x428, 0x470,
+            0x480, 0x490, 0xFFC]
 ID_VALUE = 0x504D4C01
 
 # Parameters of the Large build, which the unit test runs on
@@ -39,6 +50,14 @@ CONFIG_VALUE = (PARAMS["WINDOW"] | PARAMS["CSR_SLOTS"] << 4 | PARAMS["ISSUE"] <<
 
 def strobe_mask(strobes):
     return sum(0xFF << (8 * lane) for lane in range(4) if (strobes >> lane) & 1)
+
+
+def unit_clear(bits):
+    """COUNT_CLEAR bits as the unit takes them: counters 0 to 12, then LOG_LOST."""
+    first = bits & ((1 << FIRST_COUNTERS) - 1)
+    more = (bits >> (LOST_BIT + 1)) & ((1 << (COUNTERS - FIRST_COUNTERS)) - 1)
+    lost = (bits >> LOST_BIT) & 1
+    return first | more << FIRST_COUNTERS | lost << COUNTERS
 
 
 @dataclass
@@ -63,6 +82,8 @@ class Inputs:
     log_head: int = 0
     log_unread: int = 0
     log_lost: int = 0
+    scrub_index: int = 0
+    scrub_sweeps: int = 0
     events: int = 0
 
 
@@ -77,6 +98,7 @@ class Outputs:
     safe_timeout: int
     selftest_period: int
     log_index: int
+    scrub_interval: int
     count_clear: int
     log_read: int
     irq: int
@@ -93,6 +115,7 @@ class RegsModel:
         self.irq_status = 0
         self.irq_enable = 0
         self.log_index = 0
+        self.scrub_interval = SCRUB_RESET_INTERVAL
         self.cause = 0
         self.prdata = 0
         self.pslverr = 0
@@ -108,7 +131,8 @@ class RegsModel:
                   LOG_STATUS: inputs.log_fill | inputs.log_head << 8, LOG_INDEX: self.log_index,
                   LOG_DATA0: inputs.log_entry & 0xFFFF_FFFF, LOG_DATA1: self.copy & 0xFFFF_FFFF,
                   LOG_DATA2: self.copy >> 32, COUNT_CLEAR: 0, LOG_UNREAD: inputs.log_unread,
-                  LOG_LOST: inputs.log_lost}
+                  LOG_LOST: inputs.log_lost, SCRUB_INTERVAL: self.scrub_interval,
+                  SCRUB_PROGRESS: inputs.scrub_index | inputs.scrub_sweeps << 16}
         values.update({address: inputs.counts[index] for index, address in enumerate(COUNTS)})
         return values.get(address, 0)
 
@@ -117,12 +141,11 @@ class RegsModel:
         write = complete and inputs.pwrite
         capture = inputs.psel and not (inputs.penable and inputs.ready)
         mask = strobe_mask(inputs.pstrb)
-        clear = (inputs.pwdata & mask) & ((1 << CLEAR_BITS) - 1) \
-            if write and inputs.paddr == COUNT_CLEAR else 0
+        clear = unit_clear(inputs.pwdata & mask) if write and inputs.paddr == COUNT_CLEAR else 0
         return Outputs(pready=inputs.ready, prdata=self.prdata, pslverr=int(bool(complete and self.pslverr)),
                        retry_limit=self.retry_limit, safe_timeout=self.safe_timeout,
                        selftest_period=self.selftest_period, log_index=self.log_index,
-                       count_clear=clear,
+                       scrub_interval=self.scrub_interval, count_clear=clear,
                        log_read=int(bool(capture and not inputs.pwrite and inputs.paddr == LOG_DATA0)),
                        irq=int(bool(self.irq_status & self.irq_enable)))
 
@@ -149,7 +172,8 @@ class RegsModel:
         clear = 0
         if write and inputs.paddr in WRITABLE:
             name = {CONTROL: "retry_limit", SAFE_TIMEOUT: "safe_timeout", SELFTEST_PERIOD: "selftest_period",
-                    IRQ_ENABLE: "irq_enable", LOG_INDEX: "log_index"}[inputs.paddr]
+                    IRQ_ENABLE: "irq_enable", LOG_INDEX: "log_index",
+                    SCRUB_INTERVAL: "scrub_interval"}[inputs.paddr]
             old = getattr(self, name)
             setattr(self, name, ((inputs.pwdata & mask) | (old & ~mask)) & WRITABLE[inputs.paddr])
         if write and inputs.paddr == IRQ_STATUS:

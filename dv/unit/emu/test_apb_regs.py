@@ -12,6 +12,8 @@ from regs_model import (
     COUNT_CLEAR,
     COUNTERS,
     COUNTS,
+    FIRST_COUNTERS,
+    LOST_BIT,
     LOG_DATA0,
     LOG_DATA1,
     LOG_DATA2,
@@ -19,6 +21,10 @@ from regs_model import (
     LOG_LOST,
     LOG_UNREAD,
     READABLE,
+    SCRUB_INTERVAL,
+    SCRUB_PROGRESS,
+    SCRUB_RESET_INTERVAL,
+    STATUS,
     UNMAPPED,
     WRITABLE,
     Inputs,
@@ -29,6 +35,8 @@ SEED = 52817
 CYCLE_LIMIT = 200_000
 PORTS = ("safe_state", "safe_request", "retry_count", "escalate", "cause", "log_fill", "log_head",
          "log_unread", "log_lost")
+SCRUB_WORDS = 96
+NEAR_NEW = (0x060, 0x0A4)
 
 
 class Harness:
@@ -44,8 +52,10 @@ class Harness:
         self.status = Inputs()
         self.covers = {"clear with partial strobes": 0, "log read with waits": 0,
                        "log read beside a ring write": 0, "copy read after another index": 0,
-                       "unmapped near the new registers": set()}
+                       "unmapped near the new registers": set(), "scrub progress values": set(),
+                       "late counter clears": set(), "cause 7 read": 0}
         self.last_copy_index = None
+        self.next_cause = None
 
     async def start(self):
         self.dut.i_rst_n.value = 0
@@ -75,6 +85,8 @@ class Harness:
         dut.i_log_head.value = inputs.log_head
         dut.i_log_unread.value = inputs.log_unread
         dut.i_log_lost.value = inputs.log_lost
+        dut.i_scrub_index.value = inputs.scrub_index
+        dut.i_scrub_sweeps.value = inputs.scrub_sweeps
         dut.i_event_rollback.value = inputs.events & 1
         dut.i_event_escalate.value = (inputs.events >> 1) & 1
         dut.i_event_latent.value = (inputs.events >> 2) & 1
@@ -88,6 +100,9 @@ class Harness:
         if rng.random() < 0.2:
             self.status = replace(self.status, **{name: rng.getrandbits(width) for name, width in
                                                    zip(PORTS, (1, 1, 4, 0, 3, 4, 3, 8, 32))})
+        if rng.random() < 0.2:
+            self.status = replace(self.status, scrub_index=rng.randrange(SCRUB_WORDS),
+                                  scrub_sweeps=rng.choice((0, 0xFFFF, rng.getrandbits(16))))
         inputs.safe_state = self.status.safe_state
         inputs.safe_request = self.status.safe_request
         inputs.retry_count = self.status.retry_count
@@ -96,8 +111,12 @@ class Harness:
         inputs.log_head = self.status.log_head
         inputs.log_unread = self.status.log_unread
         inputs.log_lost = self.status.log_lost
+        inputs.scrub_index = self.status.scrub_index
+        inputs.scrub_sweeps = self.status.scrub_sweeps
         inputs.escalate = int(rng.random() < 0.05)
-        inputs.cause = rng.randint(1, 6) if inputs.escalate else 0
+        inputs.cause = rng.randint(1, 7) if inputs.escalate else 0
+        if self.next_cause is not None:
+            inputs.escalate, inputs.cause, self.next_cause = 1, self.next_cause, None
         inputs.events = rng.getrandbits(3) if rng.random() < 0.1 else 0
 
         # The ring is written now and then; a write lands after this cycle
@@ -125,6 +144,7 @@ class Harness:
         seen = {"pready": dut.o_pready, "prdata": dut.o_prdata, "pslverr": dut.o_pslverr,
                 "retry_limit": dut.o_retry_limit, "safe_timeout": dut.o_safe_timeout,
                 "selftest_period": dut.o_selftest_period, "log_index": dut.o_log_index,
+                "scrub_interval": dut.o_scrub_interval,
                 "count_clear": dut.o_count_clear, "log_read": dut.o_log_read, "irq": dut.o_irq}
         for name, handle in seen.items():
             value = int(handle.value)
@@ -146,9 +166,17 @@ class Harness:
         if capture and not inputs.pwrite and inputs.paddr in (LOG_DATA1, LOG_DATA2) \
                 and self.last_copy_index is not None and self.last_copy_index != self.model.log_index:
             self.covers["copy read after another index"] += 1
-        if inputs.psel and inputs.penable and inputs.ready and 0x060 < inputs.paddr < 0x080 \
-                and inputs.paddr in UNMAPPED:
+        complete = inputs.psel and inputs.penable and inputs.ready
+        if complete and NEAR_NEW[0] < inputs.paddr < NEAR_NEW[1] and inputs.paddr in UNMAPPED:
             self.covers["unmapped near the new registers"].add(inputs.paddr)
+        if capture and not inputs.pwrite and inputs.paddr == SCRUB_PROGRESS:
+            self.covers["scrub progress values"].add((inputs.scrub_index, inputs.scrub_sweeps))
+        if capture and not inputs.pwrite and inputs.paddr == STATUS and self.model.cause == 7:
+            self.covers["cause 7 read"] += 1
+        if complete and inputs.pwrite and inputs.paddr == COUNT_CLEAR:
+            bits = inputs.pwdata & sum(0xFF << (8 * lane) for lane in range(4) if (inputs.pstrb >> lane) & 1)
+            self.covers["late counter clears"].update(bit for bit in range(LOST_BIT + 1, CLEAR_BITS)
+                                                      if (bits >> bit) & 1)
 
     async def access(self, address, write=False, data=0, strobes=0xF):
         """One APB transfer: setup, access phases until ready, sometimes an idle cycle."""
@@ -255,5 +283,56 @@ async def count_clear_and_map(dut):
                   covers["clear with partial strobes"],
                   sorted(hex(address) for address in covers["unmapped near the new registers"]))
     assert covers["clear with partial strobes"]
-    assert len(covers["unmapped near the new registers"]) == 4
+    assert len(covers["unmapped near the new registers"]) == 7
     assert COUNTERS == len(COUNTS)
+
+
+@cocotb.test()
+async def scrub_and_late_counters(dut):
+    """SCRUB_INTERVAL resets to 256 and drives o_scrub_interval, SCRUB_PROGRESS
+    packs the scrubber's index and sweeps, counters 9 to 12 read at 0x090 on,
+    their clear bits sit above LOG_LOST, and STATUS shows cause 7."""
+    h = await setup(dut, 2)
+
+    # Reset value, then writes under every strobe mask
+    await h.access(SCRUB_INTERVAL)
+    assert h.model.prdata == SCRUB_RESET_INTERVAL, f"SCRUB_INTERVAL reset 0x{h.model.prdata:x}"
+    for strobes in range(16):
+        await h.access(SCRUB_INTERVAL, write=True, data=h.rng.getrandbits(32), strobes=strobes)
+        await h.access(SCRUB_INTERVAL)
+    for value in (0, 1, 0xFFFF, SCRUB_RESET_INTERVAL):
+        await h.access(SCRUB_INTERVAL, write=True, data=value)
+    dut._log.info("cycle %d: SCRUB_INTERVAL written under every strobe mask, now %d", h.cycles,
+                  h.model.scrub_interval)
+
+    # SCRUB_PROGRESS is read-only
+    for _ in range(40):
+        await h.access(SCRUB_PROGRESS)
+    await h.access(SCRUB_PROGRESS, write=True, data=0xFFFF_FFFF)
+
+    # Each later counter alone, and its clear bit alone
+    for index in range(FIRST_COUNTERS, COUNTERS):
+        h.status.counts[index] = 0xA5A5_0000 | index
+        await h.access(COUNTS[index])
+        await h.access(COUNT_CLEAR, write=True, data=1 << (index + 1))
+    await h.access(COUNT_CLEAR, write=True, data=1 << LOST_BIT)
+    dut._log.info("cycle %d: COUNT[9] to COUNT[12] read and cleared one by one", h.cycles)
+
+    # Cause 7 held in STATUS
+    h.next_cause = 7
+    await h.cycle(Inputs())
+    for _ in range(4):
+        await h.access(STATUS)
+
+    # Random traffic
+    h.wait_rate = 0.1
+    for _ in range(1000):
+        await h.random_access()
+
+    covers = h.covers
+    dut._log.info("cover: %d SCRUB_PROGRESS values read, late clear bits %s, cause 7 read %d times",
+                  len(covers["scrub progress values"]), sorted(covers["late counter clears"]),
+                  covers["cause 7 read"])
+    assert len(covers["scrub progress values"]) >= 10
+    assert covers["late counter clears"] == set(range(LOST_BIT + 1, CLEAR_BITS))
+    assert covers["cause 7 read"]

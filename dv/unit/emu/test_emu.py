@@ -16,7 +16,9 @@ from emu_model import (
     GROUP_COUNT,
     LOG_DEPTH,
     LOST,
+    PRI_STORE,
     SELFTEST_MIN,
+    STORE_NAMES,
     TREE_COUNT,
     EmuModel,
     Inputs,
@@ -41,7 +43,8 @@ class Harness:
         self.covers = {"two self-tests end": 0, "two latent faults": 0, "log index read": set(),
                        "clear with a step": set(), "clear with a step of two": 0,
                        "clear of a saturated counter": 0, "read and overwrite of one entry": 0,
-                       "read of one entry, overwrite of another": 0, "entry lost": 0}
+                       "read of one entry, overwrite of another": 0, "entry lost": 0,
+                       "store double logged": set(), "store reports logged": set()}
 
     async def start(self):
         self.dut.i_rst_n.value = 0
@@ -65,6 +68,15 @@ class Harness:
         dut.i_tcm_syndrome.value = inputs.syndrome
         dut.i_link_valid.value = int(inputs.link)
         dut.i_tree_fault.value = int(inputs.tree_fault)
+        dut.i_pri_store_valid.value = int(inputs.pri_store)
+        dut.i_chk_store_valid.value = int(inputs.chk_store)
+        dut.i_store_double.value = int(inputs.store_double)
+        dut.i_store_double_chk.value = int(inputs.store_double_chk)
+        dut.i_store_where.value = inputs.store_where
+        dut.i_pri_store_corrected.value = int(inputs.pri_corrected)
+        dut.i_chk_store_corrected.value = int(inputs.chk_corrected)
+        dut.i_held_corrected.value = int(inputs.held_corrected)
+        dut.i_link_corrected.value = int(inputs.link_corrected)
         dut.i_selftest_period.value = inputs.period
         dut.i_cmp_selftest_done.value = int(inputs.cmp_done)
         dut.i_cmp_selftest_pass.value = int(inputs.cmp_pass)
@@ -127,6 +139,11 @@ class Harness:
                 self.covers["read of one entry, overwrite of another"] += 1
             if model.unread[model.head] and not (inputs.log_read and inputs.log_index == model.head):
                 self.covers["entry lost"] += 1
+            report = model.evidence
+            if report.store_double:
+                self.covers["store double logged"].add((report.store_where, report.store_double_chk))
+            if report.pri_store or report.chk_store:
+                self.covers["store reports logged"].add((report.pri_store, report.chk_store))
 
     async def hold(self, inputs, count):
         """Hold one set of inputs for many cycles, checking only at the end."""
@@ -196,7 +213,7 @@ class Harness:
             inputs.distance = rng.randint(1, 8)
         if rng.random() < rate / 3:
             inputs.escalate = True
-            inputs.cause = rng.randint(1, 6)
+            inputs.cause = rng.randint(1, 7)
         inputs.cmp_state = rng.random() < rate
         inputs.cmp_output = rng.random() < rate
         if inputs.cmp_state or inputs.cmp_output:
@@ -207,6 +224,20 @@ class Harness:
             inputs.tcm_addr = rng.getrandbits(16)
             inputs.syndrome = rng.randint(1, 255)
         inputs.link = rng.random() < rate
+        inputs.pri_store = rng.random() < rate
+        inputs.chk_store = rng.random() < rate
+        if rng.random() < rate / 2:
+            inputs.store_double = True
+            inputs.store_double_chk = rng.random() < 0.5
+            inputs.store_where = rng.randrange(len(STORE_NAMES))
+        else:
+            # Drive the double's fields without a double too, where the log must ignore them
+            inputs.store_double_chk = rng.random() < 0.2
+            inputs.store_where = rng.randrange(len(STORE_NAMES)) if rng.random() < 0.2 else 0
+        inputs.pri_corrected = rng.random() < rate
+        inputs.chk_corrected = rng.random() < rate
+        inputs.held_corrected = rng.random() < rate
+        inputs.link_corrected = rng.random() < rate
         if rng.random() < rate:
             inputs.cmp_done = True
             inputs.cmp_pass = rng.random() < 0.6
@@ -366,7 +397,9 @@ async def counters_saturate(dut):
     every = Inputs(rollback=True, distance=5, escalate=True, cause=2, cmp_state=True,
                    cmp_output=True, groups=0x41, tcm=True, tcm_addr=0xBEEF, syndrome=0x1C,
                    link=True, tree_fault=True, period=6, cmp_done=True, cmp_pass=True,
-                   tcm_done=True, tcm_pass=False)
+                   tcm_done=True, tcm_pass=False, pri_store=True, chk_store=True, store_double=True,
+                   store_where=5, pri_corrected=True, chk_corrected=True, held_corrected=True,
+                   link_corrected=True)
     h.read_rate = 0.0
     for inputs in (every, replace(every, double=True)):
         await preload(h, lambda index: COUNT_MAX - 30 - h.rng.randrange(8))
@@ -399,7 +432,9 @@ async def counters_clear(dut):
     every = Inputs(rollback=True, distance=3, escalate=True, cause=1, cmp_state=True,
                    cmp_output=True, groups=0x3, tcm=True, tcm_addr=0x1234, syndrome=0x07,
                    link=True, tree_fault=True, cmp_done=True, cmp_pass=False,
-                   tcm_done=True, tcm_pass=False)
+                   tcm_done=True, tcm_pass=False, pri_store=True, chk_store=True, store_double=True,
+                   store_double_chk=True, store_where=3, pri_corrected=True, chk_corrected=True,
+                   held_corrected=True, link_corrected=True)
     for index, name in enumerate(CLEAR_NAMES):
         for before, during in ((True, False), (False, True), (True, True), (False, False)):
             await h.run(0, 3, rate=0.3)
@@ -487,3 +522,50 @@ async def selftest_safe_state(dut):
     started = h.started[before:]
     dut._log.info("%d self-tests started in the safe state", len(started))
     assert not started, f"self-test started in the safe state at cycle {started[0][0]}"
+
+
+@cocotb.test()
+async def covered_state_log(dut):
+    """Covered-state reports and doubles of the report cycle reach the log with
+    their channel and structure, and the four single-error counters step once
+    per cycle with their event."""
+    h = await setup(dut, 6)
+    await h.run(0, 20, rate=0.2)
+
+    # Every structure of a double, in each channel, escalating in the next cycle
+    for where, name in enumerate(STORE_NAMES):
+        for checker in (False, True):
+            report = Inputs(pri_store=not checker, chk_store=checker, store_double=True,
+                            store_double_chk=checker, store_where=where)
+            await h.cycle(report)
+            await h.cycle(Inputs(escalate=True, cause=7))
+            await h.run(0, 2)
+        dut._log.info("cycle %d: %s double logged for both channels", h.model.cycle, name)
+
+    # Reports of both channels at once, with a broadcast after them
+    for pri_store, chk_store in ((True, False), (False, True), (True, True)):
+        await h.cycle(Inputs(pri_store=pri_store, chk_store=chk_store))
+        await h.cycle(Inputs(rollback=True, distance=2 if pri_store else 4))
+        await h.run(0, 2)
+
+    # Singles alone and together, held over many cycles
+    before = h.model.counts[PRI_STORE:LOST]
+    for held in (Inputs(pri_corrected=True), Inputs(chk_corrected=True), Inputs(held_corrected=True),
+                 Inputs(link_corrected=True),
+                 Inputs(pri_corrected=True, chk_corrected=True, held_corrected=True, link_corrected=True)):
+        await h.hold(held, 37)
+        await h.run(0, 3)
+    steps = [after - start for after, start in zip(h.model.counts[PRI_STORE:LOST], before)]
+    dut._log.info("cycle %d: single-error counters stepped by %s", h.model.cycle, steps)
+    assert steps == [2 * 37] * 4, f"single-error counters stepped by {steps}"
+
+    # Random traffic with reads and clears
+    h.clear_rate = 0.05
+    await h.run(3, 1500, rate=0.3)
+
+    covers = h.covers
+    dut._log.info("cover: doubles logged %d of %d, report pairs logged %s",
+                  len(covers["store double logged"]), 2 * len(STORE_NAMES),
+                  sorted(covers["store reports logged"]))
+    assert len(covers["store double logged"]) == 2 * len(STORE_NAMES)
+    assert len(covers["store reports logged"]) == 3

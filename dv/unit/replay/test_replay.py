@@ -64,6 +64,7 @@ class ReplayBench:
         self.flips = {name: {} for name in STREAMS}
         self.uncorrectable_next = False
         self.uncorrectable_seen = 0
+        self.corrected_seen = {name: 0 for name in STREAMS}
         self.words_checked = 0
         self.found_during = {"hold": 0, "rollback": 0}
         dut._log.info("window %d, data width %d, depths %s", self.window, self.data_w, depths)
@@ -188,6 +189,17 @@ class ReplayBench:
         flagged = int(dut.o_uncorrectable.value)
         assert flagged == int(self.uncorrectable_next), f"cycle {cycle}: o_uncorrectable {flagged}"
         self.uncorrectable_seen += flagged
+
+        # A corrected entry is flagged only in the cycle the primary takes it
+        valids = {"r": dut.o_axi_rvalid, "b": dut.o_axi_bvalid, "irq": dut.o_irq_valid}
+        corrected = {}
+        for name in STREAMS:
+            corrected[name] = int(getattr(dut, f"u_{name}").o_out_corrected.value)
+            taken = int(valids[name].value) and core_ready[name] and not rollback and not hold
+            assert taken or not corrected[name], f"cycle {cycle}: {name} corrected with no handshake"
+            self.corrected_seen[name] += corrected[name]
+        assert int(dut.o_corrected.value) == int(any(corrected.values())), f"cycle {cycle}: o_corrected"
+
         for name in STREAMS:
             finding = int(getattr(dut, f"u_{name}").o_out_bad.value)
             expected = int(self.models[name].found(self.safe))
@@ -307,6 +319,7 @@ async def test_random_exactly_once(dut):
         await bench.run(2000)
         await bench.drain()
         bench.check_exactly_once()
+        assert not any(bench.corrected_seen.values()), f"corrected with no upset: {bench.corrected_seen}"
         full = {name: model.full_cycles for name, model in bench.models.items()}
         dut._log.info("seed %d: SoC ready low in %s cycles, each with a full log", seed, full)
 
@@ -455,10 +468,12 @@ async def test_upset_correction(dut):
     rng = bench.rng
     await fill_logs(bench)
     every_class = True
+    flipped = {}
     for name in STREAMS:
         log = HeldLog(bench, name)
         classes = log.layout.classes()
         every_class &= log.held() >= len(classes)
+        flipped[name] = log.held()
         for offset in range(log.held()):
             log.flip(offset, log.layout.one_flip(rng, classes[offset % len(classes)]))
         dut._log.info("%s: one flip in each of %d held entries over %s", name, log.held(),
@@ -479,6 +494,10 @@ async def test_upset_correction(dut):
     bench.check_exactly_once()
     assert bench.uncorrectable_seen == 0, "a single flip was reported"
     dut._log.info("every single flip corrected on presentation")
+
+    # Every flipped entry is taken at least once, and a rewound one again
+    dut._log.info("corrected deliveries %s of %s flipped entries", bench.corrected_seen, flipped)
+    assert all(bench.corrected_seen[name] >= flipped[name] for name in STREAMS)
     cover(dut._log, "Single flip corrected in every field class of each replay log", every_class)
 
 

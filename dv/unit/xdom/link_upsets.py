@@ -258,6 +258,10 @@ class CoreWatch:
         return [row["rise"] for row in self.rows if row["fault"]]
 
 
+def now_ps():
+    return cocotb.utils.get_sim_time("ps")
+
+
 class PresentWatch:
     """Checks every presented payload on both sides against the SECDED model.
 
@@ -269,6 +273,7 @@ class PresentWatch:
         self.h = h
         self.presented = {"hub": 0, "port": 0}
         self.corrected = {"hub": 0, "port": 0}
+        self.taken_corrected = 0
         self.bad = []
 
     def start(self):
@@ -282,11 +287,22 @@ class PresentWatch:
         while self.h.running:
             await FallingEdge(clock)
             await Timer(150, unit="ps")
+            dut = self.h.dut
+            flagged = side == "hub" and int(dut.o_rsp_corrected.value)
             if not int(valid.value) or not self.h.link_up():
+                assert not flagged, f"hub flags a corrected response with none taken at {now_ps()} ps"
                 continue
             raw = int(word.value)
             decoded, kind = decode(field(raw, 0, 64), field(raw, 64, 8), 64)
             self.presented[side] += 1
+
+            # The hub flags exactly the corrected responses that the primary takes
+            if side == "hub":
+                taken = int(dut.i_rsp_ready.value) and not int(dut.i_rollback_valid.value) \
+                    and not int(dut.i_hold.value)
+                assert flagged == int(taken and kind == "single"), (
+                    f"hub o_rsp_corrected {flagged} at {now_ps()} ps, taken {taken}, decode {kind}")
+                self.taken_corrected += flagged
             now = cocotb.utils.get_sim_time("ps")
             if kind == "double":
                 self.bad.append((side, now, raw))

@@ -879,8 +879,9 @@ async def check_bits_single_upsets(dut):
     for (store, field), count in sorted(upsets.hits.items()):
         dut._log.info("%s: %d single upsets in %s, %s", name, count, store, field)
     dut._log.info("%s: %d fresh FIFO entries matched the encoder model", name, upsets.encoded)
-    dut._log.info("%s: presentations %s, of which corrected %s", name, present.presented,
-                  present.corrected)
+    dut._log.info("%s: presentations %s, of which corrected %s, %d corrected responses taken", name,
+                  present.presented, present.corrected, present.taken_corrected)
+    assert present.taken_corrected, f"{name}: no corrected response taken"
     assert not watch.faults(), f"{name}: data fault on a single upset at {watch.faults()[:4]} ps"
     assert not present.bad, f"{name}: uncorrectable payload presented {present.bad[:2]}"
     missing = [(store.name, field) for store in upsets.stores for field in store.fields
