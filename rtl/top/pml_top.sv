@@ -309,6 +309,25 @@ module pml_top
   logic                                                 egress_idle;
   logic                                                 commit_uncorrectable;
   logic                                                 replay_uncorrectable;
+  logic                                                 commit_corrected;
+  logic                                                 replay_corrected;
+
+  // Covered-state checks of each channel
+  logic                                                 pri_store_report;
+  logic                                                 chk_store_report;
+  logic                                                 pri_store_corrected;
+  logic                                                 chk_store_corrected;
+  logic                                                 pri_store_double;
+  logic                                                 chk_store_double;
+  store_e                                               pri_store_where;
+  store_e                                               chk_store_where;
+  logic                                                 pri_restrobe;
+  logic                                                 chk_restrobe_unused;
+  logic      [ SCRUB_INTERVAL_W-1:0]                    scrub_interval;
+  logic      [    SCRUB_INDEX_W-1:0]                    scrub_index;
+  logic      [    SCRUB_SWEEP_W-1:0]                    scrub_sweeps;
+  logic      [    SCRUB_INDEX_W-1:0]                    chk_scrub_index_unused;
+  logic      [    SCRUB_SWEEP_W-1:0]                    chk_scrub_sweeps_unused;
 
   // Error management and registers
   logic                                                 escalate_valid;
@@ -442,6 +461,7 @@ module pml_top
   logic [COP_PORTS-1:0]                     link_up_unused;
   logic [COP_PORTS-1:0]                     link_data_fault;
   logic [COP_PORTS-1:0]                     link_cut_wait;
+  logic [COP_PORTS-1:0]                     link_rsp_corrected;
 
   assign o_pri_cop_req_ready = link_req_ready & {COP_PORTS{pri_present}};
   assign o_pri_cop_rsp_valid = link_rsp_valid & {COP_PORTS{pri_present}};
@@ -578,13 +598,22 @@ module pml_top
       .i_state            (i_pri_state),
       .o_restore_valid    (pri_restore_valid),
       .o_restore_state    (o_pri_restore_state),
-      .o_csr_overflow     (pri_overflow)
+      .o_csr_overflow     (pri_overflow),
+      .i_scrub_interval   (scrub_interval),
+      .o_scrub_index      (scrub_index),
+      .o_scrub_sweeps     (scrub_sweeps),
+      .o_store_report     (pri_store_report),
+      .o_store_corrected  (pri_store_corrected),
+      .o_store_double     (pri_store_double),
+      .o_store_where      (pri_store_where),
+      .o_restrobe         (pri_restrobe)
   );
 
   // Checker covered state
   // The checker's own control-write ready is unused: it is granted the
   // primary's ready of two cycles earlier, and a disagreement shows up as an
-  // overflow.
+  // overflow. Its re-strobe falls in the stall that follows every broadcast,
+  // and its scrubber steps with the primary's, so neither leaves the channel.
   logic chk_csr_wr_ready_unused;
 
   pml_chan #(
@@ -615,7 +644,15 @@ module pml_top
       .i_state            (i_chk_state),
       .o_restore_valid    (chk_restore_valid),
       .o_restore_state    (o_chk_restore_state),
-      .o_csr_overflow     (chk_overflow)
+      .o_csr_overflow     (chk_overflow),
+      .i_scrub_interval   (scrub_interval),
+      .o_scrub_index      (chk_scrub_index_unused),
+      .o_scrub_sweeps     (chk_scrub_sweeps_unused),
+      .o_store_report     (chk_store_report),
+      .o_store_corrected  (chk_store_corrected),
+      .o_store_double     (chk_store_double),
+      .o_store_where      (chk_store_where),
+      .o_restrobe         (chk_restrobe_unused)
   );
 
   // Output bundles
@@ -788,6 +825,7 @@ module pml_top
       .i_rst_n            (rst_n),
       .i_rollback_valid   (rollback_valid),
       .i_rollback_distance(rollback_distance),
+      .i_restrobe         (pri_restrobe),
       .i_pri_req          (i_pri_tcm_req & pri_present),
       .i_pri_addr         (i_pri_tcm_addr),
       .o_tcm_req          (tcm_req),
@@ -823,6 +861,10 @@ module pml_top
       .i_link_age(link_age),
       .i_overflow(pri_overflow | chk_overflow),
       .i_data_fault(commit_uncorrectable | replay_uncorrectable | |link_data_fault),
+      .i_pri_store_valid(pri_store_report),
+      .i_chk_store_valid(chk_store_report),
+      .i_store_fault(pri_store_double | chk_store_double),
+      .i_restrobe(pri_restrobe),
       .i_link_wait(|link_cut_wait),
       .i_retry_limit(retry_limit),
       .i_safe_timeout(safe_timeout),
@@ -912,7 +954,8 @@ module pml_top
       .i_m_axi_rready     (o_m_axi_rready),
       .i_m_axi_rlast      (i_m_axi_rlast),
       .o_idle             (egress_idle),
-      .o_uncorrectable    (commit_uncorrectable)
+      .o_uncorrectable    (commit_uncorrectable),
+      .o_corrected        (commit_corrected)
   );
 
   // Replay buffer
@@ -955,7 +998,8 @@ module pml_top
       .o_irq_id           (replay_irq_id),
       .o_irq_word         (replay_irq_word),
       .i_irq_ack          (i_pri_irq_ack),
-      .o_uncorrectable    (replay_uncorrectable)
+      .o_uncorrectable    (replay_uncorrectable),
+      .o_corrected        (replay_corrected)
   );
 
   // Coprocessor links
@@ -982,6 +1026,7 @@ module pml_top
         .o_link_up              (link_up_unused[port]),
         .o_data_fault           (link_data_fault[port]),
         .o_cut_wait             (link_cut_wait[port]),
+        .o_rsp_corrected        (link_rsp_corrected[port]),
         .i_port_clk             (i_cop_clk[port]),
         .i_port_rst_n           (i_cop_rst_n[port]),
         .o_cop_req_valid        (o_cop_req_valid[port]),
@@ -999,44 +1044,53 @@ module pml_top
 
   // Error management unit
   pml_emu u_emu (
-      .i_clk               (i_clk),
-      .i_rst_n             (late_rst_n),
-      .i_rollback_valid    (rollback_valid),
-      .i_rollback_distance (rollback_distance),
-      .i_escalate_valid    (escalate_valid),
-      .i_escalate_cause    (escalate_cause),
-      .i_safe_state        (safe_state),
-      .i_cmp_state_valid   (cmp_state_valid),
-      .i_cmp_output_valid  (cmp_output_valid),
-      .i_cmp_groups        (cmp_groups),
-      .i_tcm_valid         (tcm_report_valid),
-      .i_tcm_double        (tcm_report_double),
-      .i_tcm_addr          (tcm_report_addr),
-      .i_tcm_syndrome      (tcm_report_syndrome),
-      .i_link_valid        (|link_valid),
-      .i_tree_fault        (tree_fault),
-      .i_selftest_period   (selftest_period),
-      .o_cmp_selftest_valid(cmp_selftest_valid),
-      .o_cmp_selftest_tree (cmp_selftest_tree),
-      .o_cmp_selftest_group(cmp_selftest_group),
-      .i_cmp_selftest_done (cmp_selftest_done),
-      .i_cmp_selftest_pass (cmp_selftest_pass),
-      .o_tcm_selftest_valid(tcm_selftest_valid),
-      .o_tcm_selftest_flip (tcm_selftest_flip),
-      .i_tcm_selftest_done (tcm_selftest_done),
-      .i_tcm_selftest_pass (tcm_selftest_pass),
-      .o_count             (error_count),
-      .i_count_clear       (count_clear),
-      .i_log_index         (log_index),
-      .i_log_read          (log_read),
-      .o_log_entry         (log_entry),
-      .o_log_fill          (log_fill),
-      .o_log_head          (log_head),
-      .o_log_unread        (log_unread),
-      .o_log_lost          (log_lost),
-      .o_event_rollback    (event_rollback),
-      .o_event_escalate    (event_escalate),
-      .o_event_latent      (event_latent)
+      .i_clk                (i_clk),
+      .i_rst_n              (late_rst_n),
+      .i_rollback_valid     (rollback_valid),
+      .i_rollback_distance  (rollback_distance),
+      .i_escalate_valid     (escalate_valid),
+      .i_escalate_cause     (escalate_cause),
+      .i_safe_state         (safe_state),
+      .i_cmp_state_valid    (cmp_state_valid),
+      .i_cmp_output_valid   (cmp_output_valid),
+      .i_cmp_groups         (cmp_groups),
+      .i_tcm_valid          (tcm_report_valid),
+      .i_tcm_double         (tcm_report_double),
+      .i_tcm_addr           (tcm_report_addr),
+      .i_tcm_syndrome       (tcm_report_syndrome),
+      .i_link_valid         (|link_valid),
+      .i_tree_fault         (tree_fault),
+      .i_pri_store_valid    (pri_store_report),
+      .i_chk_store_valid    (chk_store_report),
+      .i_store_double       (pri_store_double | chk_store_double),
+      .i_store_double_chk   (chk_store_double & ~pri_store_double),
+      .i_store_where        (pri_store_double ? pri_store_where : chk_store_where),
+      .i_pri_store_corrected(pri_store_corrected),
+      .i_chk_store_corrected(chk_store_corrected),
+      .i_held_corrected     (commit_corrected | replay_corrected),
+      .i_link_corrected     (|link_rsp_corrected),
+      .i_selftest_period    (selftest_period),
+      .o_cmp_selftest_valid (cmp_selftest_valid),
+      .o_cmp_selftest_tree  (cmp_selftest_tree),
+      .o_cmp_selftest_group (cmp_selftest_group),
+      .i_cmp_selftest_done  (cmp_selftest_done),
+      .i_cmp_selftest_pass  (cmp_selftest_pass),
+      .o_tcm_selftest_valid (tcm_selftest_valid),
+      .o_tcm_selftest_flip  (tcm_selftest_flip),
+      .i_tcm_selftest_done  (tcm_selftest_done),
+      .i_tcm_selftest_pass  (tcm_selftest_pass),
+      .o_count              (error_count),
+      .i_count_clear        (count_clear),
+      .i_log_index          (log_index),
+      .i_log_read           (log_read),
+      .o_log_entry          (log_entry),
+      .o_log_fill           (log_fill),
+      .o_log_head           (log_head),
+      .o_log_unread         (log_unread),
+      .o_log_lost           (log_lost),
+      .o_event_rollback     (event_rollback),
+      .o_event_escalate     (event_escalate),
+      .o_event_latent       (event_latent)
   );
 
   // APB4 register block
@@ -1065,6 +1119,9 @@ module pml_top
       .o_retry_limit    (retry_limit),
       .o_safe_timeout   (safe_timeout),
       .o_selftest_period(selftest_period),
+      .o_scrub_interval (scrub_interval),
+      .i_scrub_index    (scrub_index),
+      .i_scrub_sweeps   (scrub_sweeps),
       .i_safe_state     (safe_state),
       .i_safe_request   (safe_request),
       .i_retry_count    (retry_count),
@@ -1087,7 +1144,14 @@ module pml_top
 
   // Unused inputs and outputs
   logic unused_inputs;
-  assign unused_inputs = ^{link_up_unused, i_apb_pprot, chk_csr_wr_ready_unused};
+  assign unused_inputs = ^{
+    link_up_unused,
+    i_apb_pprot,
+    chk_csr_wr_ready_unused,
+    chk_restrobe_unused,
+    chk_scrub_index_unused,
+    chk_scrub_sweeps_unused
+  };
 
   // Assertions
 `ifndef SYNTHESIS
