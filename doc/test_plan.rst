@@ -51,10 +51,16 @@ all 32 registers and 64 control registers through the read ports.
        itself, so the comparator always sees the flip.
    * - Restore mismatch
      - One channel loads its restore with one bit flipped.
-   * - Retired-word upset
+   * - Persistent fault
      - One channel computes a wrong value at one program point, on the first
-       pass and on every replay, as a flipped word already in the register
-       file would make it.
+       pass and on every replay, as a stuck bit in the core would make it.
+   * - Stored-state upset
+     - One or two bits flip in a flop of one channel's covered state (a
+       snapshot slice, a delayed-write or sparse-buffer entry with its tag
+       and valid, a write copy, or a register-file or control-file word). The
+       test deposits the flip from outside right after a clock edge, so it is
+       present for the whole cycle, and tells the reference model where it
+       lies.
    * - TCM upset
      - One or two codeword bits flip on the next TCM read.
 
@@ -81,13 +87,19 @@ replay logs and the TCM.
      - ``o_pri_restore_state`` equal to ``i_pri_state`` of cycle k - C, the
        checker's own state of k - C + 2 with distance C - 2, and each
        channel presenting that state in k + 1.
+   * - Re-strobe
+     - After a restore from an upset snapshot, the restore strobe again in
+       k + 1 with the corrected snapshot, and each channel presenting it in
+       k + 2.
    * - Stalls
-     - ``o_pri_stall`` low, ``o_chk_stall`` high only in cycles 0 and 1 and
-       in k + 1 and k + 2 after each broadcast, both high from the cycle after
-       an escalation.
+     - ``o_pri_stall`` low except in a re-strobe cycle, ``o_chk_stall`` high
+       only in cycles 0 and 1, in k + 1 and k + 2 after each broadcast and in
+       k + 3 after a primary re-strobe, both high from the cycle after an
+       escalation.
    * - Read data
      - Every register and control-register read equal to the model's value at
-       the start of the cycle, in both channels.
+       the start of the cycle, in both channels. Once stored bits have been
+       flipped in a channel, the expected value is the raw stored word.
    * - Throttle
      - ``o_pri_csr_wr_ready`` low exactly when M writes were accepted in the
        N - 1 cycles before. Writes discarded by a rollback no longer count.
@@ -99,7 +111,20 @@ replay logs and the TCM.
 
 After a rollback of C, the model's copy of every covered register is its value
 C cycles earlier, and the read checks then hold that invariant against the
-block. For each rollback the model counts the registers that are read back
+block.
+
+The model also keeps each channel's stored covered state as the block holds it:
+the delayed-write entries by write cycle and port, the sparse-buffer entries,
+the file words and the flipped snapshot slices. For every entry and word it
+keeps the raw bits and the bits that its check bits encode, so it knows what a
+read returns and what each decoder finds. From the flips that a test deposits
+it predicts the read, tag and restore checks and the write compare with their
+report cycles and ages, the repairs, the re-strobes, the escalations with cause
+7 and the cycles that ``COUNT[9]`` and ``COUNT[10]`` count. A write of cycle s
+is taken to retire at the end of cycle s + N. The scrubber is not modelled, so
+the scrub tests check its outcome instead. Set ``store_strict`` on the model to
+compare its stored state with its covered registers in every read of a run
+without flips. For each rollback the model counts the registers that are read back
 before they are written again, and the tests print the count.
 
 At the end of each program the model runs a golden copy of the channel: the
@@ -234,9 +259,58 @@ Top-level tests
        ``RETRY_LIMIT`` + 1 rollbacks five cycles apart and then escalates, with
        ``STATUS`` giving the retry cause.
    * - ``test_lockstep``
+     - ``test_retired_word_upset``
+     - A register-file word flipped in the cycle a channel reads it gives one
+       rollback (C = 2 for the primary, 4 for the checker) and no escalation,
+       and with two flipped bits the block escalates with cause 7.
+   * - ``test_lockstep``
      - ``test_checker_skew``
      - After each of a dozen rollbacks the checker is stalled in k + 1 and
        k + 2 only, and its state in k + 3 is the primary's of k + 1.
+   * - ``test_store``
+     - ``test_single_upsets``
+     - One flipped bit in a register-file word, a delayed-write entry, a
+       control-file word and a sparse-buffer entry, each read in the cycle of
+       the flip, and one flipped tag and valid bit in a delayed-write and a
+       sparse-buffer entry, in each channel. Each gives one broadcast in the
+       cycle the model predicts, C = 2 for the primary and 4 for the checker,
+       the word read back after the repair is the original one, no retry and
+       no escalation follow, ``COUNT[9]`` and ``COUNT[10]`` equal the model's
+       counts, and both channels end equal to the golden run.
+   * - ``test_store``
+     - ``test_double_upsets``
+     - Two flipped bits in each of the same structures escalate with cause 7
+       in the cycle after the finding, and the log entry names the channel
+       and the structure.
+   * - ``test_store``
+     - ``test_write_compare``
+     - A flip in a new delayed-write or sparse-buffer entry, or in its write
+       copy, in the cycle after the write gives a report naming the write
+       cycle, and the write is executed again.
+   * - ``test_store``
+     - ``test_restored_snapshot``
+     - A single in the snapshot that a rollback of C = 2, 3, 4 and N restores
+       (C = 3 from a TCM single, C = N in Large from a TCM single and a
+       flipped restore) gives a re-strobe in k + 1, and each channel presents
+       the right state in k + 2. A double escalates in k + 1. The checker has
+       no case at C = 2, where it restores its current state.
+   * - ``test_store``
+     - ``test_races``
+     - A ring entry read in its retire cycle, a file word read in the cycle
+       before another rollback's broadcast, two words with a single read in
+       one cycle (two rollbacks) and a single read during a replay, all as
+       the model predicts.
+   * - ``test_store``
+     - ``test_scrub``
+     - Once the program has ended, a single in an unread word of each file is
+       repaired by the scrubber with no broadcast and steps only its
+       channel's single counter. A reset in the middle of a scrub repair
+       leaves a clean run, and a double found by the scrubber escalates with
+       cause 7.
+   * - ``test_store``
+     - ``test_error_free``
+     - Without flips, no single is counted, no broadcast happens, neither
+       channel stalls after cycle 1 and the throttle stays under 1%.
    * - ``test_retry``
      - ``test_retry_limit_slow_answer``
      - Every delivery of one coprocessor response, on the first pass and on
@@ -333,10 +407,28 @@ Cover points
      - ``test_reset_mid_traffic``
    * - Access on each port in cycle 0
      - ``test_access_in_first_cycle``
+   * - Retired-word upset corrected, and escalated with cause 7 when double
+     - ``test_retired_word_upset``
+   * - Single upset corrected in every covered structure of each channel
+     - ``test_single_upsets``
+   * - Double upset escalated with cause 7 in every covered structure of each
+       channel
+     - ``test_double_upsets``
+   * - Flip in a new entry and in its write copy, in each channel
+     - ``test_write_compare``
+   * - Single restored snapshot at C = 2, 3, 4 and N, re-strobed
+     - ``test_restored_snapshot``
+   * - Two singles read in one cycle, two rollbacks
+     - ``test_races``
+   * - Scrub repair of an unread word, scrubbed double, reset in a repair
+     - ``test_scrub``
+   * - Error-free run with no covered-state finding and no stall
+     - ``test_error_free``
 
-Rollbacks of C = 1 and C = 2 and the checker's distance of 0 come only from
-the coprocessor links, which are not built in this release, so no test reaches
-them yet.
+A rollback of C = 2, with the checker's distance of 0, follows every primary
+covered-state report, so the tests of ``test_store`` reach it. A rollback of
+C = 1 comes only from the coprocessor links, and no top-level test reaches it
+yet.
 
 Random error stress
 -------------------
@@ -397,6 +489,12 @@ ways:
    * - Held entries
      - One flipped bit in a random slot of every boundary and link store,
        deposited in mid-cycle, never twice in one slot within 400 cycles.
+   * - Covered state
+     - One flipped bit, deposited at the start of a cycle and reported to the
+       reference model, in a register-file or control-file word, a ring or
+       sparse-buffer entry's data or tag, a snapshot, or a write copy of
+       either channel. A codeword is flipped at most once in a program, and
+       the scrubber is stopped, because the model does not follow it.
    * - Resets
      - Core resets as above, and port resets of 4 to 40 cycles with requests
        in flight.
@@ -434,6 +532,13 @@ ways:
        clear. The report, rollback and escalation counts must equal the
        model's, and the link and latent-fault counts must lie within the
        bounds given below.
+   * - Every covered-state single is counted once in the cycle it is found,
+       and a corrected held or link entry counts only when it leaves
+     - ``COUNT[9]`` and ``COUNT[10]`` must equal the number of cycles in
+       which the model finds a single in that channel.
+       ``COUNT[11]`` and ``COUNT[12]`` must not exceed the number of held or
+       link singles deposited in the program times one more than its
+       broadcasts, because a rollback can deliver a corrected entry again.
    * - ``STATUS`` shows the retry count of the retry window and no
        escalation
      - ``STATUS`` read in traffic every 15 to 200 cycles, within N + 3 cycles
@@ -514,6 +619,8 @@ The counters are read with these allowances:
      - Large, Small
    * - A single upset in a link entry, corrected
      - Large, Small
+   * - A single upset in covered state
+     - Large, Small
    * - Escalation by an uncorrectable held entry
      - Large, Small
    * - Escalation by an uncorrectable link entry
@@ -561,6 +668,27 @@ Two directed tests of the module keep cases that the stress found.
 reset that follows crossing rollbacks and an escalation, and
 ``test_tcm_copy_of_a_copy`` checks the TCM word of cycle k + 1 when cycle k - C
 itself followed a broadcast. Each takes a few seconds.
+
+Two more tests of the module flip covered state with the scrubber running.
+They run on the scripted core of the boundary tests, not on the pseudo-core,
+because the reference model does not follow the scrubber, and they check the
+end state instead.
+``test_stress_covered_singles`` scripts 1,500 steps of random register and
+control-register writes with random reads on every port (set
+``COVERED_STEPS`` for more), runs the scrubber at an interval of 5, and
+flips one bit every 40 to 160 cycles in a random codeword of a random
+channel: file words, ring data, check bits and tags, sparse-buffer data,
+check bits and tags, and the write copies. A codeword is not flipped again
+within 1,500 cycles. The run must end with no escalation, every rollback
+must have C = 2 or C = 4, ``COUNT[0]`` to ``COUNT[4]`` must stay at zero,
+``COUNT[5]`` must equal the broadcasts, and a final read of every register
+and control register must return its last write.
+``test_stress_covered_doubles``, on its own seed, flips two bits of one tag
+or settled file word in each of three programs, with the scrubber at an
+interval of 1 for a file word. Each must end in the safe state with cause 7,
+and the log entry must name the channel and the structure (a file word may
+be found by a read or by the scrubber). Snapshot upsets are left out of both,
+because the boundary model takes the re-strobe stall for the safe state.
 
 Long campaign
 ~~~~~~~~~~~~~

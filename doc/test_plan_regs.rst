@@ -73,6 +73,24 @@ given here.
    * - Counter events
      - A detector report is an event of its report cycle r, and a rollback
        an event of its broadcast cycle k = r + 1.
+   * - Covered-state counters
+     - ``COUNT[9]`` and ``COUNT[10]`` step once in a cycle whatever the
+       number of singles that channel found in it. A read single and the
+       repair of the same word count once, in the cycle of the read check.
+   * - Covered-state log fields
+     - Bits [18:12] are checked in every entry. Bits [14:12] read 0 in an
+       entry without a double, and bit 15 is set only with bit 16.
+   * - Covered-state doubles
+     - A double is not a report, so the escalation entry of a double alone
+       has bits 18 and 17 clear. The safe state begins in the cycle after the
+       check that finds the double: the cycle after the flip for a tag, two
+       cycles after the read for a word. A double found by the re-strobe
+       check may show its stall from the re-strobe cycle on.
+   * - Scrubber timing
+     - The first scrub read may fall in cycle 0 or one interval later, so
+       ``SCRUB_PROGRESS`` reads 0 or 1 right after reset. A new interval may
+       wait for the running count to end, so the steps are checked from the
+       first step seen after the write, against one fixed phase.
    * - Latent faults under faults
      - A comparator self-test whose flipped bit holds an injected mismatch in
        the cycle it is compared cannot see its flip, which counts as a latent
@@ -105,7 +123,7 @@ register traffic left the channels' work unchanged.
        left reset and the port is still held quiet. A last reset has a write
        presented all through it, which must wait and be taken in cycle 0.
    * - ``test_access_errors``
-     - Reads and writes 17 unmapped offsets, among them aliases of writable
+     - Reads and writes 20 unmapped offsets, among them aliases of writable
        registers above 0x400, and writes ones and zeros to every read-only
        register. Each access must get PSLVERR, and no register may change,
        with the log, counters and ``IRQ_STATUS`` set by a rollback. Then
@@ -148,6 +166,32 @@ register traffic left the channels' work unchanged.
        error, a checker state and a checker AXI output) while the self-tests
        run must be handled as usual. The period is then lowered from 16 to 4
        about ten cycles after a self-test, and a period of 0 stops them.
+   * - ``test_scrub_registers``
+     - Reads ``SCRUB_PROGRESS`` and ``SCRUB_INTERVAL`` (256) after reset,
+       then ``SCRUB_PROGRESS`` back to back at intervals of 1, 0 and 3. At 1
+       the position (sweeps times 96 plus the index) must step once a cycle
+       through word 95 and on to word 0 of the second sweep. At 0 it must
+       not move for 300 cycles, and at 3 every read must fit one step every
+       third cycle.
+   * - ``test_store_counts_clear``
+     - Counts one primary and one checker register-file single and one held
+       AW single, then writes ``COUNT_CLEAR`` with bits [9:0], zero data,
+       byte 1 masked and no strobe, which must leave ``COUNT[9]`` to
+       ``COUNT[12]`` alone, and with bits 10 to 13 one at a time, each of
+       which must clear its own counter only.
+   * - ``test_store_double``
+     - Places a double in a primary register-file word and a primary
+       control-file word that are then read, in a checker control-file word
+       that the scrubber then reads, in a primary ring tag, in the checker's
+       sparse-buffer tag, and in the checker snapshot that a rollback
+       restores, one per reset. ``STATUS`` must show cause 7, ``COUNT[6]``
+       must read 1, and the escalation's entry must have bit 16, bit 15 for
+       the checker and the structure in [14:12].
+   * - ``test_header``
+     - Reads ``sw/pml_regs.h`` and evaluates its macros. Every register
+       offset, the offset and clearing bit of every counter, cause 7, the
+       fields of ``SCRUB_PROGRESS`` and the covered-state log fields must
+       be given.
 
 The module ``test_counters`` checks the clearable counters and the unread
 log, and the module ``test_selftest`` the comparator self-test sweep. They
@@ -186,6 +230,23 @@ in Small and 131,072 in Large at a period of 4) runs in one or two minutes.
        that overwrites unread entry 4 (one loss). Then drains the log from
        the next index as software would, clears ``LOG_LOST`` through bit 9
        and checks what a reset clears.
+   * - ``test_store_singles``
+     - Deposits one flipped bit, in data or check bits, into register-file
+       and control-file words of both channels that the core then reads
+       once. Each must roll back with C = 2 (primary) or C = 4 (checker),
+       return the raw word in the read cycle and the right one in the
+       replay, leave the stored word repaired, step ``COUNT[9]`` or
+       ``COUNT[10]`` by one and log bit 18 or 17. A tag bit of an idle ring
+       and sparse-buffer entry of each channel must do the same, and an
+       unread word that the scrubber repairs must count with no rollback
+       and no log entry.
+   * - ``test_held_singles``
+     - A single in a held AW, W and AR entry waiting at a stalled egress,
+       and in a logged R beat, must step ``COUNT[11]`` by one when the
+       entry leaves, with no rollback.
+   * - ``test_link_single``
+     - A payload single in the response stream FIFO of port 0 must step
+       ``COUNT[12]`` by one once the primary takes the response.
    * - ``test_sweep_idle``
      - Runs 32 times ``STATE_W`` periods at a period of 4 with idle channels,
        which is 16 times ``STATE_W`` comparator self-tests, one sweep over
@@ -264,6 +325,18 @@ reached.
      - ``test_sweep_idle``
    * - Rollbacks of every fault kind while self-tests run at a short period
      - ``test_selftest_under_faults``
+   * - Covered-state singles of both channels counted: word reads, check
+       bits, tags and scrub reads
+     - ``test_store_singles``
+   * - Held-data singles counted as their AW, W, AR and R entries leave
+     - ``test_held_singles``
+   * - Link response single counted as the primary takes the response
+     - ``test_link_single``
+   * - Escalation with cause 7 from every structure, in either channel
+     - ``test_store_double``
+   * - ``SCRUB_PROGRESS`` through word 95 and back to word 0 with one sweep
+       counted
+     - ``test_scrub_registers``
 
 Limits
 ~~~~~~
@@ -280,6 +353,12 @@ Limits
   ``STATUS`` by the lockstep tests.
 - ``i_apb_pprot`` is held at zero, since the specification gives it no
   meaning.
+- The covered-state tests run on the scripted core of the boundary tests,
+  which writes and reads registers on its program steps and takes no
+  notice of the read data, so no comparator report follows an upset read.
+  Snapshot singles (the re-strobe), held B and interrupt singles and a
+  clearing write placed on the cycle a new counter steps are not covered
+  here.
 - Double TCM errors are placed only on reads whose word the program does not
   read again. The golden run treats a word that once read as a double error
   as poisoned for the rest of the run, so a later clean read of it would show

@@ -1,5 +1,7 @@
 # Held-field storage and upsets
 
+import re
+
 from pmltb.core import read_int
 
 # Entry bit fields of each boundary structure, as (field, low bit, width), in AXI4 bit order
@@ -52,17 +54,53 @@ def handle_at(dut, path):
     return handle
 
 
+# The control file keeps a word's data and check bits in two arrays, so that
+# neither exceeds 4,096 bits. Tests name the word as u_csr.u_file.mem_r[a],
+# laid out {check, data} like the register file's words.
+JOINED = re.compile(r"^(.*u_csr)\.u_file\.mem_r\[(\d+)\]$")
+
+
+def word_parts(dut, path):
+    """The (path, low bit, width) parts of a stored word."""
+    joined = JOINED.match(path)
+    if not joined:
+        return [(path, 0, None)]
+    unit, row = joined.groups()
+    data = f"{unit}.u_file.mem_r[{row}]"
+    return [(data, 0, len(handle_at(dut, data))), (f"{unit}.u_file_check.mem_r[{row}]", None, None)]
+
+
+def read_stored(dut, path):
+    """A stored word as one value, None when any of it is unknown."""
+    value = 0
+    low = 0
+    for part, _, width in word_parts(dut, path):
+        handle = handle_at(dut, part)
+        piece = read_int(handle)
+        if piece is None:
+            return None
+        value |= piece << low
+        low += len(handle) if width is None else width
+    return value
+
+
 def flip(dut, path, bits):
     """Flip stored bits in place and return the value before and after."""
-    handle = handle_at(dut, path)
-    before = read_int(handle)
+    before = read_stored(dut, path)
     if before is None:
         raise AssertionError(f"{path} holds X or Z bits")
     mask = 0
     for bit in bits:
         mask |= 1 << bit
     after = before ^ mask
-    handle.value = after
+    low = 0
+    for part, _, _ in word_parts(dut, path):
+        handle = handle_at(dut, part)
+        width = len(handle)
+        piece = (after >> low) & ((1 << width) - 1)
+        if (piece ^ (before >> low)) & ((1 << width) - 1):
+            handle.value = piece
+        low += width
     return before, after
 
 

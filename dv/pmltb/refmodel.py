@@ -56,6 +56,166 @@ class Track:
         self.accepted = [c for c in self.accepted if c >= cycle - keep]
 
 
+def _ones(value):
+    return bin(value).count("1")
+
+
+class Word:
+    """One stored data codeword: the raw data a read returns, the data its check bits encode, and flipped check bits."""
+
+    __slots__ = ("raw", "ref", "check_err", "live")
+
+    def __init__(self, data):
+        self.raw = data
+        self.ref = data
+        self.check_err = 0
+        self.live = True
+
+    def errors(self):
+        # Check bits that were never written make the word unusable
+        if self.ref is None:
+            return 2
+        return _ones(self.raw ^ self.ref) + _ones(self.check_err)
+
+    def repair(self):
+        self.raw = self.ref
+        self.check_err = 0
+
+
+class Entry:
+    """A delayed-write or sparse-buffer entry: raw valid and tag, what their check bits encode, and the data word."""
+
+    __slots__ = ("cycle", "port", "valid", "tag", "ref_valid", "ref_tag", "tag_check_err", "word", "written")
+
+    def __init__(self, cycle, port, valid, tag, data):
+        self.cycle = cycle
+        self.port = port
+        self.valid = valid
+        self.tag = tag
+        self.ref_valid = valid
+        self.ref_tag = tag
+        self.tag_check_err = 0
+        self.word = Word(data) if valid else None
+        self.written = False
+
+    def tag_errors(self):
+        return _ones(self.tag ^ self.ref_tag) + (self.valid ^ self.ref_valid) + _ones(self.tag_check_err)
+
+    def correct_tag(self):
+        self.valid = self.ref_valid
+        self.tag = self.ref_tag
+        self.tag_check_err = 0
+
+
+class Finding:
+    """A covered-state check result of one channel in one cycle."""
+
+    __slots__ = ("cycle", "channel", "kind", "structure", "status", "named", "target", "port")
+
+    def __init__(self, cycle, channel, kind, structure, status, named, target=None, port=0):
+        self.cycle = cycle
+        self.channel = channel
+        self.kind = kind
+        self.structure = structure
+        self.status = status
+        self.named = named
+        self.target = target
+        self.port = port
+
+    def __repr__(self):
+        return f"{self.channel} {self.kind} {self.structure} {self.status} in {self.cycle} naming {self.named}"
+
+
+class FileStore:
+    """A delayed-write buffer (or sparse buffer) with its file, as stored words with their upsets."""
+
+    def __init__(self, name, window, ports, tag_width, fifo):
+        self.name = name
+        self.window = window
+        self.ports = ports
+        self.tag_width = tag_width
+        self.fifo = fifo
+        self.entries = []
+        self.file = {}
+        self.copy = None
+
+    def held(self, cycle):
+        """Entries that a read in the given cycle can return, oldest first."""
+        return [e for e in self.entries if e.cycle < cycle]
+
+    def lookup(self, address, cycle):
+        """The entry or file word that a read of address in cycle returns, by the raw tags."""
+        best = None
+        for entry in self.held(cycle):
+            if entry.valid and entry.tag == address:
+                if best is None or (entry.cycle, entry.port) > (best.cycle, best.port):
+                    best = entry
+        if best is not None:
+            return best
+        return self.file.get(address)
+
+    def value(self, address, cycle):
+        """Raw read data, or None where the stored data is unknown."""
+        target = self.lookup(address, cycle)
+        if target is None:
+            return 0
+        if isinstance(target, Entry):
+            return None if target.word is None else target.word.raw
+        return target.raw
+
+    def write(self, cycle, writes, copies):
+        """Store the writes of one cycle raw, with the registered copy of each port."""
+        for port, (valid, address, data) in enumerate(writes):
+            if self.fifo and not valid:
+                continue
+            self.entries.append(Entry(cycle, port, valid, address if valid else 0, data if valid else 0))
+        self.copy = (cycle, [list(copy) for copy in copies])
+
+    def clear(self, first):
+        """Drop every entry written in cycle first or later."""
+        kept = []
+        for entry in self.entries:
+            if entry.cycle >= first:
+                if entry.word is not None:
+                    entry.word.live = False
+                if not self.fifo:
+                    kept.append(Entry(entry.cycle, entry.port, 0, 0, 0))
+            else:
+                kept.append(entry)
+        self.entries = kept
+
+    def retire(self, cycle):
+        """Move the entries written N cycles before cycle into the file, by the corrected tag."""
+        oldest = cycle - self.window
+        for entry in sorted([e for e in self.entries if e.cycle <= oldest], key=lambda e: (e.cycle, e.port)):
+            if entry.ref_valid and entry.word is not None:
+                old = self.file.get(entry.ref_tag)
+                if old is not None and old is not entry.word:
+                    old.live = False
+                self.file[entry.ref_tag] = entry.word
+        self.entries = [e for e in self.entries if e.cycle > oldest]
+
+    def live(self, word):
+        if word is None or not word.live:
+            return False
+        return any(e.word is word for e in self.entries) or any(w is word for w in self.file.values())
+
+
+class ChannelStore:
+    """Stored covered state of one channel: both files with their buffers, and the snapshot upsets."""
+
+    def __init__(self, params):
+        self.params = params
+        self.window = params["WINDOW"]
+        self.xlen = params["XLEN"]
+        self.rf = FileStore("rf", self.window, params["ISSUE"], 5, fifo=False)
+        self.csr = FileStore("csr", self.window, 1, 6, fifo=True)
+        self.snapshots = {}
+        self.upsets = 0
+        self.repairs = {}
+        self.corrections = {}
+
+
 class Rollback:
     """One broadcast as measured, with its invariant bookkeeping."""
 
@@ -92,6 +252,11 @@ class RefModel:
         # Test hooks for link reports and link waits, which the model cannot time itself
         self.link_check = None
         self.link_wait = None
+
+        # Compare the stored-state model with the covered registers even before any upset
+        self.store_strict = False
+        if self.boundary is not None:
+            self.boundary.restrobe_of = self._pri_restrobe_seen
         self.reset()
 
     # Everything a core-domain reset clears
@@ -128,6 +293,16 @@ class RefModel:
         self.last_tcm = None
         self.open_rollbacks = []
         self.reports_now = []
+        self.stores = {"pri": ChannelStore(self.params), "chk": ChannelStore(self.params)}
+        self.store_active = {"pri": False, "chk": False}
+        self.findings = {}
+        self.restrobes = {}
+        self.restrobe_cycles = {}
+        self.restrobe_loaded = {}
+        self.chk_extra_stall = set()
+        self.single_cycles = {"pri": set(), "chk": set()}
+        self.covered_log = {}
+        self.stored_findings = []
         self.epoch += 1
 
     def fail(self, cycle, what, expected, seen):
@@ -168,7 +343,7 @@ class RefModel:
         for k, distance in self.broadcasts.items():
             if k <= upto and k - distance <= cycle <= k:
                 return True
-        return False
+        return cycle in self.restrobe_cycles and cycle <= upto
 
     def in_safe_state(self, cycle):
         return self.safe_from is not None and cycle >= self.safe_from
@@ -190,7 +365,8 @@ class RefModel:
         tc.states[t] = chk.state
         self.reports_now = []
         maybe = self.maybe_safe.pop(t, None)
-        if pri.stall and chk.stall and self.safe_from is None and t >= 2:
+        restrobing = pri.restore_valid and not pri.rollback_valid and (t - 1) in self.broadcasts
+        if pri.stall and chk.stall and self.safe_from is None and t >= 2 and not restrobing:
             if maybe is not None:
                 # Either outcome of a retry window that a link wait leaves open
                 self.predicted.pop(t, None)
@@ -256,21 +432,37 @@ class RefModel:
             self.retry_count = max(self.retry_counts)
             self.retry_history[t] = frozenset(self.retry_counts)
             self.last_broadcast = t
+            self._restore_checks(t, seen)
         else:
+            restrobe = self.restrobes.get(t, {})
             for view in (pri, chk):
-                if view.restore_valid:
+                if view.restore_valid and view.channel not in restrobe:
                     self.fail(t, f"o_{view.channel}_restore_valid without a broadcast", 0, 1)
             if chk.rollback_valid:
                 self.fail(t, "o_chk_rollback_valid without a broadcast", 0, 1)
+            if restrobe:
+                self._check_restrobe(t, restrobe, pri, chk)
+
+        # A broadcast in k + 1 takes the place of the re-strobe
+        if self.restrobes.pop(t, None) is not None and seen is not None:
+            self.findings[t] = [f for f in self.findings.get(t, []) if f.kind != "restore"]
+        for name, target in self.restrobe_loaded.pop(t, {}).items():
+            view = pri if name == "pri" else chk
+            expected = self.tracks[name].states.get(target)
+            if expected is not None and view.state != expected:
+                self.fail(t, f"i_{name}_state after the re-strobe against cycle {target}", "the snapshot",
+                          "a different state")
 
         # Check the stalls of the checker's skew and of the safe state
         if safe and self.safe_slack and t == self.safe_from and not pri.stall:
             self.safe_from += 1
             self.safe_slack = 0
             safe = False
-        chk_stall = safe or t < 2 or (t - 1) in self.broadcasts or (t - 2) in self.broadcasts
-        if bool(pri.stall) != safe:
-            self.fail(t, "o_pri_stall", int(safe), pri.stall)
+        chk_stall = safe or t < 2 or (t - 1) in self.broadcasts or (t - 2) in self.broadcasts \
+            or t in self.chk_extra_stall
+        pri_stall = safe or t in self.restrobe_cycles
+        if bool(pri.stall) != pri_stall:
+            self.fail(t, "o_pri_stall", int(pri_stall), pri.stall)
         if bool(chk.stall) != chk_stall:
             self.fail(t, "o_chk_stall", int(chk_stall), chk.stall)
         for name, view in (("pri", pri), ("chk", chk)):
@@ -285,7 +477,8 @@ class RefModel:
         # Check the control-register ready and the checker's delayed inputs
         if not safe:
             accepted = [c for c in tp.accepted if t - n + 1 <= c <= t - 1]
-            ready = 1 if len(accepted) < self.slots else 0
+            # Every ready to the primary is low in a stalled cycle
+            ready = 1 if len(accepted) < self.slots and not pri_stall else 0
             if pri.csr_wr_ready != ready:
                 self.fail(t, "o_pri_csr_wr_ready", ready, pri.csr_wr_ready)
             earlier = tp.views.get(t - 2)
@@ -307,8 +500,9 @@ class RefModel:
                 else:
                     self.throttle[name] += 1
 
-        # Run the comparator and the coordinator
+        # Run the comparator, the stored-state checks and the coordinator
         if not safe:
+            self._store_checks(t, pri, chk, seen)
             self._compare(t)
             self._coordinate(t)
         self._safe_request(t, sample)
@@ -332,7 +526,8 @@ class RefModel:
             self.fail(t, "o_pri_rollback_distance range", f"1..{n}", distance)
         if not pri.restore_valid:
             self.fail(t, "o_pri_restore_valid in the broadcast cycle", 1, 0)
-        elif (t - distance) in tp.states and pri.restore_state != tp.states[t - distance]:
+        elif (t - distance) in tp.states \
+                and pri.restore_state != tp.states[t - distance] ^ self._snapshot_mask("pri", t - distance):
             self.fail(t, f"o_pri_restore_state against i_pri_state of cycle {t - distance}",
                       hex(tp.states[t - distance])[:24] + "...", hex(pri.restore_state)[:24] + "...")
         if distance >= 2:
@@ -342,22 +537,41 @@ class RefModel:
                           f"{chk.rollback_valid}, {chk.rollback_distance}")
             if not chk.restore_valid:
                 self.fail(t, "o_chk_restore_valid in the broadcast cycle", 1, 0)
-            elif (t - own) in tc.states and chk.restore_state != tc.states[t - own]:
+            elif (t - own) in tc.states and chk.restore_state != tc.states[t - own] ^ (
+                    self._snapshot_mask("chk", t - own) if own else 0):
                 self.fail(t, f"o_chk_restore_state against i_chk_state of cycle {t - own}",
                           hex(tc.states[t - own])[:24] + "...", hex(chk.restore_state)[:24] + "...")
         else:
             if chk.rollback_valid or chk.restore_valid:
                 self.fail(t, "checker rollback for C = 1", "none", "rollback or restore")
 
+    def _expected_read(self, t, name, files, value, addr):
+        # Once a test has flipped stored bits, a read returns the raw stored word
+        if not (self.store_active[name] or self.store_strict):
+            return value
+        raw = files.value(addr, t)
+        if self.store_active[name]:
+            return raw
+        if raw != value:
+            self.fail(t, f"stored-state model of {name} {files.name} word {addr}", hex(value), raw)
+        return value
+
     def _check_reads(self, t, name, view, track):
+        store = self.stores[name]
         for port, (addr, data) in enumerate(zip(view.rf_rd_addr, view.rf_rd_data)):
-            if data != track.rf[addr]:
-                self.fail(t, f"o_{name}_rf_rd_data[{port}] for x{addr}", hex(track.rf[addr]), hex(data))
+            expected = self._expected_read(t, name, store.rf, track.rf[addr], addr)
+            if expected is None:
+                continue
+            if data != expected:
+                self.fail(t, f"o_{name}_rf_rd_data[{port}] for x{addr}", hex(expected), hex(data))
             else:
                 self._verified(name, ("rf", addr))
         addr = view.csr_rd_addr
-        if view.csr_rd_data != track.csr[addr]:
-            self.fail(t, f"o_{name}_csr_rd_data for control register {addr}", hex(track.csr[addr]),
+        expected = self._expected_read(t, name, store.csr, track.csr[addr], addr)
+        if expected is None:
+            pass
+        elif view.csr_rd_data != expected:
+            self.fail(t, f"o_{name}_csr_rd_data for control register {addr}", hex(expected),
                       hex(view.csr_rd_data))
         else:
             self._verified(name, ("csr", addr))
@@ -416,11 +630,24 @@ class RefModel:
             self.escalations.append((r, self.safe_cause, []))
             return
 
+        # Reports and doubles of the covered-state checks
+        doubles = self._stored_findings(r)
+        if doubles:
+            double = doubles[0]
+            self.predicted.pop(r + 1, None)
+            self.safe_from = r + 1
+            self.safe_cause = f"double error in the {double.channel} {double.structure}"
+            self.safe_codes = {7}
+            self.escalations.append((r, self.safe_cause, []))
+            if self.log is not None:
+                self.log.info("reference model: escalation predicted in cycle %d (%s)", r, self.safe_cause)
+            return
+
         kept = []
         escalate = None
         for source, named, groups in self.reports_now:
-            if source == "state" and named in self.broadcasts:
-                earlier = named - self.broadcasts[named] - 1
+            if source == "state" and (named in self.broadcasts or named in self.restrobe_cycles):
+                earlier = named - self.broadcasts.get(named, self.restrobe_cycles.get(named)) - 1
                 if earlier in self.broadcasts:
                     escalate = escalate or "state after a restore names a broadcast cycle"
                 kept.append((source, earlier, groups))
@@ -553,6 +780,10 @@ class RefModel:
             ignored = view.stall or safe
             if distance is not None and (name == "pri" or distance >= 2):
                 ignored = True
+            back = None
+            if distance is not None:
+                back = distance if name == "pri" else (distance - 2 if distance >= 2 else None)
+            self._store_end(t, name, view, ignored, back)
             if not ignored:
                 for valid, addr, data in view.rf_writes:
                     if valid:
@@ -603,6 +834,7 @@ class RefModel:
                 expected = self.tracks["pri"].states.get(t - 1 - rollback.distance)
                 if expected is not None:
                     expected ^= flips["pri"] ^ self.state_flips.get(("pri", t), 0)
+                    expected ^= self._snapshot_mask("pri", t - 1 - rollback.distance)
                 rollback.state_ok = expected is not None and pri.state == expected
                 if expected is not None and pri.state != expected:
                     self.fail(t, f"i_pri_state after the restore against cycle {t - 1 - rollback.distance}",
@@ -611,6 +843,8 @@ class RefModel:
                 expected = self.tracks["chk"].states.get(t - 1 - own)
                 if expected is not None:
                     expected ^= flips["chk"] ^ self.state_flips.get(("chk", t), 0)
+                    if own > 0:
+                        expected ^= self._snapshot_mask("chk", t - 1 - own)
                 if own >= 0 and expected is not None and chk.state != expected:
                     self.fail(t, f"i_chk_state after the restore against cycle {t - 1 - own}",
                               "the snapshot", "a different state")
@@ -622,6 +856,244 @@ class RefModel:
     def _touched(self, name, key):
         for rollback in self.open_rollbacks:
             rollback.touched[name].add(key)
+
+    # Covered-state upsets that a test deposits into the stored state
+    def upset(self, cycle, channel, structure, location, bits):
+        """Note flipped stored bits, present from the start of the given cycle.
+
+        structure and location: "snapshot" and the snapshot's cycle; "ring" or "ring_tag" and
+        (write cycle, port); "sparse" or "sparse_tag" and the write cycle; "rf_word" or
+        "csr_word" and the address; "rf_copy" and the port, "csr_copy" and None. Data bits come
+        first, then check bits. A tag codeword is {check, valid, tag} from bit 0 up, and a copy
+        {valid, tag, data} likewise.
+        """
+        store = self.stores[channel]
+        store.upsets += 1
+        self.store_active[channel] = True
+        xlen = self.params["XLEN"]
+        self.stored_findings.append(("upset", cycle, channel, structure, location, tuple(bits)))
+        if structure == "snapshot":
+            store.snapshots.setdefault(location, []).extend(bits)
+            return True
+        files = store.rf if structure.startswith(("ring", "rf")) else store.csr
+        if structure in ("rf_copy", "csr_copy"):
+            if files.copy is None or files.copy[0] != cycle - 1:
+                return False
+            copy = files.copy[1][location or 0]
+            for bit in bits:
+                if bit < xlen:
+                    copy[2] ^= 1 << bit
+                elif bit < xlen + files.tag_width:
+                    copy[1] ^= 1 << (bit - xlen)
+                else:
+                    copy[0] ^= 1
+            return True
+        if structure in ("rf_word", "csr_word"):
+            word = files.file.get(location)
+            target = None
+        else:
+            write, port = location if isinstance(location, tuple) else (location, 0)
+            target = next((e for e in files.entries if e.cycle == write and e.port == port), None)
+            if target is None:
+                self.fail(cycle, f"{channel} {structure} upset", f"an entry written in cycle {write}", "none held")
+                return False
+            word = target.word
+        if structure.endswith("_tag"):
+            width = files.tag_width
+            for bit in bits:
+                if bit < width:
+                    target.tag ^= 1 << bit
+                elif bit == width:
+                    target.valid ^= 1
+                else:
+                    target.tag_check_err ^= 1 << (bit - width - 1)
+            return True
+        if word is None:
+            return False
+        for bit in bits:
+            if bit < xlen:
+                word.raw ^= 1 << bit
+            else:
+                word.check_err ^= 1 << (bit - xlen)
+        return True
+
+    def store_location(self, channel, kind, address, cycle):
+        """Where a read of address in cycle finds its word: (structure, location) or None."""
+        files = self.stores[channel].rf if kind == "rf" else self.stores[channel].csr
+        target = files.lookup(address, cycle)
+        if target is None:
+            return None
+        if isinstance(target, Entry):
+            return ("ring" if kind == "rf" else "sparse"), ((target.cycle, target.port) if kind == "rf" else target.cycle)
+        return f"{kind}_word", address
+
+    def held_entries(self, channel, kind):
+        """Entries of the delayed-write ring or the sparse buffer, oldest first."""
+        files = self.stores[channel].rf if kind == "rf" else self.stores[channel].csr
+        return list(files.entries)
+
+    def _pri_restrobe_seen(self, t):
+        view = self.pending.get(t, {}).get("pri")
+        return view is not None and bool(view.restore_valid) and bool(view.stall) and not view.rollback_valid
+
+    def _snapshot_mask(self, name, cycle):
+        mask = 0
+        for bit in self.stores[name].snapshots.get(cycle, ()):
+            if bit % 72 < 64:
+                mask ^= 1 << (64 * (bit // 72) + bit % 72)
+        return mask
+
+    def _snapshot_status(self, name, cycle):
+        slices = {}
+        for bit in self.stores[name].snapshots.get(cycle, ()):
+            slices[bit // 72] = slices.get(bit // 72, 0) ^ (1 << (bit % 72))
+        counts = [_ones(value) for value in slices.values() if value]
+        if not counts:
+            return None
+        return "double" if max(counts) > 1 else "single"
+
+    def _restore_checks(self, k, distance):
+        # Syndromes of the restored snapshots, acted on in k + 1
+        restrobe = {}
+        targets = {"pri": k - distance}
+        if distance >= 3:
+            targets["chk"] = k - distance + 2
+        for name, target in targets.items():
+            status = self._snapshot_status(name, target)
+            if status is None:
+                continue
+            restrobe[name] = (status, target)
+            self.findings.setdefault(k + 1, []).append(Finding(k + 1, name, "restore", "snapshot", status, None))
+        if restrobe:
+            self.restrobes[k + 1] = restrobe
+
+    def _check_restrobe(self, t, restrobe, pri, chk):
+        for name, view in (("pri", pri), ("chk", chk)):
+            if name not in restrobe:
+                continue
+            status, target = restrobe[name]
+            if not view.restore_valid:
+                self.fail(t, f"o_{name}_restore_valid for the re-strobe of cycle {target}", 1, 0)
+                continue
+            expected = self.tracks[name].states.get(target)
+            if status == "single" and expected is not None and view.restore_state != expected:
+                self.fail(t, f"o_{name}_restore_state of the re-strobe against cycle {target}",
+                          hex(expected)[:24] + "...", hex(view.restore_state)[:24] + "...")
+            if status == "single":
+                self.restrobe_loaded.setdefault(t + 1, {})[name] = target
+        if "pri" in restrobe:
+            self.restrobe_cycles[t] = self.broadcasts[t - 1] + 1
+            self.chk_extra_stall.add(t + 2)
+
+    def _store_checks(self, t, pri, chk, broadcast):
+        """Write compares and tag checks of cycle t, and the read checks of t decoded in t + 1."""
+        for name, view in (("pri", pri), ("chk", chk)):
+            store = self.stores[name]
+            age = 1 if name == "pri" else 3
+            now = self.findings.setdefault(t, [])
+            later = self.findings.setdefault(t + 1, [])
+            for files, structure in ((store.rf, "ring"), (store.csr, "sparse")):
+                # Compare last cycle's entries with their copies, then encode from the copies
+                if files.copy is not None and files.copy[0] == t - 1:
+                    for entry in [e for e in files.entries if e.cycle == t - 1]:
+                        valid, tag, data = files.copy[1][entry.port if structure == "ring" else 0]
+                        raw = entry.word.raw if entry.word is not None else None
+                        differs = entry.valid != valid or entry.tag != tag or (valid and raw != data)
+                        if differs and broadcast is None:
+                            now.append(Finding(t, name, "compare", structure, "report", t - age))
+                        entry.ref_valid, entry.ref_tag, entry.tag_check_err = valid, tag, 0
+                        if entry.word is not None:
+                            entry.word.ref = data if valid else None
+                            entry.word.check_err = 0
+
+                # Check every tag codeword not written last cycle
+                for entry in files.entries:
+                    if entry.cycle >= t - 1:
+                        continue
+                    errors = entry.tag_errors()
+                    if errors == 1:
+                        now.append(Finding(t, name, "tag", structure + "_tag", "single", t - age, entry))
+                        store.corrections.setdefault(t, []).append(entry)
+                    elif errors:
+                        now.append(Finding(t, name, "tag", structure + "_tag", "double", t - age, entry))
+
+            # Decode this cycle's reads in the next one; the lowest port's single is repaired
+            for files, structure, addresses in ((store.rf, "rf", view.rf_rd_addr),
+                                                (store.csr, "csr", [view.csr_rd_addr])):
+                repair = None
+                for port, address in enumerate(addresses):
+                    target = files.lookup(address, t)
+                    if isinstance(target, Entry):
+                        if target.cycle == t - 1:
+                            continue
+                        target = target.word
+                    if target is None:
+                        continue
+                    errors = target.errors()
+                    if errors == 1:
+                        later.append(Finding(t + 1, name, "read", structure, "single", t + 1 - age, target, port))
+                        repair = repair or target
+                    elif errors:
+                        later.append(Finding(t + 1, name, "read", structure, "double", t + 1 - age, target, port))
+                if repair is not None:
+                    store.repairs.setdefault(t + 2, []).append(repair)
+
+    # Structure codes of the log entry
+    DOUBLE_CODES = {"rf": 0, "ring_tag": 1, "csr": 2, "sparse_tag": 3, "scrub": 4, "snapshot": 5}
+
+    def _stored_findings(self, r):
+        findings = self.findings.pop(r, [])
+        reporters = set()
+        doubles = []
+        for finding in findings:
+            self.stored_findings.append(("finding", r, finding.channel, finding.kind, finding.structure,
+                                         finding.status, finding.named))
+            if finding.status == "single":
+                self.single_cycles[finding.channel].add(r)
+            if finding.status == "double":
+                doubles.append(finding)
+            elif finding.kind != "restore":
+                reporters.add(finding.channel)
+                self._report(r, "stored_" + finding.channel, finding.named)
+        doubles.sort(key=lambda f: f.channel != "pri")
+        if reporters or doubles:
+            self.covered_log[r] = (reporters, doubles[0] if doubles else None)
+        return doubles
+
+    def covered_log_bits(self, r):
+        """Bits [18:12] of the log entry whose report cycle is r."""
+        reporters, double = self.covered_log.get(r, (set(), None))
+        bits = (int("pri" in reporters) << 6) | (int("chk" in reporters) << 5)
+        if double is not None:
+            bits |= (1 << 4) | (int(double.channel == "chk") << 3) | self.DOUBLE_CODES[double.structure]
+        return bits
+
+    def stored_reports(self, first=0):
+        """Covered-state reports from cycle first on, as (cycle, source, named)."""
+        return [(r, source, named) for r, source, named, _ in self.reports
+                if r >= first and source.startswith("stored_")]
+
+    def _store_end(self, t, name, view, ignored, back):
+        store = self.stores[name]
+        for word in store.repairs.pop(t, []):
+            if store.rf.live(word) or store.csr.live(word):
+                word.repair()
+        for entry in store.corrections.pop(t, []):
+            entry.correct_tag()
+
+        # Clear what a rollback drops before the oldest entries retire
+        if back is not None:
+            store.rf.clear(t - back)
+            store.csr.clear(t - back)
+        store.rf.retire(t)
+        store.csr.retire(t)
+        writes = [(1, addr, data) if valid and not ignored else (0, 0, 0) for valid, addr, data in view.rf_writes]
+        store.rf.write(t, writes, writes)
+        valid, addr, data = view.csr_write
+        write = (1, addr, data) if valid and view.csr_wr_ready and not ignored else (0, 0, 0)
+        store.csr.write(t, [write], [write])
+        for old in [c for c in store.snapshots if c < t - 3 * self.window]:
+            del store.snapshots[old]
 
     # Record the SoC-side transfers for the golden run
     def _record_soc(self, t, s):

@@ -171,6 +171,9 @@ class BoundaryModel:
         self.log = log
         self.strict = strict
         self.failures = []
+
+        # Tells whether the primary's stall of a cycle is a re-strobe, where the caller can see it
+        self.restrobe_of = None
         self.reset()
 
     # State cleared by a core-domain reset
@@ -180,6 +183,7 @@ class BoundaryModel:
         self.logs = {"r": ReplayLog("r", n), "b": ReplayLog("b", n), "irq": ReplayLog("irq", n)}
         self.broadcasts = {}
         self.broadcast_list = []
+        self.restrobes = {}
         self.last_cycle = -1
         self.previous = None
         self.history = {}
@@ -236,7 +240,7 @@ class BoundaryModel:
         for k, distance in self.broadcast_list:
             if k - distance <= cycle <= k:
                 return True
-        return False
+        return cycle in self.restrobes
 
     def in_safe_state(self):
         return self.safe_start is not None
@@ -248,8 +252,13 @@ class BoundaryModel:
         distance = s["o_pri_rollback_distance"] if broadcast else 0
         stalled = bool(s["o_pri_stall"])
 
+        # A re-strobe stalls the primary for one cycle after a broadcast
+        if stalled and not broadcast and self.safe_start is None and (cycle - 1) in self.broadcasts \
+                and self.restrobe_of is not None and self.restrobe_of(cycle):
+            self.restrobes[cycle] = self.broadcasts[cycle - 1] + 1
+
         # Detect escalation
-        if stalled and self.safe_start is None:
+        if stalled and self.safe_start is None and cycle not in self.restrobes:
             self.safe_start = cycle
             self._enter_safe_state(cycle)
         if self.safe_start is not None and broadcast:
@@ -673,7 +682,13 @@ class BoundaryModel:
         raw = codeword & DATA_MASK
         choices = None
         k = cycle - 1
-        if k in self.broadcasts:
+
+        # A re-strobe moves the word of the first replayed cycle on by one cycle
+        if k in self.restrobes:
+            k -= 1
+        if cycle in self.restrobes:
+            pass
+        elif k in self.broadcasts:
             source = k - self.broadcasts[k]
             if self.tcm_requests.get(source - 1, (False, 0))[0] and source in self.tcm_received:
                 data, poison = self.tcm_received[source]

@@ -4,12 +4,17 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge, Timer
 
 from pmltb.cop import ALL_ONES, COP_PERIOD_PS, HubCore, PortSide
 from pmltb.core import mix_profile, read_int
 from pmltb.env import Env, WatchdogError
 from pmltb.held import STORAGE, as_read, flip, handle_at
+
+try:
+    from pmltb.store import Store
+except ImportError:
+    Store = None
 
 # Link storage below g_link[p].u_xdom, with slots and stored entry width
 LINK_STORAGE = {"u_req_fifo.u_ram.mem_r": (8, 85), "u_rsp_fifo.u_ram.mem_r": (8, 85),
@@ -25,9 +30,14 @@ REACH = {"large": 4, "small": 2}
 OUTPUT_GROUPS = ("rf_write", "csr_write", "axi", "tcm", "irq", "cop", "read_addr")
 STATUS = 0x014
 SELFTEST_PERIOD = 0x010
+SCRUB_INTERVAL = 0x080
 COUNT_BASE = 0x040
 COUNT_SELFTEST = COUNT_BASE + 4 * 8
 COUNT_CLEAR = 0x070
+CLEAR_ALL = 0x3FFF
+SINGLE_COUNT_BASE = 0x090
+SINGLE_COUNTERS = ("primary covered-state singles", "checker covered-state singles", "held-data singles",
+                   "link response singles")
 COUNTERS = ("comparator state reports", "comparator output reports", "TCM single errors", "TCM double errors",
             "link reports", "rollbacks", "escalations", "latent faults")
 
@@ -54,6 +64,7 @@ COVER = (
     ("a control-register write refused in a broadcast cycle", ("large", "small")),
     ("a single upset in a held entry, corrected", ("large", "small")),
     ("a single upset in a link entry, corrected", ("large", "small")),
+    ("a single upset in covered state", ("large", "small")),
     ("escalation by an uncorrectable held entry", ("large", "small")),
     ("escalation by an uncorrectable link entry", ("large", "small")),
     ("counters cleared in mid-traffic", ("large", "small")),
@@ -215,6 +226,9 @@ class StressBench:
         self.hub = HubCore(dut, env, self.ports, seed, total=None, rate=0.4, ready=0.7, max_outstanding=2)
         self.hub.on_flip = self._hub_flip
         self.links = LinkWatch(self)
+        self.store = Store(env) if Store is not None and hasattr(env.ref, "upset") else None
+        self.store_deposits = []
+        self.store_flipped = set()
         env.ref.link_check = self.links.check
         env.ref.link_wait = self.links.wait
         self.errors = []
@@ -232,6 +246,7 @@ class StressBench:
         self.broadcasts = 0
         self.link_broadcasts = 0
         self.held_flips = {}
+        self.single_deposits = {"held": 0, "link": 0}
         self.deposits = []
         self.early = False
         self.selftest_period = 0
@@ -265,6 +280,8 @@ class StressBench:
         self.hub.start()
         self.env.at_cycle_end(self._cycle_end)
         cocotb.start_soon(self._deposit())
+        if self.store is not None:
+            cocotb.start_soon(self._store_deposit())
         self.log.info("stress: %s build, seed %d, %d cycles, %d coprocessor port(s), reach %d", self.build,
                       self.seed, self.target, self.ports, self.reach)
 
@@ -379,6 +396,8 @@ class StressBench:
         table = [("state", 3.0), ("output", 7.0), ("tcm1", 1.5), ("tcm2", 0.8), ("cop", 1.5),
                  ("restore", 0.25), ("persistent", 0.15), ("held1", 1.5), ("held2", 0.6), ("link1", 1.0), ("link2", 0.3),
                  ("cross", 0.5)]
+        if self.store is not None:
+            table.append(("store1", 1.2))
         total = sum(w for _, w in table)
         roll = self.rng.random() * total
         for kind, weight in table:
@@ -429,6 +448,9 @@ class StressBench:
             # Deposit in mid-cycle, away from the edge at which the block writes its storage
             self.deposits.append((kind, cycle + 1))
             text = f"{kind} deposit in cycle {cycle + 1}"
+        elif kind == "store1":
+            self.store_deposits.append(cycle + 1)
+            text = f"covered-state single in cycle {cycle + 1}"
         elif kind == "cross":
             # Place an own rollback near the broadcast of a state flip, about 2.5 port cycles ahead
             bit = env.pri.layout.trace_offset + self.rng.randrange(64)
@@ -471,6 +493,67 @@ class StressBench:
                 if self.trace and text is not None:
                     self.log.info("trace: deposit in cycle %d: %s", env.cycle, text)
 
+    # Single upsets of covered state, at the start of a cycle as the reference model takes them
+    async def _store_deposit(self):
+        env = self.env
+        while True:
+            await RisingEdge(self.dut.i_clk)
+            await ReadWrite()
+            if not self.store_deposits:
+                continue
+            due = env.cycle is not None and env.cycle + 1 >= self.store_deposits[0]
+            if env.cycle is None or env.ref.safe_from is not None or not self.injecting:
+                self.store_deposits = []
+                continue
+            if due:
+                self.store_deposits.pop(0)
+                text = self._store_single(env.cycle + 1)
+                if self.trace and text is not None:
+                    self.log.info("trace: covered-state deposit: %s", text)
+
+    def _store_single(self, cycle):
+        env = self.env
+        ref = env.ref
+        rng = self.rng
+        p = self.params
+        n = self.window
+        xlen = p["XLEN"]
+        checks = 8 if xlen == 64 else 7
+        channel = rng.choice(("pri", "chk"))
+        structure = rng.choice(("rf_word", "csr_word", "ring", "ring_tag", "sparse", "sparse_tag", "snapshot",
+                                "rf_copy", "csr_copy"))
+        if structure in ("rf_word", "csr_word"):
+            location = rng.randrange(1, 32 if structure == "rf_word" else 64)
+            width = xlen + checks
+        elif structure in ("ring", "ring_tag", "sparse", "sparse_tag"):
+            kind = "rf" if structure.startswith("ring") else "csr"
+            held = [e for e in ref.held_entries(channel, kind) if cycle - n < e.cycle < cycle - 1]
+            if not held:
+                return None
+            entry = rng.choice(held)
+            location = (entry.cycle, entry.port) if kind == "rf" else entry.cycle
+            width = (xlen + checks) if structure in ("ring", "sparse") else (12 if kind == "rf" else 13) - 1
+        elif structure == "snapshot":
+            location = cycle - rng.randint(1, n)
+            width = p["STATE_W"] // 64 * 72
+        else:
+            location = rng.randrange(p["ISSUE"]) if structure == "rf_copy" else None
+            width = xlen + (5 if structure == "rf_copy" else 6) + 1
+
+        # One upset a codeword in each program, so that no two singles make a double
+        key = (channel, structure, location)
+        if key in self.store_flipped:
+            return None
+        bit = rng.randrange(width)
+        try:
+            self.store.deposit(channel, structure, location, (bit,))
+        except Exception as failure:
+            self._deposit_failed(failure)
+            return None
+        self.store_flipped.add(key)
+        self.cover.hit("a single upset in covered state")
+        return f"{channel} {structure} {location} bit {bit}"
+
     def _deposit_failed(self, failure):
         # A store that holds X bits or cannot be reached takes no upset; the cover points show it
         self.deposit_failures += 1
@@ -494,6 +577,7 @@ class StressBench:
             self._deposit_failed(failure)
             return None
         self.held_flips[(structure, slot)] = cycle
+        self.single_deposits["held"] += 1
         self.cover.hit("a single upset in a held entry, corrected")
         return f"held {structure} slot {slot} bit {bit}"
 
@@ -512,6 +596,7 @@ class StressBench:
             self._deposit_failed(failure)
             return None
         self.held_flips[key] = cycle
+        self.single_deposits["link"] += 1
         self.cover.hit("a single upset in a link entry, corrected")
         return f"link {port} {memory}[{slot}] bit {bit}"
 
@@ -715,19 +800,31 @@ class StressBench:
         self.next_injection = None
         self.port_reset_in_segment = set()
         self.held_flips = {}
+        self.single_deposits = {"held": 0, "link": 0}
         self.deposits = []
+        self.store_deposits = []
+        self.store_flipped = set()
         self.link_double = None
         self.output_flips = {}
         if not first:
             self.resets["core"] += 1
         self.tcm_mark = len(env.soc.tcm.reads)
-        await env.reset(cycles=rng.randint(3, 8))
-        self.links.clear()
+        cycles = rng.randint(3, 8)
 
         # Run the latent-fault self-tests in some programs; they must never cause a rollback
         self.selftest_period = rng.choice((0, 0, 5, 37, 200))
-        if self.selftest_period:
+        writes = cocotb.start_soon(self._program_registers()) if self.store is not None else None
+        await env.reset(cycles=cycles)
+        self.links.clear()
+        if self.selftest_period and writes is None:
             cocotb.start_soon(env.soc.apb_write(SELFTEST_PERIOD, self.selftest_period))
+
+    async def _program_registers(self):
+        # Stop the scrubber, which the reference model does not follow, with a write presented through the
+        # reset and taken in cycle 0, then start the self-tests
+        await self.env.soc.apb_write(SCRUB_INTERVAL, 0)
+        if self.selftest_period:
+            await self.env.soc.apb_write(SELFTEST_PERIOD, self.selftest_period)
 
     async def _mid_reset(self, flavour):
         env = self.env
@@ -843,7 +940,7 @@ class StressBench:
         dut = self.dut
         await FallingEdge(dut.i_clk)
         dut.i_apb_paddr.value = COUNT_CLEAR
-        dut.i_apb_pwdata.value = 0x3FF
+        dut.i_apb_pwdata.value = CLEAR_ALL
         dut.i_apb_pstrb.value = 0xF
         dut.i_apb_pwrite.value = 1
         dut.i_apb_psel.value = 1
@@ -894,6 +991,7 @@ class StressBench:
                            f"cycle {env.cycle}, expected {expected} for the events from cycle {self.count_from}")
             elif data:
                 self.counter_totals[index] += data
+        await self._check_single_counts()
         self.counter_checks += 1
         if self.trace:
             self.log.info("trace: counters in cycle %d from cycle %d: %s, allowed %s", env.cycle, self.count_from,
@@ -903,6 +1001,21 @@ class StressBench:
             self.selftests += data or 0
         if not escalated:
             await self._check_status()
+
+    async def _check_single_counts(self):
+        # A corrected held or link entry counts each time it leaves, and a rollback can deliver it again,
+        # so its count is bounded by the upsets and the broadcasts
+        env = self.env
+        again = 1 + len(env.ref.broadcasts)
+        singles = getattr(env.ref, "single_cycles", {"pri": (), "chk": ()})
+        ranges = [(len([c for c in singles[name] if c >= self.count_from]),) * 2 for name in ("pri", "chk")]
+        ranges += [(0, self.single_deposits["held"] * again), (0, self.single_deposits["link"] * again)]
+        for index, (name, (low, high)) in enumerate(zip(SINGLE_COUNTERS, ranges)):
+            data, error = await env.apb_read(SINGLE_COUNT_BASE + 4 * index)
+            if error or data is None or not low <= data <= high:
+                expected = low if low == high else f"{low} to {high}"
+                self.error(f"segment {self.segments}: COUNT[{9 + index}] of {name} read {data} (error {error}) in "
+                           f"cycle {env.cycle}, expected {expected} for the events from cycle {self.count_from}")
 
     def _latent_limit(self):
         # Without self-tests the compare trees always agree. A self-test whose flipped bit meets a

@@ -2,13 +2,18 @@
 
 import cocotb
 
-from test_regs import (CMP_OUTPUT, CMP_STATE, COUNT_BASE, COUNTERS, LOG_DATA, LOG_INDEX, LOG_STATUS, NAMES,
-                       ROLLBACK, SELFTEST, SELFTEST_PERIOD, Entry, check_entry, counts_of, reports_between, running,
-                       start)
+from pmltb.cover import cover
+from pmltb.held import flip, slot_of
+from test_held_data import LinkUpsets, drain_and_check, link_bench, stream_round
+from test_regs import (CHK_STORE, CMP_OUTPUT, CMP_STATE, COUNT_BASE, COUNTERS, HELD_SINGLE, LINK_SINGLE, LOG_DATA,
+                       LOG_INDEX, LOG_STATUS, NAMES, PRI_STORE, ROLLBACK, SCRUB_INTERVAL, SCRUB_WORDS, SELFTEST,
+                       SELFTEST_PERIOD, STORE_CHK, STORE_PRI, Entry, StoreBench, check_bits, check_entry,
+                       count_address, counts_of, held_single, reports_between, running, start)
 
 COUNT_CLEAR = 0x070
 LOG_UNREAD = 0x074
 LOG_LOST = 0x078
+STORE_COUNTS = (PRI_STORE, CHK_STORE, HELD_SINGLE, LINK_SINGLE)
 CLEAR_ALL = (1 << len(COUNTERS)) - 1
 CLEAR_LOST = 1 << 9
 ENTRIES = 8
@@ -20,6 +25,9 @@ SAME_CYCLE_POINT = "Clearing write in the cycle a counter steps, for a report an
 LOST_POINT = "Log overwritten past eight unread entries, LOG_LOST stepping"
 READ_WRITE_POINT = "LOG_DATA0 read in the cycle its entry, and another entry, is written"
 SELFTEST_POINT = "Clearing write in the cycle after a self-test ends, and two cycles after"
+STORE_POINT = "Covered-state singles of both channels counted: word reads, check bits, tags and scrub reads"
+HELD_POINT = "Held-data singles counted as their AW, W, AR and R entries leave"
+LINK_POINT = "Link response single counted as the primary takes the response"
 
 
 async def rollback(env, regs, where):
@@ -289,3 +297,178 @@ async def test_count_clear_self_tests(dut):
     running(env)
     await env.finish()
     regs.finish()
+
+
+# Covered-state singles
+async def read_single(bench, expected, channel, register, bit, port=0, control=False):
+    """Flip one bit of a file word, read it once, and check the rollback, the read data and the repair."""
+    xlen = bench.params["XLEN"]
+    tail = f"u_csr.u_file.mem_r[{register}]" if control else f"u_irf.u_file.mem_r[{register}]"
+    word = "control register" if control else "register"
+    where = f"{channel} {word} {register} bit {bit}" + ("" if control else f" read on port {port}")
+    stored = bench.stored(channel, tail)
+    await bench.flip(channel, tail, (bit,))
+    read = await bench.read_once(register, port, control)
+    await bench.run(2 * bench.window + 8)
+
+    # Expect C = 2 for the primary, and C = 4 for the checker, which reads two cycles later
+    k, distance = (read + 2, 2) if channel == "pri" else (read + 4, 4)
+    bench.check(f"{where}: broadcasts", [(k, distance)], bench.broadcasts(read))
+    value = stored & ((1 << xlen) - 1)
+    if channel == "pri":
+        raw = value ^ (1 << bit) if bit < xlen else value
+        bench.check(f"{where}: raw read data in cycle {read}", hex(raw), hex(bench.read_data(read, port, control)))
+    replays = bench.reads_of(register, k + 1, bench.cycle, port, control)
+    bench.check(f"{where}: reads replayed after the broadcast", True, len(replays) >= 1)
+    for cycle, data in replays:
+        bench.check(f"{where}: read data in cycle {cycle}", hex(value), hex(data))
+    bench.check(f"{where}: stored word after the repair", hex(stored), hex(bench.stored(channel, tail)))
+
+    expected[ROLLBACK] += 1
+    expected[PRI_STORE if channel == "pri" else CHK_STORE] += 1
+    await bench.check_counts(expected, where)
+    entry = await bench.last_entry()
+    bench.check_entry(entry, where, distance=distance, store=STORE_PRI if channel == "pri" else STORE_CHK, stamp=k)
+
+
+async def tag_single(bench, expected, channel, structure):
+    """Flip one tag bit of an idle delayed-write or sparse-buffer entry."""
+    n = bench.window
+    await bench.mid_cycle()
+    if structure == "ring":
+        slot = (bench.stored(channel, "u_irf.slot_r") + n // 2) % n
+        tail = f"u_irf.tag_code_r[{slot}][{bench.params['ISSUE'] - 1}]"
+    else:
+        tail = "u_csr.tag_code_r[0]"
+    stored = bench.stored(channel, tail)
+    flipped = bench.cycle + 1
+    flip(bench.dut, bench.path(channel, tail), (2,))
+    where = f"{channel} {tail} tag bit 2, flipped in cycle {flipped}"
+    await bench.run(2 * n + 8)
+    distance = 2 if channel == "pri" else 4
+    bench.check(f"{where}: broadcasts", [(flipped + 1, distance)], bench.broadcasts(flipped))
+    bench.check(f"{where}: entry after the correction", hex(stored), hex(bench.stored(channel, tail)))
+    expected[ROLLBACK] += 1
+    expected[PRI_STORE if channel == "pri" else CHK_STORE] += 1
+    await bench.check_counts(expected, where)
+    entry = await bench.last_entry()
+    bench.check_entry(entry, where, distance=distance, store=STORE_PRI if channel == "pri" else STORE_CHK,
+                      stamp=flipped + 1)
+
+
+async def scrub_single(bench, expected, channel, register, bit, control=False):
+    """Flip one bit of a file word that no core reads and let the scrubber repair it."""
+    tail = f"u_csr.u_file.mem_r[{register}]" if control else f"u_irf.u_file.mem_r[{register}]"
+    where = f"{channel} {tail} bit {bit}, scrubbed"
+    stored = bench.stored(channel, tail)
+    fill = await bench.read(LOG_STATUS)
+    since = await bench.flip(channel, tail, (bit,))
+    await bench.write(SCRUB_INTERVAL, 1)
+    await bench.bench.run_until(lambda: bench.stored(channel, tail) == stored, 300 + 2 * SCRUB_WORDS,
+                                f"{where}: the repair")
+    await bench.write(SCRUB_INTERVAL, 0)
+    await bench.run(2 * bench.window + 8)
+    bench.log.info("%s: repaired by cycle %d", where, bench.cycle)
+    bench.check(f"{where}: broadcasts", [], bench.broadcasts(since))
+    expected[PRI_STORE if channel == "pri" else CHK_STORE] += 1
+    await bench.check_counts(expected, where)
+    bench.check(f"{where}: LOG_STATUS", fill, await bench.read(LOG_STATUS))
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def test_store_singles(dut):
+    """COUNT[9] and COUNT[10] step once for a single found by a read, a tag check or the scrubber, with its log entry."""
+    bench = StoreBench(dut, seed=74)
+    await bench.start()
+    xlen = bench.params["XLEN"]
+    last = bench.params["READ_PORTS"] - 1
+    values = [bench.rng.getrandbits(xlen) for _ in range(4)]
+    await bench.write_registers(rf=[(0, 5, values[0]), (0, 7, values[1])], csr=[(11, values[2]), (12, values[3])])
+    expected = {index: 0 for index in range(13)}
+    before = len(bench.problems)
+
+    # Read singles in data and check bits
+    await read_single(bench, expected, "pri", 5, bench.rng.randrange(xlen))
+    await read_single(bench, expected, "chk", 7, bench.rng.randrange(xlen), port=last)
+    await read_single(bench, expected, "pri", 7, xlen + bench.rng.randrange(check_bits(bench.params)), port=last)
+    await read_single(bench, expected, "chk", 5, xlen + 1)
+    await read_single(bench, expected, "pri", 11, bench.rng.randrange(xlen), control=True)
+    await read_single(bench, expected, "chk", 12, bench.rng.randrange(xlen), control=True)
+
+    # Tag singles, corrected in place
+    for channel, structure in (("pri", "ring"), ("chk", "ring"), ("pri", "sparse"), ("chk", "sparse")):
+        await tag_single(bench, expected, channel, structure)
+
+    # Scrubbed singles raise no report
+    await scrub_single(bench, expected, "pri", 5, bench.rng.randrange(xlen))
+    await scrub_single(bench, expected, "chk", 12, xlen + 2, control=True)
+    bench.cover(STORE_POINT, len(bench.problems) == before)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_held_singles(dut):
+    """COUNT[11] steps once for each AW, W, AR and R entry with a corrected single that leaves, and nothing else moves."""
+    bench = StoreBench(dut, seed=78)
+    await bench.start()
+    before = len(bench.problems)
+    expected = {index: 0 for index in range(13)}
+    for structure in ("aw", "w", "ar"):
+        await held_single(bench, structure)
+        expected[HELD_SINGLE] += 1
+        await bench.check_counts(expected, f"{structure} single")
+
+    # Hold an R burst in its log, flip its second beat, then let the core take both
+    width = bench.params["AXI_DATA_W"]
+    program = bench.core.program
+    opened = {"step": 1 << 30}
+    program.ready["r"] = lambda step: step >= opened["step"]
+    log = bench.model.logs["r"]
+    logged = len(log.entries)
+    program.read(0x4D00_0000, 2, at=bench.core.state["step"] + 3, ident=6, data_width=width)
+    await bench.bench.run_until(lambda: len(log.entries) == logged + 2, 400, "the R beats logged")
+    await bench.run(4)
+    slot, path = slot_of(bench.dut, "r", bench.build, 1)
+    flip(bench.dut, path, (3,))
+    bench.log.info("cycle %d: R beat 1 (slot %d) bit 3 flipped", bench.cycle + 1, slot)
+    opened["step"] = bench.core.state["step"] + 2
+    await bench.bench.run_until(lambda: log.pointer == logged + 2, 200, "both R beats delivered")
+    await bench.run(2 * bench.window + 8)
+    expected[HELD_SINGLE] += 1
+    await bench.check_counts(expected, "R single")
+    bench.check("broadcasts", [], bench.broadcasts(0))
+    bench.cover(HELD_POINT, len(bench.problems) == before)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_link_single(dut):
+    """COUNT[12] steps once for a response with a corrected payload single that the primary takes."""
+    bench = await link_bench(dut, 79)
+    env = bench.env
+    hub = bench.hub
+    upsets = LinkUpsets(bench, "response payload single")
+    before = {}
+    for index in STORE_COUNTS:
+        before[index], _ = await env.apb_read(count_address(index))
+
+    def hold():
+        hub.ready = 0.0
+
+    def release():
+        hub.ready = 1.0
+
+    since = env.cycle
+    await stream_round(bench, upsets, "u_rsp_fifo", hold, release, (20,), False)
+    await drain_and_check(bench, upsets, since)
+    after = {}
+    for index in STORE_COUNTS:
+        after[index], _ = await env.apb_read(count_address(index))
+    env.log.info("COUNT[9] to COUNT[12] before %s, after %s", before, after)
+    for index in STORE_COUNTS:
+        step = 1 if index == LINK_SINGLE else 0
+        if after[index] != before[index] + step:
+            upsets.problems.append(f"COUNT[{index}] {after[index]}, expected {before[index] + step}")
+    cover(env.log, LINK_POINT, not upsets.problems)
+    env.check()
+    upsets.finish()

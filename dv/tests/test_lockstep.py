@@ -4,11 +4,13 @@ import cocotb
 
 from pmltb.cover import cover
 from pmltb.env import Injection, make_env
+from pmltb.store import Store, codeword_bit
 
 STATUS = 0x014
 CAUSE_DISTANCE = 1
 CAUSE_RETRY = 2
 CAUSE_BEFORE_RESET = 4
+CAUSE_STORED = 7
 ESCALATION_POINT = "Escalation by distance, by retry limit and by a target before cycle 0"
 
 
@@ -196,6 +198,47 @@ async def test_retry_limit(dut):
         await env.reset()
     cover(env.log, ESCALATION_POINT, causes == [CAUSE_RETRY] * 2)
     cover(env.log, "Retry count reaching the limit", retries == [limit + 1] * 2)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_retired_word_upset(dut):
+    """A flipped register-file word is corrected with one rollback, and two flipped bits escalate."""
+    env = await make_env(dut, seed=27, program_ops=300, budget=4000)
+    env.ref.store_strict = True
+    store = Store(env)
+    xlen = env.params["XLEN"]
+    outcomes = []
+    for channel in ("pri", "chk"):
+        core = env.pri if channel == "pri" else env.chk
+        for count in (1, 2):
+            # Flip a retired word in the cycle the channel reads it
+            await env.quiet()
+            while True:
+                cycle = await store.next_cycle()
+                addresses, _ = core.model.read_addresses(core.layout.unpack(core.state))
+                where = env.ref.store_location(channel, "rf", addresses[0], cycle)
+                if cycle > 12 and where is not None and where[0] == "rf_word":
+                    break
+            bits = [codeword_bit("rf_word", env.params, "data", cycle % xlen)]
+            if count == 2:
+                bits.append(codeword_bit("rf_word", env.params, "check", 1))
+            store.deposit(channel, "rf_word", where[1], bits)
+            distance = 2 if channel == "pri" else 4
+            if count == 1:
+                await env.wait_cycle(cycle + 3 * env.params["WINDOW"])
+                seen = [b for b in env.broadcasts if b[0] >= cycle]
+                env.log.info("%s x%d flipped and read in %d: broadcasts %s", channel, where[1], cycle, seen)
+                assert seen == [(cycle + 2, distance)], f"expected [({cycle + 2}, {distance})], seen {seen}"
+                assert env.ref.safe_from is None, "escalation for a single upset"
+                outcomes.append("corrected")
+            else:
+                cause = await expect_escalation(env, cycle + 2, CAUSE_STORED, f"{channel} double in x{where[1]}")
+                outcomes.append(cause)
+                env.check()
+                await env.reset()
+    cover(env.log, "Retired-word upset corrected, and escalated with cause 7 when double",
+          outcomes == ["corrected", CAUSE_STORED] * 2)
     await env.finish()
 
 

@@ -1,13 +1,20 @@
 # Register block and error management tests
 
+import logging
+import random
+import re
+from pathlib import Path
+
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge, Timer
 
 from pmltb.apb import ApbPort
 from pmltb.core import MODE_RUN, read_int
 from pmltb.env import Env, build_of
+from pmltb.held import flip, handle_at, read_stored, slot_of
 from pmltb.refmodel import GROUP_ORDER
 from pmltb.refmodel_boundary import DATA_MASK, TCM_DATA_W, secded_check, secded_encode
+from pmltb.soc import BoundaryBench, ScriptedCore
 
 # Register offsets
 ID = 0x000
@@ -22,24 +29,56 @@ LOG_STATUS = 0x020
 LOG_INDEX = 0x024
 LOG_DATA = (0x028, 0x02C, 0x030)
 COUNT_BASE = 0x040
+COUNT_CLEAR = 0x070
+LOG_UNREAD = 0x074
+LOG_LOST = 0x078
+SCRUB_INTERVAL = 0x080
+SCRUB_PROGRESS = 0x084
+STORE_COUNT_BASE = 0x090
 
 COUNTERS = ("comparator state", "comparator output", "TCM single", "TCM double", "link", "rollback",
             "escalation", "latent fault", "self-test")
 CMP_STATE, CMP_OUTPUT, TCM_SINGLE, TCM_DOUBLE, LINK, ROLLBACK, ESCALATE, LATENT, SELFTEST = range(9)
 
+# Counters of corrected singles, above LOG_LOST in the map and in COUNT_CLEAR
+STORE_COUNTERS = ("primary covered-state single", "checker covered-state single", "held-data single",
+                  "link response single")
+PRI_STORE, CHK_STORE, HELD_SINGLE, LINK_SINGLE = range(9, 13)
+
+
+def count_address(index):
+    return COUNT_BASE + 4 * index if index < 9 else STORE_COUNT_BASE + 4 * (index - 9)
+
+
+def clear_bit(index):
+    return 1 << index if index < 9 else 1 << (index + 1)
+
 NAMES = {ID: "ID", CONFIG: "CONFIG", CONTROL: "CONTROL", SAFE_TIMEOUT: "SAFE_TIMEOUT",
          SELFTEST_PERIOD: "SELFTEST_PERIOD", STATUS: "STATUS", IRQ_STATUS: "IRQ_STATUS",
          IRQ_ENABLE: "IRQ_ENABLE", LOG_STATUS: "LOG_STATUS", LOG_INDEX: "LOG_INDEX",
          LOG_DATA[0]: "LOG_DATA0", LOG_DATA[1]: "LOG_DATA1", LOG_DATA[2]: "LOG_DATA2"}
-NAMES.update({COUNT_BASE + 4 * i: f"COUNT[{i}]" for i in range(len(COUNTERS))})
-READ_ONLY = [ID, CONFIG, STATUS, LOG_STATUS] + list(LOG_DATA) + [COUNT_BASE + 4 * i for i in range(9)]
+NAMES.update({count_address(i): f"COUNT[{i}]" for i in range(13)})
+NAMES.update({COUNT_CLEAR: "COUNT_CLEAR", LOG_UNREAD: "LOG_UNREAD", LOG_LOST: "LOG_LOST",
+              SCRUB_INTERVAL: "SCRUB_INTERVAL", SCRUB_PROGRESS: "SCRUB_PROGRESS"})
+READ_ONLY = [ID, CONFIG, STATUS, LOG_STATUS] + list(LOG_DATA) + [count_address(i) for i in range(13)] \
+    + [SCRUB_PROGRESS]
 
 # Offsets that decode to nothing, with aliases of writable registers above the map
-UNMAPPED = (0x034, 0x038, 0x03C, 0x064, 0x068, 0x07C, 0x080, 0x100, 0x3FC, 0x408, 0x418, 0x41C,
-            0x424, 0x808, 0x810, 0xC18, 0xFFC)
+UNMAPPED = (0x034, 0x038, 0x03C, 0x064, 0x068, 0x07C, 0x088, 0x08C, 0x0A0, 0x100, 0x3FC, 0x408, 0x418,
+            0x41C, 0x424, 0x480, 0x808, 0x810, 0xC18, 0xFFC)
 
 ID_VALUE = 0x504D4C01
 CAUSE_RETRY = 2
+CAUSE_STORE = 7
+SCRUB_RESET = 256
+SCRUB_WORDS = 96
+
+# Covered-state fields [18:12] of a log entry, and the structures of a double
+STORE_PRI = 1 << 6
+STORE_CHK = 1 << 5
+STORE_DOUBLE = 1 << 4
+STORE_DOUBLE_CHK = 1 << 3
+RF_WORD, RF_TAG, CSR_WORD, CSR_TAG, SCRUB_READ, SNAPSHOT = range(6)
 IRQ_ROLLBACK = 1
 IRQ_ESCALATE = 2
 IRQ_LATENT = 4
@@ -64,8 +103,8 @@ def config_value(params):
 def reset_values(params):
     values = {ID: ID_VALUE, CONFIG: config_value(params), CONTROL: params["RETRY_LIMIT"],
               SAFE_TIMEOUT: params["SAFE_TIMEOUT"], SELFTEST_PERIOD: 0, STATUS: 0, IRQ_STATUS: 0,
-              IRQ_ENABLE: 0, LOG_STATUS: 0, LOG_INDEX: 0}
-    values.update({COUNT_BASE + 4 * i: 0 for i in range(len(COUNTERS))})
+              IRQ_ENABLE: 0, LOG_STATUS: 0, LOG_INDEX: 0, SCRUB_INTERVAL: SCRUB_RESET}
+    values.update({count_address(i): 0 for i in range(13)})
     return values
 
 
@@ -91,11 +130,12 @@ class Entry:
         self.escalate = (low >> 28) & 1
         self.distance = (low >> 24) & 0xF
         self.reports = (low >> 19) & 0x1F
-        self.zero = low & 0x7FFFF
+        self.store = (low >> 12) & 0x7F
+        self.zero = low & 0xFFF
 
     def __str__(self):
         return (f"entry {self.index}: stamp {self.stamp}, C {self.distance}, reports {self.reports:05b}, "
-                f"groups {self.groups:08b}, escalate {self.escalate} cause {self.cause}, "
+                f"covered state {self.store:07b}, groups {self.groups:08b}, escalate {self.escalate} cause {self.cause}, "
                 f"TCM 0x{self.tcm_address:04x} syndrome 0x{self.syndrome:02x}")
 
 
@@ -192,7 +232,7 @@ class Registers:
 
     async def snapshot(self, with_log=True):
         addresses = [ID, CONFIG, CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, STATUS, IRQ_STATUS, IRQ_ENABLE,
-                     LOG_STATUS, LOG_INDEX] + [COUNT_BASE + 4 * i for i in range(len(COUNTERS))]
+                     LOG_STATUS, LOG_INDEX, SCRUB_INTERVAL] + [count_address(i) for i in range(13)]
         if with_log:
             addresses += list(LOG_DATA)
         return {address: await self.read(address) for address in addresses}
@@ -312,6 +352,11 @@ async def check_reset_values(env, regs, when):
     values = await regs.snapshot(with_log=False)
     for address, value in expected.items():
         regs.check(f"{NAMES[address]} {when}", value, values[address])
+
+    # The first scrub read may fall in cycle 0 or one interval later
+    progress = await regs.read(SCRUB_PROGRESS)
+    regs.within(f"SCRUB_PROGRESS next word {when}", 0, 1, progress & 0x7F)
+    regs.check(f"SCRUB_PROGRESS sweeps and unlisted bits {when}", 0, progress & ~0x7F)
     for name in ("o_irq", "o_safe_state_req"):
         regs.check(f"{name} {when}", 0, await regs.pin(name))
     regs.log.info("%s: %s", when, ", ".join(f"{NAMES[a]} {show(v)}" for a, v in values.items()))
@@ -360,12 +405,13 @@ def tcm_evidence(env, report_cycle):
     return None
 
 
-def check_entry(regs, entry, where, distance=None, report_cycle=None, escalate=0, cause=0, tcm=None):
+def check_entry(regs, entry, where, distance=None, report_cycle=None, escalate=0, cause=0, tcm=None, store=0):
     env = regs.env
     regs.log.info("  %s: %s", where, entry)
     if not regs.check(f"{where}: entry fully known", True, entry.known):
         return
-    regs.check(f"{where}: bits [18:0]", 0, entry.zero)
+    regs.check(f"{where}: bits [11:0]", 0, entry.zero)
+    regs.check(f"{where}: covered-state bits [18:12]", store, entry.store)
     regs.check(f"{where}: escalation bit", escalate, entry.escalate)
     regs.check(f"{where}: escalation cause", cause, entry.cause)
     if distance is not None:
@@ -428,6 +474,260 @@ def set_safe_timeout(env, timeout):
         env.ref.boundary.safe_timeout = timeout
 
 
+# Covered-state upsets on the scripted core
+class StoreCore(ScriptedCore):
+    """The scripted core with register writes and reads placed on its program steps.
+
+    Register 0 and control register 0 are never written, so the idle read
+    address returns a word that is not checked.
+    """
+
+    def __init__(self, dut, params, seed):
+        super().__init__(dut, params, seed)
+        self.clear_script()
+
+    def clear_script(self):
+        self.rf_writes = {}
+        self.csr_writes = {}
+        self.rf_reads = {}
+        self.csr_reads = {}
+
+    def _outputs(self):
+        out = super()._outputs()
+        step = self.state["step"]
+        xlen = self.params["XLEN"]
+        valid = address = data = 0
+        for port, register, value in self.rf_writes.get(step, ()):
+            valid |= 1 << port
+            address |= register << (5 * port)
+            data |= value << (xlen * port)
+        out["rf_wr_valid"] = valid
+        out["rf_wr_addr"] = address
+        out["rf_wr_data"] = data
+        if step in self.csr_writes:
+            out["csr_wr_valid"] = 1
+            out["csr_wr_addr"], out["csr_wr_data"] = self.csr_writes[step]
+        reads = self.rf_reads.get(step, {})
+        out["rf_rd_addr"] = sum(reads.get(port, 0) << (5 * port) for port in range(self.params["READ_PORTS"]))
+        out["csr_rd_addr"] = self.csr_reads.get(step, 0)
+        return out
+
+
+class StoreBench:
+    """A boundary bench whose scripted core writes and reads the covered state, with flips from outside."""
+
+    def __init__(self, dut, seed, limit=40000):
+        self.dut = dut
+        self.bench = BoundaryBench(dut, build_of(dut), seed, limit=limit)
+        self.core = StoreCore(dut, self.bench.params, seed)
+        self.bench.core = self.core
+        self.params = self.bench.params
+        self.build = self.bench.build
+        self.model = self.bench.model
+        self.log = self.bench.log
+        self.rng = random.Random(seed)
+        self.window = self.params["WINDOW"]
+        self.reads = {}
+        self.problems = []
+
+    @property
+    def cycle(self):
+        return self.bench.cycle
+
+    async def start(self, interval=0):
+        await self.bench.start()
+        cocotb.start_soon(self._watch())
+        if interval is not None:
+            await self.write(SCRUB_INTERVAL, interval)
+
+    async def reset(self):
+        self.core.clear_script()
+        await self.bench.reset()
+        await self.write(SCRUB_INTERVAL, 0)
+
+    async def _watch(self):
+        dut = self.dut
+        xlen = self.params["XLEN"]
+        ports = self.params["READ_PORTS"]
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            if self.bench.in_reset:
+                continue
+            addresses = read_int(dut.i_pri_rf_rd_addr) or 0
+            data = read_int(dut.o_pri_rf_rd_data)
+            self.reads[self.cycle + 1] = (
+                [(addresses >> (5 * port)) & 31 for port in range(ports)],
+                None if data is None else [(data >> (xlen * port)) & ((1 << xlen) - 1) for port in range(ports)],
+                read_int(dut.i_pri_csr_rd_addr), read_int(dut.o_pri_csr_rd_data))
+            self.reads.pop(self.cycle - 600, None)
+
+    async def run(self, cycles):
+        await self.bench.run(cycles)
+
+    async def mid_cycle(self):
+        await FallingEdge(self.dut.i_clk)
+
+    def check(self, what, expected, seen):
+        if expected == seen:
+            return True
+        case = f"cycle {self.cycle}: {what}: expected {show(expected)}, seen {show(seen)}"
+        self.problems.append(case)
+        self.log.error("%s", case)
+        return False
+
+    def cover(self, point, reached):
+        self.log.info("cover: %s: %s", point, "reached" if reached else "NOT reached")
+        if not reached:
+            self.problems.append(f"cover point not reached: {point}")
+
+    def finish(self):
+        failures = [str(failure) for failure in self.model.failures]
+        for text in failures[:8]:
+            self.log.error("boundary model: %s", text)
+        problems = self.problems + failures
+        assert not problems, f"{len(problems)} problem(s), first: {problems[0]}"
+
+    # APB accesses beside the cycle loop, with the cycle of the setup phase
+    async def _transfer(self, address, data=None, strobe=0xF):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        setup = self.cycle + 1
+        dut.i_apb_paddr.value = address
+        dut.i_apb_pwrite.value = int(data is not None)
+        dut.i_apb_pwdata.value = data or 0
+        dut.i_apb_pstrb.value = strobe if data is not None else 0
+        dut.i_apb_psel.value = 1
+        dut.i_apb_penable.value = 0
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_penable.value = 1
+        await Timer(1, "ps")
+        ready, rdata, error = read_int(dut.o_apb_pready), read_int(dut.o_apb_prdata), read_int(dut.o_apb_pslverr)
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_psel.value = 0
+        dut.i_apb_penable.value = 0
+        dut.i_apb_pwrite.value = 0
+        return setup, ready, rdata, error
+
+    async def transfer(self, address, data=None, strobe=0xF, error=0):
+        task = cocotb.start_soon(self._transfer(address, data, strobe))
+        while not task.done():
+            await self.bench.tick()
+        setup, ready, rdata, seen = task.result()
+        kind = "read of" if data is None else "write to"
+        name = NAMES.get(address, hex(address))
+        self.check(f"PREADY of a {kind} {name} set up in cycle {setup}", 1, ready)
+        self.check(f"PSLVERR of a {kind} {name} set up in cycle {setup}", error, seen)
+        return setup, rdata
+
+    async def read(self, address, error=0):
+        return (await self.transfer(address, error=error))[1]
+
+    async def write(self, address, data, strobe=0xF, error=0):
+        return (await self.transfer(address, data, strobe, error))[0]
+
+    async def expect(self, address, expected, what=None):
+        value = await self.read(address)
+        self.check(what or NAMES.get(address, hex(address)), expected, value)
+        return value
+
+    async def counts(self):
+        return {index: await self.read(count_address(index)) for index in range(13)}
+
+    async def check_counts(self, expected, where):
+        seen = await self.counts()
+        for index, value in seen.items():
+            self.check(f"{where}: COUNT[{index}]", expected.get(index, 0), value)
+        return seen
+
+    async def last_entry(self):
+        head = ((await self.read(LOG_STATUS)) >> 8) & 0xFF
+        index = (head - 1) % 8
+        await self.write(LOG_INDEX, index)
+        return Entry(index, [await self.read(address) for address in LOG_DATA])
+
+    def check_entry(self, entry, where, distance=None, escalate=0, cause=0, store=0, stamp=None):
+        self.log.info("  %s: %s", where, entry)
+        if not self.check(f"{where}: log entry fully known", True, entry.known):
+            return
+        if distance is not None:
+            self.check(f"{where}: log distance C", distance, entry.distance)
+        self.check(f"{where}: log escalation bit and cause", (escalate, cause), (entry.escalate, entry.cause))
+        self.check(f"{where}: log covered-state bits [18:12]", f"{store:07b}", f"{entry.store:07b}")
+        self.check(f"{where}: log report bits [23:19] and groups", (0, 0), (entry.reports, entry.groups))
+        self.check(f"{where}: log bits [11:0]", 0, entry.zero)
+        if stamp is not None and not stamp - STAMP_BEFORE - 1 <= entry.stamp <= stamp + STAMP_AFTER:
+            self.check(f"{where}: log cycle stamp", f"{stamp - STAMP_BEFORE - 1}..{stamp + STAMP_AFTER}",
+                       entry.stamp)
+
+    # Covered-state storage of one channel
+    def path(self, channel, tail):
+        return f"u_{channel}_chan.{tail}"
+
+    def stored(self, channel, tail):
+        return read_stored(self.dut, self.path(channel, tail))
+
+    async def flip(self, channel, tail, bits):
+        """Flip stored bits in the middle of the next cycle, and return that cycle."""
+        await self.mid_cycle()
+        before, after = flip(self.dut, self.path(channel, tail), bits)
+        self.log.info("cycle %d: %s %s bits %s flipped, 0x%x -> 0x%x", self.cycle + 1, channel, tail, list(bits),
+                      before, after)
+        await self.run(1)
+        return self.cycle
+
+    def broadcasts(self, since):
+        return [(k, c) for k, c in self.model.broadcast_list if k >= since]
+
+    # Scripted register traffic
+    async def write_registers(self, rf=(), csr=()):
+        """Write registers and control registers, one a step, and wait until every write has retired."""
+        step = self.core.state["step"] + 3
+        for port, register, value in rf:
+            self.core.rf_writes.setdefault(step, []).append((port, register, value))
+            step += 1
+        for register, value in csr:
+            self.core.csr_writes[step] = (register, value)
+            step += self.window
+        await self.bench.run_until(lambda: self.core.state["step"] > step, 40 * self.window + 200, "the writes")
+        await self.run(2 * self.window + 8)
+
+    async def read_once(self, register, port=0, control=False):
+        """Read a register in one program step and return the cycle of its first pass."""
+        step = self.core.state["step"] + 3
+        if control:
+            self.core.csr_reads[step] = register
+        else:
+            self.core.rf_reads[step] = {port: register}
+        first = self.cycle + 1
+        await self.bench.run_until(lambda: self.core.state["step"] > step, 200, f"the read of register {register}")
+        for cycle in range(first, self.cycle + 2):
+            addresses, _, csr_address, _ = self.reads.get(cycle, ([], None, None, None))
+            if (csr_address == register) if control else (len(addresses) > port and addresses[port] == register):
+                return cycle
+        raise AssertionError(f"read of register {register} not presented from cycle {first}")
+
+    def read_data(self, cycle, port=0, control=False):
+        _, data, _, csr_data = self.reads.get(cycle, ([], None, None, None))
+        return csr_data if control else (None if data is None else data[port])
+
+    def reads_of(self, register, first, last, port=0, control=False):
+        """Read data the primary received for one register from cycle first to cycle last."""
+        out = []
+        for cycle in range(first, last + 1):
+            addresses, data, csr_address, csr_data = self.reads.get(cycle, ([], None, None, None))
+            if control and csr_address == register:
+                out.append((cycle, csr_data))
+            elif not control and len(addresses) > port and addresses[port] == register and data is not None:
+                out.append((cycle, data[port]))
+        return out
+
+
+def check_bits(params):
+    """Check bits of a register word, above its data bits."""
+    return 8 if params["XLEN"] == 64 else 7
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_reset_values(dut):
     """Reset values and accesses from the first cycle out of reset, after power-up and mid-traffic resets."""
@@ -444,6 +744,7 @@ async def test_reset_values(dut):
     await regs.write(SAFE_TIMEOUT, 0x200)
     await regs.write(IRQ_ENABLE, 7)
     await regs.write(LOG_INDEX, 5)
+    await regs.write(SCRUB_INTERVAL, 0x10)
     await env.run(40)
     injection = env.inject("pri", "output", "rf_write")
     await env.expect(injection)
@@ -539,6 +840,12 @@ async def test_access_errors(dut):
         (LOG_INDEX, 0xFFFF_FFFF, 0b0001, 7),
         (LOG_INDEX, 0x0000_000A, 0b1111, 2),
         (LOG_INDEX, 0, 0b1111, 0),
+        (SCRUB_INTERVAL, 0xFFFF_FF34, 0b0001, SCRUB_RESET | 0x34),
+        (SCRUB_INTERVAL, 0xA5A5_12A5, 0b0010, 0x1234),
+        (SCRUB_INTERVAL, 0xFFFF_FFFF, 0b1100, 0x1234),
+        (SCRUB_INTERVAL, 0xFFFF_FFFF, 0b0000, 0x1234),
+        (SCRUB_INTERVAL, 0xFFFF_0000, 0b1111, 0),
+        (SCRUB_INTERVAL, SCRUB_RESET, 0b0011, SCRUB_RESET),
     ]
     for address, data, strobe, expected in steps:
         await regs.write(address, data, strobe)
@@ -1045,6 +1352,7 @@ async def test_stray_bus_values(dut):
     # Set the writable registers away from their reset values and raise o_irq
     await regs.write(IRQ_ENABLE, IRQ_ROLLBACK)
     await regs.write(LOG_INDEX, 5)
+    await regs.write(SCRUB_INTERVAL, 0x1F0)
     await env.run(30)
     injection = env.inject("pri", "state")
     await env.expect(injection)
@@ -1055,7 +1363,7 @@ async def test_stray_bus_values(dut):
     regs.check("IRQ_STATUS rollback bit set for the test", 1, before[IRQ_STATUS] & 1)
 
     # Put the complement of each writable register on the bus outside a completing write
-    writable = (CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, IRQ_STATUS, IRQ_ENABLE, LOG_INDEX)
+    writable = (CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, IRQ_STATUS, IRQ_ENABLE, LOG_INDEX, SCRUB_INTERVAL)
     irq_levels = []
     for address in writable:
         stray = ~before[address] & 0xFFFF_FFFF
@@ -1096,3 +1404,454 @@ async def test_stray_bus_values(dut):
     running(env)
     await env.finish()
     regs.finish()
+
+
+# Scrubber registers
+async def progress_samples(bench, cycles):
+    """SCRUB_PROGRESS read back to back for the given number of cycles, as (setup cycle, value)."""
+    samples = []
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        samples.append(await bench.transfer(SCRUB_PROGRESS))
+    return samples
+
+
+def position(value):
+    return (value >> 16) * SCRUB_WORDS + (value & 0x7F)
+
+
+def check_progress(bench, samples, interval, where):
+    """Every read from the first step on must fit one fixed phase of steps every interval cycles."""
+    for setup, value in samples:
+        if value is None or (value & 0x7F) >= SCRUB_WORDS or value & 0xFF80:
+            bench.check(f"{where}: SCRUB_PROGRESS set up in cycle {setup}", "index below 96 and [15:7] zero",
+                        show(value))
+            return False
+    moving = next((index for index, (_, value) in enumerate(samples) if value != samples[0][1]), None)
+    if moving is None:
+        bench.check(f"{where}: SCRUB_PROGRESS steps over {samples[-1][0] - samples[0][0]} cycles", "steps",
+                    f"0x{samples[0][1]:x} throughout")
+        return False
+    steady = [(setup, position(value)) for setup, value in samples[moving:]]
+
+    def steps(phase, first, last):
+        return len([cycle for cycle in range(first + 1, last + 1) if (cycle - phase) % interval == 0])
+
+    phases = [phase for phase in range(interval)
+              if all(v1 - v0 == steps(phase, s0, s1) for (s0, v0), (s1, v1) in zip(steady, steady[1:]))]
+    bench.log.info("%s: SCRUB_PROGRESS steps from the read set up in cycle %d, positions %s ... %s, phases %s",
+                   where, samples[moving][0], steady[:3], steady[-2:], phases)
+    return bench.check(f"{where}: phases of one step every {interval} cycles that fit every read", True,
+                       len(phases) >= 1)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_scrub_registers(dut):
+    """SCRUB_PROGRESS from reset at intervals of 1 and 3 through a whole sweep; an interval of 0 holds it."""
+    bench = StoreBench(dut, seed=75)
+    await bench.start(interval=None)
+
+    # Check the values after reset
+    setup, value = await bench.transfer(SCRUB_PROGRESS)
+    bench.log.info("SCRUB_PROGRESS 0x%s set up in cycle %d", show(value), setup)
+    bench.check("SCRUB_PROGRESS sweeps after reset", 0, None if value is None else value >> 16)
+    bench.check("SCRUB_PROGRESS next word after reset, 0 or 1", True, value is not None and value & 0xFFFF <= 1)
+    await bench.expect(SCRUB_INTERVAL, SCRUB_RESET, "SCRUB_INTERVAL after reset")
+    await bench.write(SCRUB_PROGRESS, 0xFFFF_FFFF, error=1)
+
+    # Step once a cycle through the first sweep; the new interval may wait for the old count to run out
+    written = await bench.write(SCRUB_INTERVAL, 1)
+    await bench.expect(SCRUB_INTERVAL, 1)
+    samples = await progress_samples(bench, SCRUB_RESET + 3 * SCRUB_WORDS)
+    check_progress(bench, samples, 1, "interval 1")
+    values = [value for _, value in samples]
+    wrapped = [value for value in values if value >> 16 == 1]
+    bench.log.info("interval 1 written in cycle %d: first sweep ends between 0x%s and 0x%s", written,
+                   show(max((v for v in values if v >> 16 == 0), default=None)), show(min(wrapped, default=None)))
+    bench.cover("SCRUB_PROGRESS through word 95 and back to word 0 with one sweep counted",
+          any(value & 0x7F >= SCRUB_WORDS - 3 and value >> 16 == 0 for value in values)
+          and any(value & 0x7F <= 2 for value in wrapped))
+
+    # Hold the walker where it is
+    await bench.write(SCRUB_INTERVAL, 0)
+    held = await progress_samples(bench, 30)
+    await bench.run(SCRUB_RESET + 40)
+    held += await progress_samples(bench, 9)
+    bench.log.info("interval 0: SCRUB_PROGRESS %s", sorted({show(value) for _, value in held}))
+    bench.check("SCRUB_PROGRESS values with SCRUB_INTERVAL at 0", 1, len({value for _, value in held}))
+
+    # Step every third cycle
+    await bench.write(SCRUB_INTERVAL, 3)
+    samples = await progress_samples(bench, 3 * 3 * SCRUB_WORDS)
+    check_progress(bench, samples, 3, "interval 3")
+    bench.check("sweeps counted by the end", True, samples[-1][1] is not None and samples[-1][1] >> 16 >= 2)
+    bench.finish()
+
+
+# Counters of corrected singles
+async def held_single(bench, structure="aw"):
+    """Two writes held at the egress, one bit flipped in the AW or W entry behind the oldest, then released."""
+    soc = bench.bench.soc
+    width = bench.params["AXI_DATA_W"]
+    step = bench.core.state["step"] + 3
+    program = bench.core.program
+    for index in range(2):
+        beats = [(bench.rng.getrandbits(width), (1 << width // 8) - 1) for _ in range(2)]
+        if structure == "ar":
+            program.read(0x4E00_0000 + 0x100 * index, 2, at=step, ident=index + 1, data_width=width)
+        else:
+            program.write(0x4C00_0000 + 0x100 * index, beats, at=step, ident=index + 1, data_width=width)
+    totals = {name: len(getattr(program, name)) for name in ("aw", "w", "ar")}
+    received = (bench.model.b_received, bench.model.r_last_received)
+    soc.stall_egress(True)
+    await bench.bench.run_until(lambda: all(bench.core.state[name] == total for name, total in totals.items()),
+                                400, "both requests handshaked")
+    await bench.run(bench.window + 4)
+    behind, bit = {"aw": (1, 30), "ar": (1, 20), "w": (2, 5)}[structure]
+    slot, path = slot_of(bench.dut, structure, bench.build, behind)
+    before, after = flip(bench.dut, path, (bit,))
+    bench.log.info("cycle %d: %s entry %d behind the oldest (slot %d) bit %d flipped", bench.cycle + 1, structure,
+                   behind, slot, bit)
+    await bench.run(2)
+    soc.stall_egress(False)
+    await bench.bench.run_until(lambda: (bench.model.b_received, bench.model.r_last_received)
+                                == (received[0] + (structure != "ar") * 2, received[1] + (structure == "ar") * 2),
+                                400, "both responses")
+    await bench.run(4)
+
+
+async def rf_single(bench, channel, register, port=0, bit=None):
+    """Flip one data bit of a register-file word and read it once; return the read cycle."""
+    bit = bench.rng.randrange(bench.params["XLEN"]) if bit is None else bit
+    await bench.flip(channel, f"u_irf.u_file.mem_r[{register}]", (bit,))
+    cycle = await bench.read_once(register, port)
+    await bench.run(2 * bench.window + 8)
+    return cycle
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_store_counts_clear(dut):
+    """COUNT[9] to COUNT[12] read 0 after reset, count singles, and clear through COUNT_CLEAR bits [13:10] only."""
+    bench = StoreBench(dut, seed=76)
+    await bench.start()
+    await bench.check_counts({}, "after reset")
+    for index in range(9, 13):
+        await bench.write(count_address(index), 0xFFFF_FFFF, error=1)
+
+    # Count one single of each channel's register file and one of a held AW
+    values = [bench.rng.getrandbits(bench.params["XLEN"]) for _ in range(2)]
+    await bench.write_registers(rf=[(0, 3, values[0]), (0, 4, values[1])])
+    await rf_single(bench, "pri", 3)
+    await rf_single(bench, "chk", 4)
+    await held_single(bench, "aw")
+    expected = {ROLLBACK: 2, PRI_STORE: 1, CHK_STORE: 1, HELD_SINGLE: 1}
+    await bench.check_counts(expected, "one single of each kind")
+    await bench.expect(COUNT_CLEAR, 0, "COUNT_CLEAR read back")
+
+    # Leave the new counters alone through bits [9:0], zero bits and a masked byte 1
+    for data, strobe, what in ((0x3FF, 0xF, "bits [9:0]"), (0, 0xF, "zero data"), (0x3C00, 0xD, "byte 1 masked"),
+                               (0x3C00, 0x0, "no strobe")):
+        await bench.write(COUNT_CLEAR, data, strobe)
+        if data == 0x3FF:
+            expected[ROLLBACK] = 0
+        await bench.check_counts(expected, f"COUNT_CLEAR 0x{data:04x} with {what}")
+
+    # Clear one counter a write, each bit alone
+    for index in (HELD_SINGLE, PRI_STORE, LINK_SINGLE, CHK_STORE):
+        await bench.write(COUNT_CLEAR, clear_bit(index), 0x2)
+        expected[index] = 0
+        await bench.check_counts(expected, f"COUNT_CLEAR bit {index + 1}")
+    await bench.expect(COUNT_CLEAR, 0, "COUNT_CLEAR read back")
+
+    # Count again after the clears
+    await rf_single(bench, "pri", 3)
+    expected.update({ROLLBACK: 1, PRI_STORE: 1})
+    await bench.check_counts(expected, "a single after the clears")
+    bench.finish()
+
+
+# Escalation on a double in covered state
+async def expect_store_escalation(bench, where, safe_from, store, broadcasts=()):
+    """STATUS, the counters and the escalation's log entry after a covered-state double."""
+    await bench.bench.run_until(bench.model.in_safe_state, 400 + 3 * SCRUB_WORDS, f"{where}: the escalation")
+    await bench.run(8)
+    seen = bench.model.safe_start
+    bench.log.info("%s: safe state from cycle %d, expected %s", where, seen, safe_from or "any")
+    if isinstance(safe_from, tuple):
+        bench.check(f"{where}: first cycle of the safe state in", True, seen in safe_from)
+    elif safe_from is not None:
+        bench.check(f"{where}: first cycle of the safe state", safe_from, seen)
+    bench.check(f"{where}: broadcasts", list(broadcasts), bench.broadcasts(0))
+    status = await bench.read(STATUS)
+    bench.check(f"{where}: STATUS safe state and cause", (1, CAUSE_STORE), (status & 1, (status >> 8) & 7))
+    counts = {ESCALATE: 1}
+    if broadcasts:
+        counts.update({ROLLBACK: len(broadcasts), CMP_OUTPUT: len(broadcasts)})
+    await bench.check_counts(counts, where)
+    entry = await bench.last_entry()
+    bench.check_entry(entry, where, escalate=1, cause=CAUSE_STORE, store=store, stamp=seen)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def test_store_double(dut):
+    """A double in a word read, scrubbed, or in a tag escalates with cause 7 and logs the channel and structure."""
+    bench = StoreBench(dut, seed=77)
+    await bench.start()
+    xlen = bench.params["XLEN"]
+    n = bench.window
+    outcomes = []
+
+    # Read a register-file word of the primary with two data bits flipped
+    await bench.write_registers(rf=[(0, 6, bench.rng.getrandbits(xlen))])
+    await bench.flip("pri", "u_irf.u_file.mem_r[6]", (1, xlen - 2))
+    read = await bench.read_once(6)
+    await expect_store_escalation(bench, "primary register-file word read", read + 2, STORE_DOUBLE | RF_WORD)
+    outcomes.append(len(bench.problems))
+
+    # Read a control-file word of the primary with a data and a check bit flipped
+    await bench.reset()
+    await bench.write_registers(csr=[(21, bench.rng.getrandbits(xlen))])
+    await bench.flip("pri", "u_csr.u_file.mem_r[21]", (xlen - 1, xlen + 3))
+    read = await bench.read_once(21, control=True)
+    await expect_store_escalation(bench, "primary control-file word read", read + 2, STORE_DOUBLE | CSR_WORD)
+    outcomes.append(len(bench.problems))
+
+    # Roll back over a read-address mismatch and flip two bits of the checker's snapshot it restores, which
+    # is that of the target cycle plus 2
+    await bench.reset()
+    await bench.run(20)
+    await bench.mid_cycle()
+    target = bench.cycle + 1
+    bench.core.output_fault(target)
+    await bench.run(2)
+    await bench.mid_cycle()
+    slot = bench.stored("chk", "u_shadow.slot_r")
+    await bench.run(1)
+    await bench.mid_cycle()
+    flip(bench.dut, bench.path("chk", f"u_shadow.g_bank[0].u_ring.mem_r[{slot}]"), (3, 60))
+    bench.log.info("cycle %d: checker snapshot of cycle %d (slot %d) bits 3 and 60 flipped, broadcast expected in %d",
+                   bench.cycle + 1, target + 2, slot, target + 4)
+    await expect_store_escalation(bench, "checker snapshot restored", (target + 5, target + 6),
+                                  STORE_DOUBLE | STORE_DOUBLE_CHK | SNAPSHOT, broadcasts=[(target + 4, 4)])
+    outcomes.append(len(bench.problems))
+
+    # Scrub a checker control-file word with a data and a check bit flipped
+    await bench.reset()
+    await bench.write_registers(csr=[(9, bench.rng.getrandbits(xlen))])
+    await bench.flip("chk", "u_csr.u_file.mem_r[9]", (4, xlen + 1))
+    await bench.write(SCRUB_INTERVAL, 1)
+    await expect_store_escalation(bench, "checker control-file word scrubbed", None,
+                                  STORE_DOUBLE | STORE_DOUBLE_CHK | SCRUB_READ)
+    outcomes.append(len(bench.problems))
+
+    # Flip two tag bits of an idle delayed-write entry of the primary
+    await bench.reset()
+    await bench.run(20)
+    await bench.mid_cycle()
+    slot = (bench.stored("pri", "u_irf.slot_r") + n // 2) % n
+    flip(bench.dut, bench.path("pri", f"u_irf.tag_code_r[{slot}][0]"), (1, 3))
+    flipped = bench.cycle + 1
+    bench.log.info("cycle %d: primary delayed-write entry %d, tag bits 1 and 3 flipped", flipped, slot)
+    await expect_store_escalation(bench, "primary delayed-write tag", flipped + 1, STORE_DOUBLE | RF_TAG)
+    outcomes.append(len(bench.problems))
+
+    # Flip two tag bits of the checker's idle sparse-buffer entry
+    await bench.reset()
+    await bench.run(20)
+    await bench.mid_cycle()
+    flip(bench.dut, bench.path("chk", "u_csr.tag_code_r[0]"), (0, 5))
+    flipped = bench.cycle + 1
+    bench.log.info("cycle %d: checker sparse-buffer entry 0, tag bits 0 and 5 flipped", flipped)
+    await expect_store_escalation(bench, "checker sparse-buffer tag", flipped + 1,
+                                  STORE_DOUBLE | STORE_DOUBLE_CHK | CSR_TAG)
+    outcomes.append(len(bench.problems))
+    bench.cover("Escalation with cause 7 from every structure, in either channel",
+                outcomes == [0] * len(outcomes))
+    bench.finish()
+
+
+# C header
+def header_macros(text):
+    """Object-like and function-like macros of a C header, as name -> (parameters, body)."""
+    macros = {}
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    for match in re.finditer(r"^\s*#\s*define\s+(\w+)(\(([^)]*)\))?\s*(.*)$", text, flags=re.M):
+        name, _, parameters, body = match.groups()
+        names = [p.strip() for p in parameters.split(",")] if parameters is not None else None
+        macros[name] = (names, body.strip())
+    return macros
+
+
+class HeaderValue:
+    """Evaluates the integer C expressions of the header's macros."""
+
+    TOKEN = re.compile(r"\s*(0[xX][0-9a-fA-F]+[uUlL]*|\d+[uUlL]*|\w+|<<|>>|<=|>=|==|!=|&&|\|\||[-+*/%&|^~!?:<>()])")
+    BINARY = (("||",), ("&&",), ("|",), ("^",), ("&",), ("==", "!="), ("<", "<=", ">", ">="), ("<<", ">>"),
+              ("+", "-"), ("*", "/", "%"))
+
+    def __init__(self, macros):
+        self.macros = macros
+
+    def __call__(self, name, *arguments):
+        parameters, body = self.macros[name]
+        if parameters is None:
+            return self.evaluate(body, {})
+        return self.evaluate(body, dict(zip(parameters, arguments)))
+
+    def evaluate(self, text, scope):
+        tokens = []
+        position = 0
+        text = text.strip()
+        while position < len(text):
+            match = self.TOKEN.match(text, position)
+            if not match:
+                raise ValueError(f"cannot read {text[position:]!r}")
+            tokens.append(match.group(1))
+            position = match.end()
+        self.tokens = tokens
+        self.index = 0
+        self.scope = scope
+        value = self._ternary()
+        if self.index != len(tokens):
+            raise ValueError(f"cannot read {text!r}")
+        return value & 0xFFFF_FFFF
+
+    def _peek(self):
+        return self.tokens[self.index] if self.index < len(self.tokens) else None
+
+    def _take(self, expected=None):
+        token = self._peek()
+        if expected is not None and token != expected:
+            raise ValueError(f"expected {expected}, found {token}")
+        self.index += 1
+        return token
+
+    def _ternary(self):
+        condition = self._binary(0)
+        if self._peek() != "?":
+            return condition
+        self._take("?")
+        first = self._ternary()
+        self._take(":")
+        second = self._ternary()
+        return first if condition else second
+
+    def _binary(self, level):
+        if level == len(self.BINARY):
+            return self._unary()
+        value = self._binary(level + 1)
+        while self._peek() in self.BINARY[level]:
+            operator = self._take()
+            other = self._binary(level + 1)
+            value = {"||": lambda a, b: int(bool(a) or bool(b)), "&&": lambda a, b: int(bool(a) and bool(b)),
+                     "|": lambda a, b: a | b, "^": lambda a, b: a ^ b, "&": lambda a, b: a & b,
+                     "==": lambda a, b: int(a == b), "!=": lambda a, b: int(a != b), "<": lambda a, b: int(a < b),
+                     "<=": lambda a, b: int(a <= b), ">": lambda a, b: int(a > b), ">=": lambda a, b: int(a >= b),
+                     "<<": lambda a, b: a << b, ">>": lambda a, b: a >> b, "+": lambda a, b: a + b,
+                     "-": lambda a, b: a - b, "*": lambda a, b: a * b, "/": lambda a, b: a // b,
+                     "%": lambda a, b: a % b}[operator](value, other) & 0xFFFF_FFFF
+        return value
+
+    def _unary(self):
+        token = self._peek()
+        if token in ("-", "~", "!", "+"):
+            self._take()
+            value = self._unary()
+            return {"-": -value, "~": ~value, "!": int(not value), "+": value}[token] & 0xFFFF_FFFF
+        if token == "(":
+            self._take()
+            # Skip a cast to an integer type
+            if self._peek() in ("uint32_t", "uint16_t", "uint8_t", "unsigned", "int") and \
+                    self.tokens[self.index + 1] == ")":
+                self.index += 2
+                return self._unary()
+            value = self._ternary()
+            self._take(")")
+            return value
+        self._take()
+        if re.match(r"\d", token):
+            return int(token.rstrip("uUlL"), 0)
+        if token in self.scope:
+            return self.scope[token]
+        if token not in self.macros:
+            raise ValueError(f"unknown name {token}")
+        parameters, body = self.macros[token]
+        if parameters is None:
+            return HeaderValue(self.macros).evaluate(body, {})
+        self._take("(")
+        arguments = [self._ternary()]
+        while self._peek() == ",":
+            self._take()
+            arguments.append(self._ternary())
+        self._take(")")
+        return HeaderValue(self.macros).evaluate(body, dict(zip(parameters, arguments)))
+
+
+@cocotb.test(timeout_time=10, timeout_unit="us")
+async def test_header(dut):
+    """sw/pml_regs.h gives every offset and field of the register map, the new ones included."""
+    log = logging.getLogger("cocotb.tb")
+    header = Path(__file__).resolve().parents[2] / "sw" / "pml_regs.h"
+    macros = header_macros(header.read_text())
+    value = HeaderValue(macros)
+    problems = []
+
+    def expect(what, expected, compute):
+        try:
+            seen = compute()
+        except (KeyError, ValueError, IndexError) as failure:
+            seen = f"not evaluated ({failure})"
+        if seen != expected:
+            problems.append(f"{what}: expected {show(expected)}, seen {show(seen)}")
+
+    # Offsets by name
+    offsets = {"ID": ID, "CONFIG": CONFIG, "CONTROL": CONTROL, "SAFE_TIMEOUT": SAFE_TIMEOUT,
+               "SELFTEST_PERIOD": SELFTEST_PERIOD, "STATUS": STATUS, "IRQ_STATUS": IRQ_STATUS,
+               "IRQ_ENABLE": IRQ_ENABLE, "LOG_STATUS": LOG_STATUS, "LOG_INDEX": LOG_INDEX, "LOG_DATA0": LOG_DATA[0],
+               "LOG_DATA1": LOG_DATA[1], "LOG_DATA2": LOG_DATA[2], "COUNT_CLEAR": COUNT_CLEAR,
+               "LOG_UNREAD": LOG_UNREAD, "LOG_LOST": LOG_LOST, "SCRUB_INTERVAL": SCRUB_INTERVAL,
+               "SCRUB_PROGRESS": SCRUB_PROGRESS}
+    for name, offset in offsets.items():
+        expect(f"PML_{name}", offset, lambda name=name: value(f"PML_{name}"))
+    expect("PML_COUNT_NUM", 13, lambda: value("PML_COUNT_NUM"))
+    expect("PML_CAUSE_ value 7 defined", True, lambda: any(
+        name.startswith("PML_CAUSE_") and macros[name][0] is None and value(name) == CAUSE_STORE for name in macros))
+    expect("PML_COUNT_CLEAR_ALL", 0x3FFF, lambda: value("PML_COUNT_CLEAR_ALL"))
+
+    # Every counter's offset and clearing bit through some one-argument macro
+    single = [name for name, (parameters, _) in macros.items() if parameters is not None and len(parameters) == 1]
+
+    def any_macro(results):
+        return lambda: sorted(name for name in single if all(_try(value, name, i) == r for i, r in results))
+
+    counters = [(index, count_address(index)) for index in range(13)]
+    expect("a macro giving the offset of COUNT[0] to COUNT[12]", True, lambda: bool(any_macro(counters)()))
+    clears = [(index, clear_bit(index)) for index in range(13)]
+    expect("a macro giving the COUNT_CLEAR bit of COUNT[0] to COUNT[12]", True, lambda: bool(any_macro(clears)()))
+
+    # Fields of SCRUB_PROGRESS and of the log entry's covered-state bits
+    probes = (0x0000_0000, 0xFFFF_FFFF, 0x1234_5678, 0xA5C3_0F5A, 0x0003_005F)
+    fields = {"SCRUB_PROGRESS next word [6:0]": lambda v: v & 0x7F,
+              "SCRUB_PROGRESS sweeps [31:16]": lambda v: v >> 16,
+              "log structure of the double [14:12]": lambda v: (v >> 12) & 7}
+    for what, field in fields.items():
+        expect(f"a macro reading the {what}", True, lambda field=field: bool(any_macro([(p, field(p)) for p in probes])()))
+    flags = {name: value(name) for name, (parameters, _) in macros.items()
+             if parameters is None and name.startswith("PML_LOG0_") and _try(value, name) is not None}
+    for bit in (15, 16, 17, 18):
+        expect(f"a PML_LOG0_ flag for log bit {bit}", True, lambda bit=bit: 1 << bit in flags.values())
+    structures = {value(name) for name, (parameters, _) in macros.items()
+                  if parameters is None and name.startswith("PML_STORE_") and _try(value, name) is not None}
+    expect("PML_STORE_ structure values", set(range(6)), lambda: structures)
+
+    log.info("sw/pml_regs.h: %d macros read, %d problems", len(macros), len(problems))
+    for text in problems:
+        log.error("header: %s", text)
+    assert not problems, f"{len(problems)} problem(s), first: {problems[0]}"
+
+
+def _try(value, name, *arguments):
+    try:
+        return value(name, *arguments)
+    except (KeyError, ValueError, IndexError, ZeroDivisionError):
+        return None
