@@ -6,7 +6,9 @@ module pml_csr_check
     parameter int XLEN = 64,
     parameter int WINDOW = 8,
     parameter int SLOTS = 2,
-    localparam int COUNT_W = $clog2(WINDOW + 1)
+    localparam int COUNT_W = $clog2(WINDOW + 1),
+    localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
+    localparam int STAMP_W = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,9 +26,26 @@ module pml_csr_check
     input logic [CSR_ADDR_W-1:0] i_rd_addr,
     input logic [      XLEN-1:0] o_rd_data,
 
+    input logic [CSR_ADDR_W-1:0] i_scrub_addr,
+
     input logic o_overflow,
 
-    input logic [SLOTS-1:0] valid_r
+    input logic [SLOTS-1:0] entry_valid,
+
+    // Writes, reads and repairs of the storage
+    input logic                  push,
+    input logic [    SLOT_W-1:0] tail_r,
+    input logic [    SLOT_W-1:0] head_r,
+    input logic                  retire_write,
+    input logic [CSR_ADDR_W-1:0] retire_addr,
+    input logic                  read_entry,
+    input logic [    SLOT_W-1:0] read_slot,
+    input logic                  repair_from_read,
+    input logic                  repair_entry_en,
+    input logic                  repair_file_en,
+    input logic                  repair_bypass,
+    input logic [    SLOT_W-1:0] repair_slot,
+    input logic [CSR_ADDR_W-1:0] repair_addr
 );
 
   logic                            first_r = 1'b1;
@@ -77,7 +96,7 @@ module pml_csr_check
       live_count += COUNT_W'(taken_r[age]);
       if (age < WINDOW) recent_count += COUNT_W'(taken_r[age]);
     end
-    for (int slot = 0; slot < SLOTS; slot++) entry_count += COUNT_W'(valid_r[slot]);
+    for (int slot = 0; slot < SLOTS; slot++) entry_count += COUNT_W'(entry_valid[slot]);
   end
 
   // Age the accepted writes and the discarded cycles
@@ -117,6 +136,54 @@ module pml_csr_check
     end
   end
 
+  // Stamp every push and carry the stamp into the tracked file word with its
+  // retire, so that a repair can be matched with the write it read
+  logic [STAMP_W-1:0]             stamp_r;
+  logic [  SLOTS-1:0][STAMP_W-1:0] slot_stamp_r;
+  logic [STAMP_W-1:0]             file_stamp_r;
+  logic [STAMP_W-1:0]             read_stamp;
+  logic [STAMP_W-1:0]             read_stamp_r;
+  logic [STAMP_W-1:0]             scrub_stamp_r;
+  logic [STAMP_W-1:0]             repair_stamp_r;
+  logic                           read_tracked_r;
+  logic                           scrub_tracked_r;
+  logic                           repair_tracked_r;
+  logic                           entry_fits;
+  logic                           file_fits;
+  logic                           bypass_fits;
+
+  assign read_stamp = read_entry ? slot_stamp_r[read_slot] : file_stamp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_r          <= '0;
+      slot_stamp_r     <= '0;
+      file_stamp_r     <= '0;
+      read_tracked_r   <= 1'b0;
+      scrub_tracked_r  <= 1'b0;
+      repair_tracked_r <= 1'b0;
+    end else begin
+      if (push) begin
+        stamp_r              <= stamp_r + STAMP_W'(1);
+        slot_stamp_r[tail_r] <= stamp_r;
+      end
+      if (retire_write && retire_addr == track_addr_r) file_stamp_r <= slot_stamp_r[head_r];
+      read_tracked_r   <= track_r && (read_entry || i_rd_addr == track_addr_r);
+      scrub_tracked_r  <= track_r && i_scrub_addr == track_addr_r;
+      repair_tracked_r <= repair_from_read ? read_tracked_r : scrub_tracked_r;
+    end
+    read_stamp_r   <= read_stamp;
+    scrub_stamp_r  <= file_stamp_r;
+    repair_stamp_r <= repair_from_read ? read_stamp_r : scrub_stamp_r;
+  end
+
+  // A repair must land on the write that its read returned. The retire of
+  // the same cycle wins over a file repair, so that case is left out.
+  assign entry_fits  = !repair_entry_en || slot_stamp_r[repair_slot] == repair_stamp_r;
+  assign file_fits   = !repair_file_en || !repair_tracked_r || repair_addr != track_addr_r ||
+                       (retire_write && retire_addr == track_addr_r) || file_stamp_r == repair_stamp_r;
+  assign bypass_fits = !repair_bypass || slot_stamp_r[head_r] == repair_stamp_r;
+
 `ifdef FORMAL
   // Tie the grant to the ready, read the tracked register, and keep each
   // target after reset and outside the cycles that a rollback discarded
@@ -142,6 +209,8 @@ module pml_csr_check
   assert property (@(posedge i_clk) !i_rst_n || o_wr_ready == (32'(recent_count) < SLOTS));
   a_no_overflow :
   assert property (@(posedge i_clk) !i_rst_n || !o_overflow);
+  a_repair_fits :
+  assert property (@(posedge i_clk) !i_rst_n || (entry_fits && file_fits && bypass_fits));
 `else
   logic checks_on;
 
@@ -172,6 +241,10 @@ module pml_csr_check
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_wr_grant == o_wr_ready |-> !o_overflow)
   else $error("overflow under the ready rule");
+
+  a_repair_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) entry_fits && file_fits && bypass_fits)
+  else $error("repair overwrites a newer write");
 `endif
 
 endmodule
@@ -180,7 +253,7 @@ bind pml_csr pml_csr_check #(
     .XLEN  (XLEN),
     .WINDOW(WINDOW),
     .SLOTS (SLOTS)
-) u_check (
+) u_csr_check (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
     .i_rollback_valid   (i_rollback_valid),
@@ -193,6 +266,20 @@ bind pml_csr pml_csr_check #(
     .i_wr_data          (i_wr_data),
     .i_rd_addr          (i_rd_addr),
     .o_rd_data          (o_rd_data),
+    .i_scrub_addr       (i_scrub_addr),
     .o_overflow         (o_overflow),
-    .valid_r            (valid_r)
+    .entry_valid        (valid_raw),
+    .push               (push),
+    .tail_r             (tail_r),
+    .head_r             (head_r),
+    .retire_write       (retire_write),
+    .retire_addr        (retire_addr),
+    .read_entry         (read_target.entry),
+    .read_slot          (read_target.slot),
+    .repair_from_read   (read_checked_r && read_single && read_follow.live),
+    .repair_entry_en    (repair_entry_en),
+    .repair_file_en     (repair_file_en),
+    .repair_bypass      (repair_bypass),
+    .repair_slot        (repair_r.slot),
+    .repair_addr        (repair_r.addr)
 );

@@ -20,7 +20,8 @@ async def random_traffic(dut):
 
     # Idle inputs before reset ends
     for port in ("i_rollback_valid", "i_rollback_distance", "i_hold", "i_wr_valid",
-                 "i_wr_grant", "i_wr_addr", "i_wr_data", "i_rd_addr"):
+                 "i_wr_grant", "i_wr_addr", "i_wr_data", "i_rd_addr", "i_scrub_valid",
+                 "i_scrub_addr"):
         getattr(dut, port).value = 0
     await start(dut)
 
@@ -61,4 +62,6 @@ async def random_traffic(dut):
         dut.i_wr_addr.value = rng.randrange(ADDRESSES)
         dut.i_wr_data.value = rng.getrandbits(xlen)
         dut.i_rd_addr.value = rng.randrange(ADDRESSES)
+        dut.i_scrub_valid.value = int(rng.random() < 0.3)
+        dut.i_scrub_addr.value = rng.randrange(ADDRESSES)
         since_reset += 1

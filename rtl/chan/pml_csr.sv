@@ -23,16 +23,37 @@ module pml_csr
     input  logic [CSR_ADDR_W-1:0] i_rd_addr,
     output logic [      XLEN-1:0] o_rd_data,
 
-    output logic o_overflow
+    // Scrub read of a file word
+    input logic                  i_scrub_valid,
+    input logic [CSR_ADDR_W-1:0] i_scrub_addr,
+
+    output logic o_overflow,
+
+    // Check results of this cycle
+    output logic   o_report,
+    output logic   o_corrected,
+    output logic   o_double,
+    output store_e o_double_where
 );
 
   localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam int ENTRY_W = CSR_ADDR_W + XLEN;
+  localparam int CHECK_W = word_check_w(XLEN);
+  localparam int WORD_W = CHECK_W + XLEN;
+  localparam int TAG_CHECK_W = CSR_TAG_CODE_W - CSR_TAG_W;
 
   typedef struct packed {
-    logic [CSR_ADDR_W-1:0] tag;
-    logic [XLEN-1:0]       data;
-  } entry_t;
+    logic [TAG_CHECK_W-1:0] check;
+    logic                   valid;
+    logic [CSR_ADDR_W-1:0]  tag;
+  } tag_code_t;
+
+  // Where a checked word came from and where its repair goes
+  typedef struct packed {
+    logic                  live;
+    logic                  entry;
+    logic [SLOT_W-1:0]     slot;
+    logic [CSR_ADDR_W-1:0] addr;
+  } target_t;
 
   // Step a ring index back by a constant amount
   function automatic logic [SLOT_W-1:0] slot_back(input logic [SLOT_W-1:0] slot,
@@ -45,10 +66,31 @@ module pml_csr
     return sum[SLOT_W-1:0];
   endfunction
 
+  // Move a repair target along with the retire and the clears of one cycle.
+  // An entry that retires takes its repair into the file word it lands in, and
+  // a file word written by a retire drops its repair.
+  function automatic target_t follow(
+      input target_t target, input logic file_write, input logic [SLOT_W-1:0] file_slot,
+      input logic [CSR_ADDR_W-1:0] file_addr, input logic [SLOTS-1:0] clear);
+    target_t next;
+    next = target;
+    if (target.entry) begin
+      if (file_write && target.slot == file_slot) begin
+        next.entry = 1'b0;
+        next.addr  = file_addr;
+      end else if (clear[target.slot]) begin
+        next.live = 1'b0;
+      end
+    end else if (file_write && target.addr == file_addr) begin
+      next.live = 1'b0;
+    end
+    return next;
+  endfunction
+
   logic [WINDOW-1:0] monitor_r;
   logic [WINDOW-1:0] monitor_nxt;
-  logic [SLOTS-1:0] valid_r;
-  logic [SLOTS-1:0] valid_nxt;
+  logic [CSR_TAG_CODE_W-1:0] tag_code_r[SLOTS];
+  tag_code_t [SLOTS-1:0] tag_code_nxt;
   logic [SLOT_W-1:0] head_r;
   logic [SLOT_W-1:0] head_nxt;
   logic [SLOT_W-1:0] tail_r;
@@ -58,22 +100,81 @@ module pml_csr
   logic [CSR_COUNT-1:0] written_r;
   logic [CSR_COUNT-1:0] written_nxt;
 
+  logic copy_valid_r;
+  logic [CSR_ADDR_W-1:0] copy_tag_r;
+  logic [XLEN-1:0] copy_data_r;
+  logic [SLOT_W-1:0] copy_slot_r;
+
+  logic [WORD_W-1:0] read_word_r;
+  logic read_checked_r;
+  target_t read_target_r;
+  logic [WORD_W-1:0] scrub_word_r;
+  logic scrub_checked_r;
+  target_t scrub_target_r;
+  target_t repair_r;
+  target_t repair_nxt;
+  logic [XLEN-1:0] repair_data_r;
+  logic [XLEN-1:0] repair_data_nxt;
+
   logic room;
   logic accept;
   logic push;
   logic retire;
+  logic retire_write;
   logic [WINDOW:0] distance_hit;
   logic [WINDOW-2:0] monitor_clear;
   logic [SLOTS+1:1] invalidate_ge;
   logic [SLOTS:0] remove_count;
   logic [SLOTS-1:0][SLOT_W-1:0] entry_age;
   logic [SLOTS-1:0] entry_drop;
+  logic [SLOTS-1:0] entry_clear;
   logic [SLOT_W-1:0] tail_rollback;
-  logic [SLOTS:0][SLOT_W-1:0] fifo_rd_addr;
-  entry_t [SLOTS:0] fifo_rd_data;
-  entry_t [SLOTS-1:0] entry;
-  entry_t head_entry;
-  logic [XLEN-1:0] file_rd_data;
+
+  tag_code_t [SLOTS-1:0] tag_code;
+  logic [SLOTS-1:0] valid_raw;
+  logic [SLOTS-1:0] valid_fixed;
+  logic [SLOTS-1:0] settled;
+  logic [SLOTS-1:0][CSR_TAG_W-1:0] tag_fixed;
+  logic [SLOTS-1:0][TAG_CHECK_W-1:0] tag_refit;
+  logic [SLOTS-1:0] tag_single;
+  logic [SLOTS-1:0] tag_double;
+
+  logic fresh;
+  logic fresh_write;
+  logic [XLEN-1:0] fresh_data;
+  logic [CHECK_W-1:0] copy_check;
+  logic [TAG_CHECK_W-1:0] copy_tag_check;
+  logic disagree;
+
+  logic [SLOTS+1:0][SLOT_W-1:0] entry_rd_addr;
+  logic [SLOTS+1:0][XLEN-1:0] data_rd;
+  logic [SLOTS:0][SLOT_W-1:0] check_rd_addr;
+  logic [SLOTS:0][CHECK_W-1:0] check_rd;
+  logic [1:0][CSR_ADDR_W-1:0] file_rd_addr;
+  logic [1:0][WORD_W-1:0] file_rd;
+  logic [1:0] file_wr_en;
+  logic [1:0][CSR_ADDR_W-1:0] file_wr_addr;
+  logic [1:0][WORD_W-1:0] file_wr_data;
+
+  logic [CSR_ADDR_W-1:0] retire_addr;
+  logic repair_bypass;
+  logic repair_entry_en;
+  logic repair_file_en;
+  logic [CHECK_W-1:0] repair_check;
+
+  logic [WORD_W-1:0] read_word;
+  logic read_checked;
+  target_t read_target;
+  target_t scrub_target;
+  target_t read_follow;
+  target_t scrub_follow;
+  logic [XLEN-1:0] read_fixed;
+  logic read_single;
+  logic read_double;
+  logic [XLEN-1:0] scrub_fixed;
+  logic scrub_single;
+  logic scrub_double;
+  logic write_report;
 
   // Throttle at SLOTS writes in the last WINDOW - 1 cycles
   assign room = $countones(monitor_r[WINDOW-2:0]) < SLOTS;
@@ -141,66 +242,228 @@ module pml_csr
   // full-window rollback discards it
   assign retire = monitor_r[WINDOW-1] & ~distance_hit[WINDOW];
 
-  // Store buffer entries
-  for (genvar slot = 0; slot <= SLOTS; slot++) begin : g_fifo_addr
-    if (slot < SLOTS) begin : g_row
-      assign fifo_rd_addr[slot] = SLOT_W'(slot);
-    end else begin : g_head
-      assign fifo_rd_addr[slot] = head_r;
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_clear
+    assign entry_clear[slot] = entry_drop[slot] | (retire & (head_r == SLOT_W'(slot)));
+  end
+
+  // Check every tag code except the entry pushed in the last cycle, whose
+  // check bits are written only at the end of this one. The monitor marks
+  // that entry, so an upset copy valid bit cannot move the check elsewhere.
+  assign fresh = monitor_r[0];
+
+  // Write no check bits in reset, when the slot register is not yet known
+  assign fresh_write = fresh & i_rst_n;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_tag
+    logic [CSR_TAG_W-1:0] decoded;
+    logic                 single;
+    logic                 double;
+
+    assign tag_code[slot]  = tag_code_t'(tag_code_r[slot]);
+    assign valid_raw[slot] = tag_code[slot].valid;
+    assign settled[slot]   = ~(fresh & (copy_slot_r == SLOT_W'(slot)));
+
+    pml_word_dec #(
+        .WIDTH(CSR_TAG_W)
+    ) u_dec (
+        .i_data  ({tag_code[slot].valid, tag_code[slot].tag}),
+        .i_check (tag_code[slot].check),
+        .o_data  (decoded),
+        .o_single(single),
+        .o_double(double)
+    );
+
+    assign tag_single[slot]  = settled[slot] & single;
+    assign tag_double[slot]  = settled[slot] & double;
+    assign tag_fixed[slot]   = settled[slot] ? decoded : {tag_code[slot].valid, tag_code[slot].tag};
+    assign valid_fixed[slot] = tag_fixed[slot][CSR_TAG_W-1];
+
+    pml_word_enc #(
+        .WIDTH(CSR_TAG_W)
+    ) u_refit (
+        .i_data (tag_fixed[slot]),
+        .o_check(tag_refit[slot])
+    );
+  end
+
+  // Entry storage, read by row, at the head and at the last pushed slot
+  for (genvar port = 0; port < SLOTS + 2; port++) begin : g_entry_addr
+    if (port < SLOTS) begin : g_row
+      assign entry_rd_addr[port] = SLOT_W'(port);
+    end else if (port == SLOTS) begin : g_head
+      assign entry_rd_addr[port] = head_r;
+    end else begin : g_copy
+      assign entry_rd_addr[port] = copy_slot_r;
     end
   end
 
+  assign check_rd_addr = entry_rd_addr[SLOTS:0];
+
   pml_ram_ar #(
-      .WIDTH (ENTRY_W),
+      .WIDTH (XLEN),
       .DEPTH (SLOTS),
-      .READS (SLOTS + 1),
-      .WRITES(1)
-  ) u_fifo (
+      .READS (SLOTS + 2),
+      .WRITES(2)
+  ) u_data (
       .i_clk    (i_clk),
-      .i_wr_en  (push),
-      .i_wr_addr(tail_r),
-      .i_wr_data({i_wr_addr, i_wr_data}),
-      .i_rd_addr(fifo_rd_addr),
-      .o_rd_data(fifo_rd_data)
+      .i_wr_en  ({push, repair_entry_en}),
+      .i_wr_addr({tail_r, repair_r.slot}),
+      .i_wr_data({i_wr_data, repair_data_r}),
+      .i_rd_addr(entry_rd_addr),
+      .o_rd_data(data_rd)
   );
 
-  assign entry = fifo_rd_data[SLOTS-1:0];
-  assign head_entry = fifo_rd_data[SLOTS];
+  pml_ram_ar #(
+      .WIDTH (CHECK_W),
+      .DEPTH (SLOTS),
+      .READS (SLOTS + 1),
+      .WRITES(2)
+  ) u_check (
+      .i_clk    (i_clk),
+      .i_wr_en  ({fresh_write, repair_entry_en}),
+      .i_wr_addr({copy_slot_r, repair_r.slot}),
+      .i_wr_data({copy_check, repair_check}),
+      .i_rd_addr(check_rd_addr),
+      .o_rd_data(check_rd)
+  );
 
-  // Hold retired values in the control file
+  // Register a copy of every write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_valid_r <= 1'b0;
+    end else begin
+      copy_valid_r <= push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    copy_tag_r  <= i_wr_addr;
+    copy_data_r <= i_wr_data;
+    copy_slot_r <= tail_r;
+  end
+
+  // Compare the last pushed entry with its copy and encode the copy
+  assign fresh_data = data_rd[SLOTS+1];
+
+  always_comb begin
+    disagree = 1'b0;
+    if (copy_valid_r || fresh) begin
+      disagree = (tag_code[copy_slot_r].valid != copy_valid_r) ||
+                 (tag_code[copy_slot_r].tag != copy_tag_r) ||
+                 (copy_valid_r && fresh_data != copy_data_r);
+    end
+  end
+
+  assign write_report = disagree & ~entry_drop[copy_slot_r];
+
+  pml_word_enc #(
+      .WIDTH(XLEN)
+  ) u_copy_enc (
+      .i_data (copy_data_r),
+      .o_check(copy_check)
+  );
+
+  pml_word_enc #(
+      .WIDTH(CSR_TAG_W)
+  ) u_copy_tag_enc (
+      .i_data ({1'b1, copy_tag_r}),
+      .o_check(copy_tag_check)
+  );
+
+  // Retire the head with its corrected tag
+  assign retire_write = retire & valid_fixed[head_r];
+  assign retire_addr = tag_fixed[head_r][CSR_ADDR_W-1:0];
+  assign repair_bypass = repair_r.live & repair_r.entry & retire_write & (repair_r.slot == head_r);
+
+  // Land the repair in its entry or file word
+  assign repair_entry_en = i_rst_n & repair_r.live & repair_r.entry & ~entry_clear[repair_r.slot];
+  assign repair_file_en = i_rst_n & repair_r.live & ~repair_r.entry;
+
+  pml_word_enc #(
+      .WIDTH(XLEN)
+  ) u_repair_enc (
+      .i_data (repair_data_r),
+      .o_check(repair_check)
+  );
+
+  // Hold retired words with their check bits in the control file. The retire
+  // is the higher port, so it wins over a repair of the same word. A repair
+  // that lands on the retiring head takes the repair port to the retire's
+  // address instead, and the retire port stays idle, to avoid a word-wide mux
+  // on the retire data.
+  assign file_wr_en   = {retire_write & ~repair_bypass, repair_file_en | repair_bypass};
+  assign file_wr_addr = {retire_addr, repair_bypass ? retire_addr : repair_r.addr};
+  assign file_wr_data = {{check_rd[SLOTS], data_rd[SLOTS]}, {repair_check, repair_data_r}};
+  assign file_rd_addr = {i_scrub_addr, i_rd_addr};
+
+  // Keep the data and the check bits in two arrays, so that neither exceeds
+  // 4,096 bits and maps to a macro
+  logic [1:0][XLEN-1:0] file_rd_data;
+  logic [1:0][CHECK_W-1:0] file_rd_check;
+  logic [1:0][XLEN-1:0] file_wr_value;
+  logic [1:0][CHECK_W-1:0] file_wr_check;
+
+  for (genvar port = 0; port < 2; port++) begin : g_file_port
+    assign {file_wr_check[port], file_wr_value[port]} = file_wr_data[port];
+    assign file_rd[port] = {file_rd_check[port], file_rd_data[port]};
+  end
+
   pml_ram_ar #(
       .WIDTH (XLEN),
       .DEPTH (CSR_COUNT),
-      .READS (1),
-      .WRITES(1)
+      .READS (2),
+      .WRITES(2)
   ) u_file (
       .i_clk    (i_clk),
-      .i_wr_en  (retire),
-      .i_wr_addr(head_entry.tag),
-      .i_wr_data(head_entry.data),
-      .i_rd_addr(i_rd_addr),
+      .i_wr_en  (file_wr_en),
+      .i_wr_addr(file_wr_addr),
+      .i_wr_data(file_wr_value),
+      .i_rd_addr(file_rd_addr),
       .o_rd_data(file_rd_data)
+  );
+
+  pml_ram_ar #(
+      .WIDTH (CHECK_W),
+      .DEPTH (CSR_COUNT),
+      .READS (2),
+      .WRITES(2)
+  ) u_file_check (
+      .i_clk    (i_clk),
+      .i_wr_en  (file_wr_en),
+      .i_wr_addr(file_wr_addr),
+      .i_wr_data(file_wr_check),
+      .i_rd_addr(file_rd_addr),
+      .o_rd_data(file_rd_check)
   );
 
   // Track written registers so that the file reads zero after reset
   always_comb begin
     written_nxt = written_r;
-    if (retire) begin
-      written_nxt[head_entry.tag] = 1'b1;
+    if (retire_write) begin
+      written_nxt[retire_addr] = 1'b1;
     end
   end
 
   // Shift the write monitor
   assign monitor_nxt = {monitor_r[WINDOW-2:0] & ~monitor_clear, push};
 
-  // Update entry valid bits and pointers
-  always_comb begin
-    valid_nxt = valid_r & ~entry_drop;
-    if (retire) begin
-      valid_nxt[head_r] = 1'b0;
-    end
-    if (push) begin
-      valid_nxt[tail_r] = 1'b1;
+  // Update the tag codes. A push beats a clear, a clear beats the check bits
+  // of the copy, and those beat a correction.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_tag_next
+    always_comb begin
+      tag_code_nxt[slot] = tag_code[slot];
+      if (tag_single[slot]) begin
+        tag_code_nxt[slot] = {tag_refit[slot], tag_fixed[slot]};
+      end
+      if (fresh && copy_slot_r == SLOT_W'(slot)) begin
+        tag_code_nxt[slot].check = copy_tag_check;
+      end
+      if (entry_clear[slot]) begin
+        tag_code_nxt[slot] = '0;
+      end
+      if (push && tail_r == SLOT_W'(slot)) begin
+        tag_code_nxt[slot] = '{check: '0, valid: 1'b1, tag: i_wr_addr};
+      end
     end
   end
 
@@ -225,14 +488,12 @@ module pml_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       monitor_r  <= '0;
-      valid_r    <= '0;
       head_r     <= '0;
       tail_r     <= '0;
       overflow_r <= 1'b0;
       written_r  <= '0;
     end else begin
       monitor_r  <= monitor_nxt;
-      valid_r    <= valid_nxt;
       head_r     <= head_nxt;
       tail_r     <= tail_nxt;
       overflow_r <= overflow_nxt;
@@ -240,9 +501,19 @@ module pml_csr
     end
   end
 
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_tag_flops
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tag_code_r[slot] <= '0;
+      end else begin
+        tag_code_r[slot] <= tag_code_nxt[slot];
+      end
+    end
+  end
+
   assign o_overflow = overflow_r;
 
-  // Match tags, pick the youngest hit and select with AND-OR
+  // Match raw tags, pick the youngest hit and select with AND-OR
   logic [SLOTS-1:0] hit;
   logic [SLOTS-1:0] pick;
   logic file_pick;
@@ -252,16 +523,107 @@ module pml_csr
     for (genvar other = 0; other < SLOTS; other++) begin : g_pair
       assign younger[other] = entry_age[other] < entry_age[slot];
     end
-    assign hit[slot]  = valid_r[slot] & (entry[slot].tag == i_rd_addr);
+    assign hit[slot]  = valid_raw[slot] & (tag_code[slot].tag == i_rd_addr);
     assign pick[slot] = hit[slot] & ~|(hit & younger);
   end
 
   assign file_pick = ~|hit & written_r[i_rd_addr];
 
   always_comb begin
-    o_rd_data = {XLEN{file_pick}} & file_rd_data;
+    read_word   = {WORD_W{file_pick}} & file_rd[0];
+    read_target = '{live: 1'b1, entry: 1'b0, slot: '0, addr: i_rd_addr};
     for (int slot = 0; slot < SLOTS; slot++) begin
-      o_rd_data |= {XLEN{pick[slot]}} & entry[slot].data;
+      read_word |= {WORD_W{pick[slot]}} & {check_rd[slot], data_rd[slot]};
+      if (pick[slot]) begin
+        read_target.entry = 1'b1;
+        read_target.slot  = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign o_rd_data = read_word[XLEN-1:0];
+
+  // Check only words with check bits: a written file word or a settled entry
+  assign read_checked = file_pick | |(pick & settled);
+
+  assign scrub_target = '{live: 1'b1, entry: 1'b0, slot: '0, addr: i_scrub_addr};
+
+  // Register the read and scrub codewords for the check in the next cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_checked_r  <= 1'b0;
+      scrub_checked_r <= 1'b0;
+    end else begin
+      read_checked_r  <= read_checked;
+      scrub_checked_r <= i_scrub_valid & written_r[i_scrub_addr];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_word_r    <= read_word;
+    read_target_r  <= follow(read_target, retire_write, head_r, retire_addr, entry_clear);
+    scrub_word_r   <= file_rd[1];
+    scrub_target_r <= follow(scrub_target, retire_write, head_r, retire_addr, entry_clear);
+  end
+
+  // Check the registered codewords
+  pml_word_dec #(
+      .WIDTH(XLEN)
+  ) u_read_dec (
+      .i_data  (read_word_r[XLEN-1:0]),
+      .i_check (read_word_r[WORD_W-1:XLEN]),
+      .o_data  (read_fixed),
+      .o_single(read_single),
+      .o_double(read_double)
+  );
+
+  pml_word_dec #(
+      .WIDTH(XLEN)
+  ) u_scrub_dec (
+      .i_data  (scrub_word_r[XLEN-1:0]),
+      .i_check (scrub_word_r[WORD_W-1:XLEN]),
+      .o_data  (scrub_fixed),
+      .o_single(scrub_single),
+      .o_double(scrub_double)
+  );
+
+  // Pick one repair, the read before the scrub
+  assign read_follow  = follow(read_target_r, retire_write, head_r, retire_addr, entry_clear);
+  assign scrub_follow = follow(scrub_target_r, retire_write, head_r, retire_addr, entry_clear);
+
+  always_comb begin
+    repair_nxt      = '0;
+    repair_data_nxt = read_fixed;
+    if (read_checked_r && read_single && read_follow.live) begin
+      repair_nxt = read_follow;
+    end else if (scrub_checked_r && scrub_single && scrub_follow.live) begin
+      repair_nxt      = scrub_follow;
+      repair_data_nxt = scrub_fixed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      repair_r <= '0;
+    end else begin
+      repair_r <= repair_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    repair_data_r <= repair_data_nxt;
+  end
+
+  // Report the results of this cycle
+  always_comb begin
+    o_report = (read_checked_r & read_single) | (|tag_single) | write_report;
+    o_corrected = (read_checked_r & read_single) | (scrub_checked_r & scrub_single) | (|tag_single);
+    o_double = (read_checked_r & read_double) | (|tag_double) | (scrub_checked_r & scrub_double);
+    o_double_where = STORE_SCRUB;
+    if (read_checked_r && read_double) begin
+      o_double_where = STORE_CSR_WORD;
+    end else if (|tag_double) begin
+      o_double_where = STORE_CSR_TAG;
     end
   end
 
@@ -284,12 +646,26 @@ module pml_csr
   int   recent_count;
   logic address_known;
   logic data_known;
+  logic fresh_cleared;
 
-  assign entry_count = $countones(valid_r);
+  assign entry_count = $countones(valid_fixed);
   assign monitor_count = $countones(monitor_r);
   assign recent_count = $countones(monitor_r[WINDOW-2:0]);
   assign address_known = !$isunknown(i_rd_addr);
   assign data_known = !$isunknown(o_rd_data);
+  assign fresh_cleared = fresh & ~valid_raw[copy_slot_r];
+
+  // Stop the bookkeeping checks after a tag double, which escalates and leaves
+  // the entry's valid bit unknown until reset
+  logic tag_lost_r;
+  logic books_off;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tag_lost_r <= 1'b0;
+    else if (|tag_double) tag_lost_r <= 1'b1;
+  end
+
+  assign books_off = tag_lost_r | (|tag_double);
 
   a_distance_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -300,8 +676,11 @@ module pml_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) monitor_count <= SLOTS)
   else $error("write monitor holds %0d writes, above %0d", monitor_count, SLOTS);
 
+  // An upset valid bit of the last pushed entry is counted only after its
+  // check bits are written, one cycle later.
   a_entries_match_monitor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) entry_count == monitor_count)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || books_off)
+    !fresh_cleared |-> entry_count == monitor_count)
   else $error("buffer holds %0d entries but the monitor %0d", entry_count, monitor_count);
 
   a_ready_rule :
@@ -309,16 +688,17 @@ module pml_csr
   else $error("ready low below the write limit");
 
   a_ready_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_wr_ready |-> !valid_r[tail_r] || (monitor_r[WINDOW-1] && head_r == tail_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || books_off)
+    o_wr_ready |-> !valid_fixed[tail_r] || (monitor_r[WINDOW-1] && head_r == tail_r))
   else $error("ready high with no free entry");
 
   a_retire_live_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) retire |-> valid_r[head_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || books_off) retire |-> valid_fixed[head_r])
   else $error("retire of a cleared entry");
 
   a_head_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) |valid_r |-> valid_r[head_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || books_off)
+    |valid_fixed |-> valid_fixed[head_r])
   else $error("oldest entry pointer names a cleared entry");
 
   a_no_push_without_room :
@@ -336,6 +716,21 @@ module pml_csr
   a_read_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) address_known |-> data_known)
   else $error("read returned unknown data");
+
+  a_repair_not_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    repair_entry_en |-> !(fresh && repair_r.slot == copy_slot_r) && !(push && repair_r.slot == tail_r))
+  else $error("repair of entry %0d collides with a new write", repair_r.slot);
+
+  a_repair_file_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    repair_file_en |-> written_r[repair_r.addr])
+  else $error("repair of control file word %0d, which was never written", repair_r.addr);
+
+  a_fresh_entry_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    fresh && !disagree |-> valid_raw[copy_slot_r])
+  else $error("the entry pushed in the last cycle is not valid");
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 """Unit tests of the control register file and its sparse delayed-write
-buffer."""
+buffer, with upsets deposited into its covered storage."""
 
 import random
 
@@ -10,6 +10,53 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from csr_model import CSR_COUNT, CsrModel
 
 PERIOD_NS = 10
+
+# Structures named by o_double_where
+STORE_CSR_WORD = 2
+STORE_CSR_TAG = 3
+STORE_SCRUB = 4
+
+# Check results of a cycle, as (report, corrected, double)
+QUIET = (0, 0, 0)
+SINGLE = (1, 1, 0)
+SCRUB_SINGLE = (0, 1, 0)
+DOUBLE = (0, 0, 1)
+MISMATCH = (1, 0, 0)
+
+# Bits of a tag code {check[4:0], valid, tag[5:0]}
+TAG_VALID_BIT = 6
+TAG_CHECK_LOW = 7
+
+
+class FileWord:
+    """A control-file word as one {check, data} value, though the data and the
+    check bits are stored in two arrays."""
+
+    def __init__(self, dut, address):
+        self.data = dut.u_file.mem_r[address]
+        self.check = dut.u_file_check.mem_r[address]
+        self.width = len(self.data)
+
+    @property
+    def value(self):
+        return (int(self.check.value) << self.width) | int(self.data.value)
+
+    @value.setter
+    def value(self, word):
+        self.data.value = word & ((1 << self.width) - 1)
+        self.check.value = word >> self.width
+
+
+def file_word(dut, address):
+    return FileWord(dut, address)
+
+
+def flip(handle, *bits):
+    """Invert bits of a stored word in place."""
+    mask = 0
+    for bit in bits:
+        mask |= 1 << bit
+    handle.value = int(handle.value) ^ mask
 
 
 class CsrBench:
@@ -23,6 +70,7 @@ class CsrBench:
         self.taken = 0
         self.throttled = 0
         self.last_read = 0
+        self.results = QUIET
         dut._log.info("build: XLEN %d, WINDOW %d, SLOTS %d", self.xlen, self.window, self.slots)
 
     def random_data(self, rng):
@@ -46,6 +94,8 @@ class CsrBench:
         dut.i_wr_addr.value = 0
         dut.i_wr_data.value = 0
         dut.i_rd_addr.value = 0
+        dut.i_scrub_valid.value = 0
+        dut.i_scrub_addr.value = 0
 
     async def reset(self, cycles=2):
         await FallingEdge(self.dut.i_clk)
@@ -59,9 +109,12 @@ class CsrBench:
     def ready(self):
         return int(self.dut.o_wr_ready.value)
 
-    async def cycle(self, write=None, grant=None, read=0, hold=False, rollback=None):
+    async def cycle(self, write=None, grant=None, read=0, hold=False, rollback=None, scrub=None,
+                    expect=QUIET, where=None, read_value=None):
         """Run one cycle. write is (address, data) or None; grant defaults
-        to the block's own ready, as the primary channel sees it."""
+        to the block's own ready, as the primary channel sees it. expect is
+        the cycle's (report, corrected, double), or None for any; read_value
+        replaces the model's read where an upset word is read raw."""
         dut = self.dut
         await Timer(1, unit="ns")
         ready = self.ready()
@@ -84,11 +137,27 @@ class CsrBench:
         dut.i_hold.value = int(hold)
         dut.i_rollback_valid.value = int(rollback is not None)
         dut.i_rollback_distance.value = 0 if rollback is None else rollback
+        dut.i_scrub_valid.value = int(scrub is not None)
+        dut.i_scrub_addr.value = 0 if scrub is None else scrub
         await Timer(PERIOD_NS // 4, unit="ns")
+
+        self.results = (
+            int(dut.o_report.value),
+            int(dut.o_corrected.value),
+            int(dut.o_double.value),
+        )
+        if expect is not None:
+            assert self.results == expect, (
+                f"cycle {self.model.cycle}: report, corrected, double {self.results}, "
+                f"expected {expect}"
+            )
+        if where is not None:
+            found = int(dut.o_double_where.value)
+            assert found == where, f"cycle {self.model.cycle}: double in {found}, expected {where}"
 
         got = int(dut.o_rd_data.value)
         self.last_read = got
-        expected = self.model.read(read)
+        expected = self.model.read(read) if read_value is None else read_value
         assert got == expected, (
             f"cycle {self.model.cycle}: read csr {read} gave {got:#x}, expected {expected:#x}"
         )
@@ -107,6 +176,34 @@ class CsrBench:
     async def read_all(self):
         for address in range(CSR_COUNT):
             await self.cycle(read=address)
+
+    @property
+    def check_w(self):
+        return 8 if self.xlen == 64 else 7
+
+    async def idle(self, cycles, read=0):
+        for _ in range(cycles):
+            await self.cycle(read=read)
+
+    async def push(self, address, data):
+        """Write once the ready allows, and return the entry's slot and cycle."""
+        while not self.model.ready():
+            await self.cycle()
+        slot = int(self.dut.tail_r.value)
+        written = self.model.cycle
+        assert await self.cycle(write=(address, data)), "write refused"
+        return slot, written
+
+    async def commit(self, address, data):
+        """Write and wait until the word sits in the control file."""
+        await self.push(address, data)
+        await self.idle(self.window + 1)
+        return int(file_word(self.dut, address).value)
+
+    def entry_word(self, slot):
+        return int(self.dut.u_check.mem_r[slot].value) << self.xlen | int(
+            self.dut.u_data.mem_r[slot].value
+        )
 
 
 @cocotb.test()
@@ -372,3 +469,298 @@ async def checker_follows_delayed_grant(dut):
         agreements,
         bench.taken,
     )
+
+
+@cocotb.test()
+async def entry_word_repair(dut):
+    """A single upset in a settled entry is read raw, reported in the next
+    cycle and repaired at the end of the broadcast cycle, into the entry or,
+    when the entry retires first, into its file word. With a lead of
+    WINDOW - 2 the entry retires in the landing cycle itself."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(31)
+    register = 9
+    window = bench.window
+    for lead in sorted({2, window - 2, window - 1, window}):
+        for part in ("data", "check"):
+            await bench.idle(window + 1)
+            data = bench.random_data(rng)
+            slot, written = await bench.push(register, data)
+            await bench.idle(written + lead - bench.model.cycle)
+            codeword = bench.entry_word(slot)
+            raw = data
+            if part == "data":
+                bit = rng.randrange(bench.xlen)
+                flip(dut.u_data.mem_r[slot], bit)
+                raw ^= 1 << bit
+            else:
+                bit = rng.randrange(bench.check_w)
+                flip(dut.u_check.mem_r[slot], bit)
+            await bench.cycle(read=register, read_value=raw)
+            await bench.cycle(expect=SINGLE)
+            await bench.cycle(rollback=2)
+            landing = bench.model.cycle - 1
+            if written + window <= landing:
+                place = "file word"
+                stored = int(file_word(dut, register).value)
+            else:
+                place = "entry"
+                stored = bench.entry_word(slot)
+            assert stored == codeword, f"{place} holds {stored:#x}, expected {codeword:#x}"
+            await bench.idle(window + 1, read=register)
+            dut._log.info("%s bit %d of an entry read %d cycles after its write: %s repaired",
+                          part, bit, lead, place)
+
+
+@cocotb.test()
+async def tag_code_correction(dut):
+    """A single upset in a settled entry's tag, valid or check bits is
+    reported and corrected in the same cycle, and the entry still reads and
+    retires as written."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(32)
+    register = 9
+    other = 40
+    for bit, name in ((0, "tag"), (TAG_VALID_BIT, "valid"), (TAG_CHECK_LOW + 2, "check")):
+        await bench.idle(bench.window + 1)
+        data = bench.random_data(rng)
+        slot, _ = await bench.push(register, data)
+        await bench.idle(1)
+        code = int(dut.tag_code_r[slot].value)
+        flip(dut.tag_code_r[slot], bit)
+        await bench.cycle(read=other, expect=SINGLE)
+        stored = int(dut.tag_code_r[slot].value)
+        assert stored == code, f"tag code {stored:#x} after correction, expected {code:#x}"
+        await bench.cycle(rollback=2)
+        await bench.idle(bench.window + 1, read=register)
+        dut._log.info("%s bit upset in a tag code corrected", name)
+
+
+@cocotb.test()
+async def tag_upset_at_retire(dut):
+    """A tag upset in the retire cycle still sends the word to the register
+    that was written."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(33)
+    register = 9
+    data = bench.random_data(rng)
+    slot, written = await bench.push(register, data)
+    await bench.idle(written + bench.window - bench.model.cycle)
+    codeword = bench.entry_word(slot)
+    flip(dut.tag_code_r[slot], 1)
+    await bench.cycle(read=40, expect=SINGLE)
+    stored = int(file_word(dut, register).value)
+    assert stored == codeword, f"file word {stored:#x}, expected {codeword:#x}"
+    await bench.cycle(rollback=2)
+    await bench.cycle(read=register)
+    await bench.cycle(read=register ^ 2)
+    dut._log.info("entry retired with its corrected tag")
+
+
+@cocotb.test()
+async def file_word_repair(dut):
+    """A single upset in a control-file word is read raw, reported and
+    repaired at the end of the broadcast cycle."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(34)
+    register = 17
+    for part in ("data", "check"):
+        data = bench.random_data(rng)
+        codeword = await bench.commit(register, data)
+        raw = data
+        if part == "data":
+            bit = rng.randrange(bench.xlen)
+            raw ^= 1 << bit
+        else:
+            bit = bench.xlen + rng.randrange(bench.check_w)
+        flip(file_word(dut, register), bit)
+        await bench.cycle(read=register, read_value=raw)
+        await bench.cycle(expect=SINGLE)
+        await bench.cycle(rollback=2)
+        stored = int(file_word(dut, register).value)
+        assert stored == codeword, f"file word {stored:#x}, expected {codeword:#x}"
+        await bench.idle(2, read=register)
+        dut._log.info("%s bit %d of a file word repaired after a read", part, bit)
+
+
+@cocotb.test()
+async def scrub_repair(dut):
+    """The scrubber finds a single upset in a file word, reports nothing,
+    flags the correction and repairs the word two cycles after its read."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(35)
+    register = 23
+    codeword = await bench.commit(register, bench.random_data(rng))
+    bit = rng.randrange(bench.xlen + bench.check_w)
+    flip(file_word(dut, register), bit)
+    await bench.cycle(scrub=register)
+    await bench.cycle(expect=SCRUB_SINGLE)
+    await bench.cycle()
+    stored = int(file_word(dut, register).value)
+    assert stored == codeword, f"file word {stored:#x}, expected {codeword:#x}"
+    await bench.cycle(scrub=register)
+    await bench.cycle(read=register)
+    dut._log.info("bit %d of a file word repaired by the scrubber", bit)
+
+    await bench.cycle(scrub=CSR_COUNT - 1)
+    await bench.cycle()
+    dut._log.info("a never-written word scrubbed without a finding")
+
+
+@cocotb.test()
+async def scrub_repair_dropped_by_retire(dut):
+    """A scrub repair is dropped when a retire writes the word at the end of
+    the scrub cycle t, of t + 1 or of t + 2, and the newer word stays."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(36)
+    register = 29
+    window = bench.window
+    for offset in range(3):
+        await bench.commit(register, bench.random_data(rng))
+        flip(file_word(dut, register), rng.randrange(bench.xlen))
+        scrub_cycle = bench.model.cycle + window
+        write_cycle = scrub_cycle + offset - window
+        newer = bench.random_data(rng)
+        while bench.model.cycle <= scrub_cycle + 2:
+            cycle = bench.model.cycle
+            if cycle == write_cycle:
+                assert await bench.cycle(write=(register, newer))
+            elif cycle == scrub_cycle:
+                await bench.cycle(scrub=register)
+            elif cycle == scrub_cycle + 1:
+                await bench.cycle(expect=SCRUB_SINGLE)
+            else:
+                await bench.cycle()
+        stored = int(file_word(dut, register).value) & ((1 << bench.xlen) - 1)
+        assert stored == newer, f"file word holds {stored:#x}, expected the newer {newer:#x}"
+        await bench.cycle(scrub=register)
+        await bench.cycle(read=register)
+        dut._log.info("scrub repair dropped for a retire at the end of t + %d", offset)
+
+
+@cocotb.test()
+async def read_repair_before_scrub(dut):
+    """When a read and the scrubber both find a single, the read's word is
+    repaired and the scrubbed word waits for its next scrub."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(37)
+    read_register, scrub_register = 3, 4
+    read_data = bench.random_data(rng)
+    read_code = await bench.commit(read_register, read_data)
+    scrub_code = await bench.commit(scrub_register, bench.random_data(rng))
+    flip(file_word(dut, read_register), 0)
+    flip(file_word(dut, scrub_register), 1)
+    await bench.cycle(read=read_register, scrub=scrub_register, read_value=read_data ^ 1)
+    await bench.cycle(expect=SINGLE)
+    await bench.cycle(rollback=2)
+    assert int(file_word(dut, read_register).value) == read_code, "read word not repaired"
+    assert int(file_word(dut, scrub_register).value) == scrub_code ^ 2, "scrubbed word changed"
+    await bench.cycle(scrub=scrub_register)
+    await bench.cycle(expect=SCRUB_SINGLE)
+    await bench.cycle()
+    assert int(file_word(dut, scrub_register).value) == scrub_code, "scrubbed word not repaired"
+    dut._log.info("read repaired first, scrubbed word repaired by its next scrub")
+
+
+@cocotb.test()
+async def write_copy_mismatch(dut):
+    """An upset in the entry or its copy in the cycle after the write is
+    reported, naming the write cycle, and the rollback removes the write."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(38)
+    register = 9
+    cases = (
+        ("copy valid", lambda slot: flip(dut.copy_valid_r, 0), QUIET),
+        ("copy tag", lambda slot: flip(dut.copy_tag_r, 0), SINGLE),
+        ("copy data", lambda slot: flip(dut.copy_data_r, 5), QUIET),
+        ("entry data", lambda slot: flip(dut.u_data.mem_r[slot], 3), QUIET),
+        ("entry valid", lambda slot: flip(dut.tag_code_r[slot], TAG_VALID_BIT), SINGLE),
+        ("entry tag", lambda slot: flip(dut.tag_code_r[slot], 0), SINGLE),
+    )
+    for name, upset, broadcast in cases:
+        await bench.idle(bench.window + 1)
+        slot, _ = await bench.push(register, bench.random_data(rng))
+        upset(slot)
+        await bench.cycle(expect=MISMATCH)
+        await bench.cycle(rollback=2, expect=broadcast)
+        await bench.idle(bench.window + 1, read=register)
+        dut._log.info("%s upset after the write reported", name)
+
+    await bench.idle(bench.window + 1)
+    flip(dut.copy_valid_r, 0)
+    await bench.cycle(expect=MISMATCH)
+    await bench.cycle(rollback=2)
+    await bench.idle(2)
+    dut._log.info("copy valid raised without a write reported")
+
+
+@cocotb.test()
+async def write_copy_in_broadcast(dut):
+    """A mismatch in a broadcast cycle raises no report, and a checker
+    rollback of distance 0 keeps the entry with its check bits."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(39)
+    register = 9
+    await bench.push(register, bench.random_data(rng))
+    flip(dut.copy_data_r, 2)
+    await bench.cycle(rollback=1)
+    await bench.idle(bench.window + 1, read=register)
+    dut._log.info("mismatch in a broadcast cycle not reported")
+
+    data = bench.random_data(rng)
+    slot, _ = await bench.push(register, data)
+    await bench.cycle(rollback=0)
+    await bench.cycle(read=register)
+    word = bench.entry_word(slot)
+    await bench.idle(bench.window + 1, read=register)
+    assert int(file_word(dut, register).value) == word, "entry changed before its retire"
+    dut._log.info("entry kept by a rollback of distance 0 read and retired clean")
+
+
+@cocotb.test()
+async def double_upsets(dut):
+    """A double upset in an entry, a tag code, a read file word or a scrubbed
+    file word is flagged with its structure."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(40)
+    register = 12
+
+    data = bench.random_data(rng)
+    slot, _ = await bench.push(register, data)
+    await bench.idle(1)
+    flip(dut.u_data.mem_r[slot], 0, 1)
+    await bench.cycle(read=register, read_value=data ^ 3)
+    await bench.cycle(expect=DOUBLE, where=STORE_CSR_WORD)
+    dut._log.info("entry double flagged")
+    await bench.reset()
+
+    slot, _ = await bench.push(register, data)
+    await bench.idle(1)
+    flip(dut.tag_code_r[slot], 0, 1)
+    await bench.cycle(read=40, expect=DOUBLE, where=STORE_CSR_TAG)
+    dut._log.info("tag double flagged")
+    await bench.reset()
+
+    await bench.commit(register, data)
+    flip(file_word(dut, register), 0, bench.xlen)
+    await bench.cycle(read=register, read_value=data ^ 1)
+    await bench.cycle(expect=DOUBLE, where=STORE_CSR_WORD)
+    dut._log.info("file word double flagged")
+    await bench.reset()
+
+    await bench.commit(register, data)
+    flip(file_word(dut, register), 2, 3)
+    await bench.cycle(scrub=register)
+    await bench.cycle(expect=DOUBLE, where=STORE_SCRUB)
+    dut._log.info("scrubbed double flagged")
+    await bench.reset()
