@@ -70,10 +70,10 @@ synth-libs:
 
 # Synthesize one top (list, top, output folder, further options, label)
 define synth_run
-mkdir -p $3; echo "synth: $2$(if $5, $5)"; \
+{ mkdir -p $3 && echo "synth: $2$(if $5, $5)" && \
 gatesyn $(ROOT)/tools/synth.tcl -top $2 -list $1 -libs $(LIB_DIR) -out $3 -sdc $(SDC) \
   -threads $(JOBS) $4 > $3/synth.log 2>&1 \
-  || { tail -20 $3/synth.log; echo "synth: $2 FAILED, log in $3/synth.log"; exit 1; }
+  || { tail -20 $3/synth.log; echo "synth: $2 FAILED, log in $3/synth.log"; exit 1; }; }
 endef
 
 # Synthesize a top and report its named paths
@@ -86,15 +86,20 @@ if grep -qE 'not found|no path' $3/summary.txt; then echo "synth: $2 lacks a nam
 endef
 
 # Measure the sparse buffer at M and at the window, without the 64-register
-# file and the flags that mark its written registers
-CSR_SOURCES := pkg/pml_pkg.sv common/pml_ram_ar.sv chan/pml_csr.sv
-CSR_KEEP := -keep pml_ram_ar -measure 'u_file/* written_r*'
+# file (data and check arrays) and the flags that mark its written registers.
+# The scrub codeword register and its decoder are left out as well, because
+# the scrubber reads only the file.
+CSR_SOURCES := pkg/pml_pkg.sv common/pml_ram_ar.sv common/pml_ecc_enc.sv common/pml_word_enc.sv \
+               common/pml_word_syn.sv common/pml_word_fix.sv common/pml_word_dec.sv chan/pml_csr.sv
+CSR_KEEP := -keep 'pml_ram_ar pml_word_dec' \
+            -measure 'u_file/* u_file_check/* written_r* scrub_word_r* u_scrub_dec/*'
 
 define synth_csr
 mkdir -p $1 && \
 printf '$(SRC)/rtl/%s\n' $(CSR_SOURCES) > $1/csr.f && \
+status=0 && \
 $(foreach build,$(BUILDS),\
-  $(call synth_run,$1/csr.f,pml_csr,$1/$(build)_m,$(CSR_KEEP) $(addprefix -param ,$(CSR_PARAMS_$(build)) SLOTS=$(CSR_M_$(build))),$(CSR_PARAMS_$(build)) SLOTS=$(CSR_M_$(build))) && \
+  { $(call synth_run,$1/csr.f,pml_csr,$1/$(build)_m,$(CSR_KEEP) $(addprefix -param ,$(CSR_PARAMS_$(build)) SLOTS=$(CSR_M_$(build))),$(CSR_PARAMS_$(build)) SLOTS=$(CSR_M_$(build))) && \
   $(call synth_run,$1/csr.f,pml_csr,$1/$(build)_n,$(CSR_KEEP) $(addprefix -param ,$(CSR_PARAMS_$(build)) SLOTS=$(CSR_N_$(build))),$(CSR_PARAMS_$(build)) SLOTS=$(CSR_N_$(build))) && \
   awk -v build=$(build) -v limit=$(CSR_RATIO_LIMIT) \
     '/area remaining/ { area[FILENAME ~ /_m\// ? "m" : "n"] = $$4 } \
@@ -102,5 +107,6 @@ $(foreach build,$(BUILDS),\
       printf "synth: %s sparse buffer %.1f um2 at M, %.1f um2 at N, ratio %.1f%%, target %d%% %s\n", \
         build, area["m"], area["n"], ratio, limit, ratio <= limit ? "met" : "MISSED"; \
       exit ratio > limit }' \
-    $1/$(build)_m/summary.txt $1/$(build)_n/summary.txt && ) true
+    $1/$(build)_m/summary.txt $1/$(build)_n/summary.txt; } || status=1; ) \
+exit $$status
 endef
