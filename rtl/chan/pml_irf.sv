@@ -58,6 +58,7 @@ module pml_irf
   logic [ISSUE-1:0][CHECK_W-1:0] copy_check;
   logic [ISSUE-1:0][TAG_CHECK_W-1:0] copy_tag_check;
   logic [ISSUE-1:0] compare_miss;
+  logic [ISSUE-1:0] check_write;
 
   logic [WINDOW-1:0][SLOT_W-1:0] slot_age;
   logic [WINDOW-1:0] slot_clear;
@@ -180,8 +181,12 @@ module pml_irf
     end
   end
 
-  // Store ring data raw and its check bits one cycle later
+  // Store ring data raw and its check bits one cycle later. The check bits
+  // are written for a stored valid entry too, so that a flipped copy valid
+  // bit leaves no stale check bits beside the new data.
   for (genvar port = 0; port < ISSUE; port++) begin : g_port
+    assign check_write[port] = copy_valid_r[port] | tag_code_r[slot_prev][port][REG_ADDR_W];
+
     pml_ram_ar #(
         .WIDTH (XLEN),
         .DEPTH (WINDOW),
@@ -203,7 +208,7 @@ module pml_irf
         .WRITES(2)
     ) u_check (
         .i_clk    (i_clk),
-        .i_wr_en  ({copy_valid_r[port], repair_port_en[port]}),
+        .i_wr_en  ({check_write[port], repair_port_en[port]}),
         .i_wr_addr({slot_prev, repair_port_slot[port]}),
         .i_wr_data({copy_check[port], repair_check}),
         .i_rd_addr(ring_rd_addr[WINDOW:0]),
