@@ -567,6 +567,23 @@ async def ring_tag_single(dut):
         await bench.read_all()
         dut._log.info("tag bit %d corrected in the retire cycle", bit)
 
+    # Read a register whose retiring entry has a flipped tag. The read misses
+    # the entry and returns the older file word, which the retire replaces at
+    # the end of the cycle, so the word cannot be checked a cycle later.
+    register = 21
+    await bench.cycle(writes=[(0, register, bench.random_data(rng))])
+    await bench.idle(bench.window + 1)
+    slot = bench.slot()
+    await bench.cycle(writes=[(0, register, bench.random_data(rng))])
+    await bench.idle(bench.window - 1)
+    assert bench.slot() == slot
+    bench.flip_tag_code(slot, 0, 0)
+    reads = [register] * bench.read_ports
+    await bench.cycle(reads=reads, check_reads=False, expect=REPORT)
+    await bench.cycle(rollback=2)
+    await bench.read_all()
+    dut._log.info("file word replaced by a retire through a flipped tag left unchecked")
+
 
 @cocotb.test()
 async def ring_tag_double(dut):
