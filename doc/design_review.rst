@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second set of cases came from a later reading of the plan, and a third (E)
 from a review of the later work on per-channel decoding and on check bits in
-covered state. Only E1 is listed here, because check bits in covered state
-(E2 to E5) are not built yet. Each fault below was fixed in the plan, and the
+covered state. Each fault below was fixed in the plan, and the
 last column names the test or run that covers it. The rules themselves are in
 the interface specification.
 
@@ -205,3 +204,55 @@ the interface specification.
        after the primary's decoder and forced correction terms on either side
        give a comparator report and a re-delivery), ``test_held_data``,
        replay and link unit tests
+   * - E2
+     - A delayed-write entry for x5 has tag bit 3 flipped two cycles after
+       its write. A read of x5 misses it and returns the file's older word,
+       whose codeword is clean. The comparator's rollback restores the cycle
+       of that read, the entry survives and retires into x13, and the retry
+       limit escalates. A flipped sparse-buffer tag or ring valid bit does
+       the same.
+     - Needless escalation, wrong register retired
+     - Every entry's valid bit and tag form a codeword that is decoded in
+       every cycle. A single is corrected at once and reported with C = 2,
+       retires use the corrected tag, and a double escalates with cause 7.
+     - ``test_store`` (``test_single_upsets``: flipped tag and valid of a
+       ring and a sparse-buffer entry in each channel, read in the next
+       cycle; ``test_double_upsets``), register-file and control-register
+       unit tests
+   * - E3
+     - Decoding the restored snapshot on the restore path leaves no margin
+       at 2.5 ns, and a fallback read a cycle early waits on the coordinator
+       and cannot serve the checker's target at C = 2.
+     - Missed clock or restore target
+     - The restore path stays raw. Each channel registers the snapshot's
+       syndromes and, only when one is non-zero, re-strobes the corrected
+       snapshot in the next cycle, with the primary stalled for that cycle
+       and the checker's skew kept. A double escalates.
+     - ``test_store`` (``test_restored_snapshot``: a single in each channel's
+       restored snapshot at C = 2, 3, 4 and N, and a double), shadow,
+       coordinator and TCM unit tests, ``make synth``
+   * - E4
+     - An upset in the stored entry or in the value being encoded, in the
+       cycle between the write and the encoding, becomes a valid codeword,
+       so no check ever sees it and the comparator's rollbacks repeat to the
+       retry limit.
+     - Needless escalation
+     - Each write port keeps a registered copy of its write. In the next
+       cycle the stored entry is compared with the copy, the check bits come
+       from the copy, and a disagreement is a report naming the write cycle.
+     - ``test_store`` (``test_write_compare``: a flip in the entry and one in
+       the copy in the encode cycle, in each file), register-file and
+       control-register unit tests
+   * - E5
+     - A single found in a ring entry read in its retire cycle is repaired
+       into the ring after the entry has left it, and a repair registered in
+       the cycle before a broadcast is squashed by that broadcast. Either
+       way the replay reads the bad word again.
+     - Needless retry, or escalation on a single upset
+     - A repair is never squashed by the rollback that its finding causes and
+       lands by the end of that broadcast cycle. A repair aimed at an entry
+       that retires follows it into the file word it retired into.
+     - ``test_store`` (``test_races``: a ring entry read in its retire cycle
+       and a file word read before another rollback's broadcast),
+       register-file unit test (``ring_word_single``), the repair property
+       of ``make formal``

@@ -742,7 +742,9 @@ state (read, tag, scrub or restore check). A write compare disagreement is a
 report, not a single error, and is not counted there. ``COUNT[11]`` counts the
 cycles in which an entry with a corrected single error leaves a boundary
 buffer (an egress handshake of an AW, W or AR entry, or the primary's handshake
-of an R, B or interrupt entry). ``COUNT[12]`` counts the cycles in which the
+of an R, B or interrupt entry). An entry delivered again after a rollback
+counts again, and a corrected burst length, which leaves with no entry of its
+own, is not counted. ``COUNT[12]`` counts the cycles in which the
 primary takes a coprocessor response with a corrected single error; request payloads are
 corrected in the port's clock domain and are not counted. Every double error
 in covered state escalates with cause 7, and the escalation's log entry names
