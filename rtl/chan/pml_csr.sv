@@ -41,6 +41,10 @@ module pml_csr
   localparam int WORD_W = CHECK_W + XLEN;
   localparam int TAG_CHECK_W = CSR_TAG_CODE_W - CSR_TAG_W;
 
+  // A one-entry buffer has one row, and its pointers, random before the first
+  // reset, must not name another
+  localparam logic [SLOT_W-1:0] SLOT_MASK = (SLOTS > 1) ? '1 : '0;
+
   typedef struct packed {
     logic [TAG_CHECK_W-1:0] check;
     logic                   valid;
@@ -307,7 +311,7 @@ module pml_csr
   ) u_data (
       .i_clk    (i_clk),
       .i_wr_en  ({push, repair_entry_en}),
-      .i_wr_addr({tail_r, repair_r.slot}),
+      .i_wr_addr({tail_r & SLOT_MASK, repair_r.slot & SLOT_MASK}),
       .i_wr_data({i_wr_data, repair_data_r}),
       .i_rd_addr(entry_rd_addr),
       .o_rd_data(data_rd)
@@ -321,7 +325,7 @@ module pml_csr
   ) u_check (
       .i_clk    (i_clk),
       .i_wr_en  ({fresh_write, repair_entry_en}),
-      .i_wr_addr({copy_slot_r, repair_r.slot}),
+      .i_wr_addr({copy_slot_r & SLOT_MASK, repair_r.slot & SLOT_MASK}),
       .i_wr_data({copy_check, repair_check}),
       .i_rd_addr(check_rd_addr),
       .o_rd_data(check_rd)
@@ -543,8 +547,10 @@ module pml_csr
 
   assign o_rd_data = read_word[XLEN-1:0];
 
-  // Check only words with check bits: a written file word or a settled entry
-  assign read_checked = file_pick | |(pick & settled);
+  // Check only words with check bits: a written file word or a settled entry.
+  // A pick through an upset valid bit or tag is left to the tag report,
+  // because the entry's data may never have been written.
+  assign read_checked = file_pick | |(pick & settled & ~tag_single & ~tag_double);
 
   assign scrub_target = '{live: 1'b1, entry: 1'b0, slot: '0, addr: i_scrub_addr};
 

@@ -764,3 +764,38 @@ async def double_upsets(dut):
     await bench.cycle(expect=DOUBLE, where=STORE_SCRUB)
     dut._log.info("scrubbed double flagged")
     await bench.reset()
+
+
+@cocotb.test()
+async def read_through_flipped_valid(dut):
+    """A read that picks a never-written entry through a flipped valid bit is
+    left to the tag report, so power-up contents never escalate."""
+    slots = int(dut.SLOTS.value)
+    entry = slots - 1
+    for name in ("i_rollback_valid", "i_rollback_distance", "i_hold", "i_wr_valid", "i_wr_grant",
+                 "i_wr_addr", "i_wr_data", "i_rd_addr", "i_scrub_valid", "i_scrub_addr"):
+        getattr(dut, name).value = 0
+
+    # Give the entry power-up contents that decode as a double
+    dut.u_data.mem_r[entry].value = 0
+    dut.u_check.mem_r[entry].value = 0b11
+    dut.i_rst_n.value = 0
+    cocotb.start_soon(Clock(dut.i_clk, PERIOD_NS, unit="ns").start(start_high=False))
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+
+    # Flip the valid bit and read control register 0, which the entry's tag names
+    seen = []
+    code = int(dut.tag_code_r[entry].value)
+    dut.tag_code_r[entry].value = code ^ (1 << TAG_VALID_BIT)
+    for read in (0, 5):
+        dut.i_rd_addr.value = read
+        await Timer(PERIOD_NS // 4, unit="ns")
+        seen.append((int(dut.o_report.value), int(dut.o_corrected.value), int(dut.o_double.value)))
+        await FallingEdge(dut.i_clk)
+    dut._log.info("check results of the flip cycle and the next: %s", seen)
+    assert seen[0] == SINGLE, f"tag single expected in the flip cycle, seen {seen[0]}"
+    assert seen[1] == QUIET, f"the read through the flipped valid bit was checked: {seen[1]}"
