@@ -610,13 +610,15 @@ Read checks
 ~~~~~~~~~~~
 
 The read data path is unchanged: a read port returns the raw word in the same
-cycle, with no decode and no check bits on the way. Each read port registers,
-at the end of read cycle t, the word it returned with its source (a file word
-by address, or a buffer entry by slot and port), and in t + 1 it fetches that
-word's check bits through a read of its own. An entry's check bits change only
-in the cycle after its write and by a repair of the same word, so they still
-belong to the word returned. A file word that a retire replaces at the end of
-t is not checked, because its check bits are gone. A read of a file word that
+cycle, with no decode and no check bits on the way. Each register-file read
+port registers, at the end of read cycle t, the word it returned with its
+source (a file word by address, or a buffer entry by slot and port), and in
+t + 1 it fetches that word's check bits through a read of its own. An entry's
+check bits change only in the cycle after its write and by a repair of the
+same word, so they still belong to the word returned. A file word that a
+retire replaces at the end of t is not checked, because its check bits are
+gone. The control-register read port, which is not on a critical path,
+registers the whole codeword in t. A read of a file word that
 was never written returns zero and is not checked,
 and neither is a read of an entry written in t - 1 (see above), a read that
 returns no word, or a read of an entry whose tag check finds an error in t
@@ -687,7 +689,8 @@ end of k with the snapshot's slot. In cycle k + 1:
   and the core loads it at the end of k + 1. This is a re-strobe. A double in
   any slice escalates with cause 7 (the re-strobe is still given);
 - a broadcast in k + 1 takes precedence: it restores its own snapshot and no
-  re-strobe is given for the earlier one.
+  re-strobe is given for the earlier one, but a double found in the earlier
+  snapshot still escalates.
 
 A re-strobe of the primary stalls the primary in cycle k + 1 (``o_pri_stall``
 high with ``o_pri_restore_valid``), and cycle k + 1 becomes a discarded cycle:
@@ -1661,6 +1664,15 @@ Limitations
 - Covered state is protected word by word: three or more flips in one
   codeword can be miscorrected, and two words of one channel with a single
   each, read in the same cycle, take one rollback each.
+- A tag upset first seen in a cycle whose previous cycle is discarded (the
+  first cycle after a broadcast, or after a re-strobe) is reported naming the
+  discarded cycle, so the report is dropped, although the reads of that cycle
+  used the flipped tag. The tag is corrected at the end of the cycle, and the
+  comparator finds the wrong read and rolls back with C = 4, one more
+  rollback that counts as a retry.
+- A covered-state report in the first cycles after reset (cycle 0 for the
+  primary, cycles 0 to 2 for the checker) names a cycle before cycle 0 and
+  escalates with cause 4.
 - The per-channel stored-state decoders are not self-tested. Each serves one
   channel, so a decoder that misses or invents an error leaves the comparator
   to find the mismatch, as before check bits, and cannot corrupt data
