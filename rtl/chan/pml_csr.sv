@@ -82,7 +82,7 @@ module pml_csr
       if (file_write && target.slot == file_slot) begin
         next.entry = 1'b0;
         next.addr  = file_addr;
-      end else if (clear[target.slot]) begin
+      end else if (clear[target.slot&SLOT_MASK]) begin
         next.live = 1'b0;
       end
     end else if (file_write && target.addr == file_addr) begin
@@ -352,13 +352,13 @@ module pml_csr
   always_comb begin
     disagree = 1'b0;
     if (copy_valid_r || fresh) begin
-      disagree = (tag_code[copy_slot_r].valid != copy_valid_r) ||
-                 (tag_code[copy_slot_r].tag != copy_tag_r) ||
+      disagree = (tag_code[copy_slot_r&SLOT_MASK].valid != copy_valid_r) ||
+                 (tag_code[copy_slot_r&SLOT_MASK].tag != copy_tag_r) ||
                  (copy_valid_r && fresh_data != copy_data_r);
     end
   end
 
-  assign write_report = disagree & ~entry_drop[copy_slot_r];
+  assign write_report = disagree & ~entry_drop[copy_slot_r&SLOT_MASK];
 
   pml_word_enc #(
       .WIDTH(XLEN)
@@ -375,12 +375,12 @@ module pml_csr
   );
 
   // Retire the head with its corrected tag
-  assign retire_write = retire & valid_fixed[head_r];
-  assign retire_addr = tag_fixed[head_r][CSR_ADDR_W-1:0];
+  assign retire_write = retire & valid_fixed[head_r&SLOT_MASK];
+  assign retire_addr = tag_fixed[head_r&SLOT_MASK][CSR_ADDR_W-1:0];
   assign repair_bypass = repair_r.live & repair_r.entry & retire_write & (repair_r.slot == head_r);
 
   // Land the repair in its entry or file word
-  assign repair_entry_en = i_rst_n & repair_r.live & repair_r.entry & ~entry_clear[repair_r.slot];
+  assign repair_entry_en = i_rst_n & repair_r.live & repair_r.entry & ~entry_clear[repair_r.slot&SLOT_MASK];
   assign repair_file_en = i_rst_n & repair_r.live & ~repair_r.entry;
 
   pml_word_enc #(
