@@ -12,7 +12,7 @@ repair: mode prove
 restore: mode bmc
 restore_one: depth 16
 restore_two: depth 14
-timeout 180
+timeout 600
 
 [engines]
 control: abc pdr

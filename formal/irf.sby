@@ -6,7 +6,7 @@ dual
 mode bmc
 single: depth 16
 dual: depth 12
-timeout 180
+timeout 600
 
 [engines]
 smtbmc bitwuzla
