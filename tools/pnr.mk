@@ -59,7 +59,10 @@ pnr-layout-%:
 
 # Prove the routed netlist equal to the RTL
 # eqcheck refuses inputs in its working folder and paths through links, so
-# the inputs are copied one folder below the folder that it runs in.
+# the inputs are copied one folder below the folder that it runs in. Both
+# designs start from their resets held for six cycles, longer than the reset
+# synchronizers, because many data registers have no reset and eqcheck finds
+# no relation between the registers without one.
 pnr-eq-%: synth-libs
 	@dir=$(PNR_DIR)/$*; eq=$$dir/eq; rm -rf $$eq && mkdir -p $$eq; \
 	routed=$$dir/flow/results/asap7/pml_$*/base/6_final.v; \
@@ -80,6 +83,8 @@ pnr-eq-%: synth-libs
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk'$(foreach port,$(PNR_PORTS_$*),, 'i_cop_clk[$(port)]')]"; \
 	  echo "control_rule: off"; \
+	  echo "reset: {i_rst_n: 0$(foreach port,$(PNR_PORTS_$*),, 'i_cop_rst_n[$(port)]': 0)}"; \
+	  echo "reset_cycles: 6"; \
 	  echo "hints: ['synth/stages']"; \
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
