@@ -59,6 +59,12 @@ COV_ORDER := $(filter $(TEST_JOBS),$(COV_FIRST)) $(filter-out $(COV_FIRST),$(TES
 
 coverage-jobs: $(COV_ORDER:%=$(COV_DIR)/run/%/rc)
 
+# Start no top-level job before every top model is built. The Large model
+# compiles longest, and without this the Small jobs take every core first and
+# the longest Large jobs start last.
+COV_TOP_MODELS := $(foreach build,$(BUILDS),$(COV_DIR)/model/top-$(build)/Vtop)
+$(foreach job,$(filter top/%,$(COV_ORDER)),$(COV_DIR)/run/$(job)/rc): | $(COV_TOP_MODELS)
+
 coverage-models: $(COV_MODELS:%=$(COV_DIR)/model/%/Vtop)
 
 # Compile the Verilator runtime once for every model
