@@ -13,13 +13,18 @@ module pml_ecc_enc
   localparam int HAMMING_W = CHECK_W - 1;
 
   logic [HAMMING_W-1:0] hamming;
+  logic [WIDTH-1:0][HAMMING_W-1:0] term;
 
-  // Fold each data bit into the checks of its position
+  // Each data bit's position, fixed at elaboration, where the bit is set
+  for (genvar i = 0; i < WIDTH; i++) begin : g_bit
+    localparam logic [HAMMING_W-1:0] POSITION = HAMMING_W'(ecc_position(i));
+    assign term[i] = i_data[i] ? POSITION : '0;
+  end
+
+  // Fold the positions into the checks
   always_comb begin
     hamming = '0;
-    for (int unsigned i = 0; i < WIDTH; i++) begin
-      if (i_data[i]) hamming ^= HAMMING_W'(ecc_position(i));
-    end
+    for (int unsigned i = 0; i < WIDTH; i++) hamming ^= term[i];
   end
 
   // Close with the parity of the stored word

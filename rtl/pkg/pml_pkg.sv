@@ -205,12 +205,26 @@ package pml_pkg;
     return column;
   endfunction
 
+  // Rows of the parity-check matrix: check bit j covers the data bits set in
+  // row j. Fixed at elaboration, so that an encoder is eight masked parities.
+  typedef logic [TCM_CHECK_W-1:0][TCM_DATA_W-1:0] secded_rows_t;
+
+  function automatic secded_rows_t secded_rows();
+    secded_rows_t           rows;
+    logic [TCM_CHECK_W-1:0] column;
+    rows = '0;
+    for (int unsigned i = 0; i < TCM_DATA_W; i++) begin
+      column = secded_column(i);
+      for (int unsigned j = 0; j < TCM_CHECK_W; j++) rows[j][i] = column[j];
+    end
+    return rows;
+  endfunction
+
+  localparam secded_rows_t SECDED_ROWS = secded_rows();
+
   function automatic logic [TCM_CHECK_W-1:0] secded_check(input logic [TCM_DATA_W-1:0] data);
     logic [TCM_CHECK_W-1:0] check;
-    check = '0;
-    for (int unsigned i = 0; i < TCM_DATA_W; i++) begin
-      if (data[i]) check ^= secded_column(i);
-    end
+    for (int unsigned j = 0; j < TCM_CHECK_W; j++) check[j] = ^(data & SECDED_ROWS[j]);
     return check;
   endfunction
 
