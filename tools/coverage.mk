@@ -19,7 +19,10 @@ COV_ERRORS := '^(\[[0-9]+\] )?%(Error|Fatal)[^:]*: (.*)'
 COV_VERILATE := verilator --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --coverage-line --assert --x-assign unique --x-initial unique \
   --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $(COV_OPT)
-COV_MAKE_OPT := OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT) OPT_GLOBAL=$(COV_OPT)
+# Code that runs once (coverage set-up, initial values) is compiled without
+# optimisation: its largest function took the Large model over 15 minutes at -O1
+COV_SLOW_OPT ?= -O0
+COV_MAKE_OPT := OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_SLOW_OPT) OPT_GLOBAL=$(COV_OPT)
 COV_RUNTIME_OBJS := verilated verilated_dpi verilated_vpi verilated_cov verilated_covergroup verilated_threads
 
 # Name one model per file list and top
