@@ -24,12 +24,6 @@ SEEDS = {"hub": 40, "crossing": 41}
 WORST = {}
 
 
-def stride():
-    """Every phase in the test run. The coverage run's simulator is several times slower, so it takes every
-    fourth phase, which reaches the same lines, and leaves the figures to the test run."""
-    return 4 if "verilator" in (cocotb.SIM_NAME or "").lower() else 1
-
-
 class PhaseBench(Bench):
     """The link bench with the port clocks at a chosen period."""
 
@@ -119,7 +113,7 @@ async def hub_sweep(dut, period_ps):
     await bench.run(60)
     env.log.info("hub rollback: phase is the time from the start of the broadcast cycle to the next port edge")
     env.log.info("  %-5s %-9s %-6s %-6s %-9s %s", "phase", "at ps", "k", "taken", "command", "reopened")
-    for phase in range(0, HUB_PHASES, stride()):
+    for phase in range(HUB_PHASES):
         target = round(phase * period_ps / HUB_PHASES)
         for attempt in range(6):
             # Move the port clock so that the coming broadcast meets the phase
@@ -193,7 +187,7 @@ async def crossing_sweep(dut, period_ps):
                  "delay is the hub injection in core cycles after the response")
     env.log.info("  %-5s %-7s %-5s %-7s %-7s %-6s %-7s %s", "phase", "at ps", "delay", "p", "k", "C", "port",
                  "hub")
-    for phase in range(0, PORT_PHASES, stride()):
+    for phase in range(PORT_PHASES):
         if escalated:
             break
         target = round(phase * CLOCK_PS / PORT_PHASES)

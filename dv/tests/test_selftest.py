@@ -105,13 +105,6 @@ async def test_sweep_idle(dut):
     length = sweep_cycles(bench.params, SWEEP_PERIOD)
     problems = []
 
-    # The coverage run's simulator evaluates the whole block on every edge, so it takes an eighth of the sweep,
-    # which reaches the same lines, and leaves the sweep's cover point to the test run
-    whole = "verilator" not in (cocotb.SIM_NAME or "").lower()
-    if not whole:
-        length //= 8
-        bench.log.info("%s: an eighth of the sweep", cocotb.SIM_NAME)
-
     def check(what, expected, seen):
         if expected != seen:
             problems.append(f"{what}: expected {expected}, seen {seen}")
@@ -152,8 +145,7 @@ async def test_sweep_idle(dut):
     check("broadcasts in the sweep", [], bench.events["o_pri_rollback_valid"])
     check("cycles in which o_pri_stall rose", [], bench.events["o_pri_stall"])
     check("cycles in which o_irq rose", [], bench.events["o_irq"])
-    if whole:
-        cover(bench.log, SWEEP_POINT, runs // 2 >= 16 * bench.params["STATE_W"] and not problems)
+    cover(bench.log, SWEEP_POINT, runs // 2 >= 16 * bench.params["STATE_W"] and not problems)
     assert not problems, f"{len(problems)} problem(s), first: {problems[0]}"
 
 
