@@ -252,9 +252,7 @@ in Small and 131,072 in Large at a period of 4) runs in one or two minutes.
        which is 16 times ``STATE_W`` comparator self-tests, one sweep over
        every bit of every group in both trees. No latent fault, rollback,
        stall, interrupt, log entry or ``STATUS`` bit may appear, and the
-       self-test count must follow the period. The coverage run, whose
-       simulator evaluates the whole block on every edge, runs an eighth of
-       the sweep and does not print its cover point.
+       self-test count must follow the period.
    * - ``test_sweep_under_traffic``
      - A 32nd of a sweep at a period of 4 under traffic, backpressure
        and SoC interrupts, with a fault every 150 to 300 cycles taken in turn
