@@ -55,17 +55,19 @@ timeout -k 30 $(TEST_TIMEOUT) poppy sim -F $2 $(if $(shell grep -s '^--top' $2),
 status=$$?; echo $$((SECONDS - start)) > seconds; echo $$status > rc
 endef
 
-# Unpack the slow-corner libraries into the build folder
+# Unpack the slow-corner libraries into the build folder, each through a file
+# of its own, so that two make runs started together do not share one
 synth-libs:
 	@mkdir -p $(LIB_DIR)
 	@for lib in $(SLOW_LIBS); do \
 	  source=$(ASAP7_LIBS)/asap7sc7p5t_$$lib.lib; \
 	  target=$(LIB_DIR)/asap7sc7p5t_$$lib.lib; \
 	  if [ -f $$target ]; then continue; fi; \
-	  if [ -f $$source.gz ]; then gunzip -c $$source.gz > $$target.part; \
-	  elif [ -f $$source ]; then cp $$source $$target.part; \
+	  part=$$target.$$$$.part; \
+	  if [ -f $$source.gz ]; then gunzip -c $$source.gz > $$part; \
+	  elif [ -f $$source ]; then cp $$source $$part; \
 	  else echo "synth: $$source is missing"; exit 1; fi; \
-	  mv $$target.part $$target; \
+	  mv -f $$part $$target; \
 	done
 
 # Synthesize one top (list, top, output folder, further options, label)
