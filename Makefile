@@ -7,8 +7,6 @@ BUILDS := large small
 SEED ?= 1
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
-# The coverage run's simulator takes about six times as long as the test run's
-COV_TIMEOUT ?= 1800
 CI_STEPS := lint test elab mutants formal coverage
 
 SHELL := /bin/bash
