@@ -241,7 +241,8 @@ the interface specification.
        cycle the stored entry is compared with the copy, the check bits come
        from the copy, and a disagreement is a report naming the write cycle.
      - ``test_store`` (``test_write_compare``: a flip in the entry and one in
-       the copy in the encode cycle, in each file), register-file and
+       the copy in the encode cycle, in each file, and the sparse-buffer
+       copy's valid bit set after no write), register-file and
        control-register unit tests
    * - E5
      - A single found in a ring entry read in its retire cycle is repaired

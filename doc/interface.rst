@@ -598,6 +598,11 @@ s + 1 the stored entry is compared with the copy:
   disagreement is always reported. No report is raised when a rollback in
   s + 1 clears the entry anyway (any distance but 0).
 
+The sparse buffer stores only the writes it takes. A copy whose valid bit is
+set when no write was taken in s (an upset copy) is compared with the slot
+that the write would have used, which holds no entry unless the buffer is
+full, so the disagreement is reported in the same way.
+
 In cycle s + 1 the entry's check bits are not yet written, so neither its tag
 check nor a read check runs on it; the compare stands in for both.
 

@@ -286,7 +286,8 @@ Top-level tests
      - ``test_write_compare``
      - A flip in a new delayed-write or sparse-buffer entry, or in its write
        copy, in the cycle after the write gives a report naming the write
-       cycle, and the write is executed again.
+       cycle, and the write is executed again. The sparse-buffer copy's valid
+       bit set in a cycle after no write was taken is reported too.
    * - ``test_store``
      - ``test_restored_snapshot``
      - A single in the snapshot that a rollback of C = 2, 3, 4 and N restores

@@ -129,12 +129,13 @@ class Finding:
 class FileStore:
     """A delayed-write buffer (or sparse buffer) with its file, as stored words with their upsets."""
 
-    def __init__(self, name, window, ports, tag_width, fifo):
+    def __init__(self, name, window, ports, tag_width, fifo, slots=None):
         self.name = name
         self.window = window
         self.ports = ports
         self.tag_width = tag_width
         self.fifo = fifo
+        self.slots = slots
         self.entries = []
         self.file = {}
         self.copy = None
@@ -209,7 +210,7 @@ class ChannelStore:
         self.window = params["WINDOW"]
         self.xlen = params["XLEN"]
         self.rf = FileStore("rf", self.window, params["ISSUE"], 5, fifo=False)
-        self.csr = FileStore("csr", self.window, 1, 6, fifo=True)
+        self.csr = FileStore("csr", self.window, 1, 6, fifo=True, slots=params["CSR_SLOTS"])
         self.snapshots = {}
         self.upsets = 0
         self.repairs = {}
@@ -1005,6 +1006,18 @@ class RefModel:
                         if entry.word is not None:
                             entry.word.ref = data if valid else None
                             entry.word.check_err = 0
+
+                    # The sparse buffer stores only writes, so a copy whose valid bit is set with no
+                    # write taken is compared with the slot that a write would have used
+                    pushed = any(e.cycle == t - 1 for e in files.entries)
+                    valid, tag, data = files.copy[1][0]
+                    if files.fifo and valid and not pushed and broadcast is None:
+                        full = len(files.entries) >= files.slots
+                        oldest = files.entries[0] if full else None
+                        same = (oldest is not None and oldest.valid and oldest.tag == tag and
+                                oldest.word is not None and oldest.word.raw == data)
+                        if not same:
+                            now.append(Finding(t, name, "compare", structure, "report", t - age))
 
                 # Check every tag codeword not written last cycle
                 for entry in files.entries:

@@ -86,6 +86,16 @@ async def find_entry(env, store, channel, kind, written_last, limit=400):
     raise AssertionError(f"no {channel} {kind} entry within {limit} cycles")
 
 
+async def find_idle_copy(env, store, channel, limit=400):
+    """Start of a calm cycle after one in which the sparse buffer took no write, with a free slot."""
+    for _ in range(limit):
+        cycle = await store.next_cycle()
+        entries = env.ref.held_entries(channel, "csr")
+        if calm(env, cycle) and all(e.cycle != cycle - 1 for e in entries) and len(entries) < env.params["CSR_SLOTS"]:
+            return cycle
+    raise AssertionError(f"no {channel} cycle after an idle sparse buffer within {limit} cycles")
+
+
 def data_bits(env, structure, count, seed):
     """One or two bits of a word, a data bit and then a check bit."""
     xlen = env.params["XLEN"]
@@ -260,6 +270,12 @@ async def test_write_compare(dut):
                 store.deposit(channel, structure, place, [codeword_bit(structure, env.params, "data", 3)])
                 await expect_rollback(env, f"{channel} {kind} {target} flipped in the encode cycle",
                                       cycle + 1, DISTANCE[channel], problems)
+
+        # Set the sparse buffer copy's valid bit in a cycle after no write was taken
+        cycle = await find_idle_copy(env, store, channel)
+        store.deposit(channel, "csr_copy", None, [codeword_bit("csr_copy", env.params, "valid")])
+        await expect_rollback(env, f"{channel} csr copy valid bit set with no write taken", cycle + 1,
+                              DISTANCE[channel], problems)
     await env.finish(check=False)
     cover(env.log, "Flip in a new entry and in its write copy, in each channel", not problems)
     finish_problems(env, problems)
