@@ -297,6 +297,7 @@ class RefModel:
         self.stores = {"pri": ChannelStore(self.params), "chk": ChannelStore(self.params)}
         self.store_active = {"pri": False, "chk": False}
         self.findings = {}
+        self.read_checks = {}
         self.restrobes = {}
         self.restrobe_cycles = {}
         self.restrobe_loaded = {}
@@ -992,7 +993,24 @@ class RefModel:
             store = self.stores[name]
             age = 1 if name == "pri" else 3
             now = self.findings.setdefault(t, [])
-            later = self.findings.setdefault(t + 1, [])
+
+            # Decode last cycle's reads. A register read port fetches the check bits in this cycle, so an
+            # upset check bit deposited at its start counts; the control read port registered its whole
+            # codeword. The lowest port's single of each structure is repaired.
+            for structure, reads in self.read_checks.pop((name, t - 1), []):
+                repair = None
+                for port, target, data_errors in reads:
+                    errors = 2 if data_errors is None else data_errors
+                    if data_errors is not None and structure == "rf":
+                        errors += _ones(target.check_err)
+                    if errors == 1:
+                        now.append(Finding(t, name, "read", structure, "single", t - age, target, port))
+                        repair = repair or target
+                    elif errors:
+                        now.append(Finding(t, name, "read", structure, "double", t - age, target, port))
+                if repair is not None:
+                    store.repairs.setdefault(t + 1, []).append(repair)
+
             for files, structure in ((store.rf, "ring"), (store.csr, "sparse")):
                 # Compare last cycle's entries with their copies, then encode from the copies
                 if files.copy is not None and files.copy[0] == t - 1:
@@ -1030,10 +1048,11 @@ class RefModel:
                     elif errors:
                         now.append(Finding(t, name, "tag", structure + "_tag", "double", t - age, entry))
 
-            # Decode this cycle's reads in the next one; the lowest port's single is repaired
+            # Note this cycle's reads with the errors known now, to decode in the next one
+            noted = []
             for files, structure, addresses in ((store.rf, "rf", view.rf_rd_addr),
                                                 (store.csr, "csr", [view.csr_rd_addr])):
-                repair = None
+                reads = []
                 for port, address in enumerate(addresses):
                     target = files.lookup(address, t)
                     if isinstance(target, Entry):
@@ -1042,14 +1061,15 @@ class RefModel:
                         target = target.word
                     if target is None:
                         continue
-                    errors = target.errors()
-                    if errors == 1:
-                        later.append(Finding(t + 1, name, "read", structure, "single", t + 1 - age, target, port))
-                        repair = repair or target
-                    elif errors:
-                        later.append(Finding(t + 1, name, "read", structure, "double", t + 1 - age, target, port))
-                if repair is not None:
-                    store.repairs.setdefault(t + 2, []).append(repair)
+                    if target.ref is None:
+                        reads.append((port, target, None))
+                    elif structure == "csr":
+                        reads.append((port, target, _ones(target.raw ^ target.ref) + _ones(target.check_err)))
+                    else:
+                        reads.append((port, target, _ones(target.raw ^ target.ref)))
+                noted.append((structure, reads))
+            self.read_checks[(name, t)] = noted
+            self.read_checks.pop((name, t - 2), None)
 
     # Structure codes of the log entry
     DOUBLE_CODES = {"rf": 0, "ring_tag": 1, "csr": 2, "sparse_tag": 3, "scrub": 4, "snapshot": 5}

@@ -281,6 +281,32 @@ async def test_write_compare(dut):
     finish_problems(env, problems)
 
 
+@cocotb.test()
+async def test_check_bit_after_read(dut):
+    """A check bit flipped in the cycle after a register read is found by that read's check, which fetches the
+    check bits then. The control read port registers its whole codeword, so there the flip waits for a later
+    read or the scrubber, as the model follows."""
+    env, store = await start(dut, seed=77, ops=300)
+    problems = []
+    for channel in ("pri", "chk"):
+        for kind, structure in (("rf", "rf_word"), ("rf", "ring"), ("csr", "csr_word")):
+            # A ring entry must still be held in the cycle after its read
+            while True:
+                cycle, location, _ = await find_read(env, store, channel, kind, structure)
+                if structure != "ring" or location[0] > cycle + 1 - env.params["WINDOW"]:
+                    break
+            await store.next_cycle()
+            store.deposit(channel, structure, location, [codeword_bit(structure, env.params, "check", 2)])
+            what = f"{channel} {structure} {location} check bit flipped after its read in {cycle}"
+            if kind == "rf":
+                await expect_rollback(env, what, cycle + 2, DISTANCE[channel], problems)
+            else:
+                await env.wait_cycle(cycle + 2 * env.params["WINDOW"] + 6)
+                env.log.info("%s: broadcasts since %d %s", what, cycle, [b for b in env.broadcasts if b[0] > cycle])
+    await env.finish(check=False)
+    finish_problems(env, problems)
+
+
 async def snapshot_case(env, store, channel, distance, count, problems):
     """Flip the snapshot that a rollback of the given C will restore, and check the re-strobe."""
     n = env.params["WINDOW"]
