@@ -747,7 +747,9 @@ Counting and logging
 ``COUNT[9]`` and ``COUNT[10]`` count the cycles in which the primary and the
 checker, respectively, found at least one single error in their covered
 state (read, tag, scrub or restore check). A write compare disagreement is a
-report, not a single error, and is not counted there. ``COUNT[11]`` counts the
+report, not a single error, and is not counted there. The checks go on in the
+safe state and their singles are still counted, for example a tag whose check
+bits were encoded from an upset write copy in the escalation cycle. ``COUNT[11]`` counts the
 cycles in which an entry with a corrected single error leaves a boundary
 buffer (an egress handshake of an AW, W or AR entry, or the primary's handshake
 of an R, B or interrupt entry). An entry delivered again after a rollback

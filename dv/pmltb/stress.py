@@ -618,12 +618,18 @@ class StressBench:
         if written is None or read is None or (written - read) % span < 2 or port in self.port_reset_in_segment:
             return None
         slot = (read + 1) % 8
+
+        # Leave an entry that a single upset reached recently, so that no third bit turns the pair into a miscorrection
+        key = (f"link {port} {fifo}.u_ram.mem_r", slot)
+        if self.held_flips.get(key, -10 ** 6) >= cycle - 400:
+            return None
         bits = tuple(self.rng.sample(range(64), 2))
         try:
             flip(self.dut, f"{base}.u_ram.mem_r[{slot}]", bits)
         except Exception as failure:
             self._deposit_failed(failure)
             return None
+        self.held_flips[key] = cycle
         self.link_double = cycle
         return f"link {port} {fifo} slot {slot}, payload bits {bits}"
 
@@ -1009,6 +1015,10 @@ class StressBench:
         again = 1 + len(env.ref.broadcasts)
         singles = getattr(env.ref, "single_cycles", {"pri": (), "chk": ()})
         ranges = [(len([c for c in singles[name] if c >= self.count_from]),) * 2 for name in ("pri", "chk")]
+
+        # The covered-state checks go on in the safe state, which the model does not follow
+        if env.ref.safe_from is not None:
+            ranges = [(low, 10 ** 9) for low, _ in ranges]
         ranges += [(0, self.single_deposits["held"] * again), (0, self.single_deposits["link"] * again)]
         for index, (name, (low, high)) in enumerate(zip(SINGLE_COUNTERS, ranges)):
             data, error = await env.apb_read(SINGLE_COUNT_BASE + 4 * index)
