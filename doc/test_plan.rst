@@ -289,6 +289,13 @@ Top-level tests
        cycle, and the write is executed again. The sparse-buffer copy's valid
        bit set in a cycle after no write was taken is reported too.
    * - ``test_store``
+     - ``test_check_bit_after_read``
+     - A check bit flipped in the cycle after a register-file word or a
+       delayed-write entry was read is found by that read's check (C = 2,
+       checker C = 4). The same flip in a control-file word after its read
+       is left to a later read or the scrubber, because the control read
+       port registers its whole codeword.
+   * - ``test_store``
      - ``test_restored_snapshot``
      - A single in the snapshot that a rollback of C = 2, 3, 4 and N restores
        (C = 3 from a TCM single, C = N in Large from a TCM single and a
@@ -707,13 +714,15 @@ time limit is raised:
        FILTER="test_stress_[012]" TEST_TIMEOUT=3000 BUILD=$PWD/build/campaign/$0/s$1'
 
 A job of three seeds takes 3 to 11 minutes, depending on the load. The
-campaign ran three times. The first run used the stress test before the
+campaign ran four times. The first run used the stress test before the
 counter and ``STATUS`` checks, on the design before uncorrectable replay
 entries and link payloads were held back. The second used the counter checks
 on the design with both held back, on the job seeds 21 to 30. The third ran
-the test as described here on the job seeds 31 to 35. No run includes the
-last change to the design, which starts no self-test in the safe state, and
-only the CI seeds and the reproduction of the second run's failure ran on it.
+the test as described here on the job seeds 31 to 35, before check bits on
+covered state. The fourth ran on the design with check bits on covered state,
+on the job seeds 36 to 40, two jobs at a time beside the layouts. Its jobs
+started with the stress test before the four fixes described below its table,
+except the last Small jobs, which had the first.
 
 .. list-table:: Long campaign, 20,000 cycles per seed
    :header-rows: 1
@@ -781,6 +790,24 @@ only the CI seeds and the reproduction of the second run's failure ran on it.
      - 513
      - 233
      - 1
+   * - Fourth
+     - Large
+     - 15
+     - 306,446
+     - 6,141
+     - 3,199, 78
+     - 472
+     - 234
+     - 3
+   * - Fourth
+     - Small
+     - 15
+     - 308,287
+     - 7,142
+     - 3,337, 0
+     - 546
+     - 228
+     - 3
 
 The three failures of the first run (Small, seeds 12,002, 15,002 and 18,001)
 were one case. In each, an uncorrectable link or held entry had been placed a
@@ -809,6 +836,34 @@ payload placed three cycles before a port reset. The test had dropped the
 entry when it asserted the port reset, but the link found the entry before it
 went down and the block escalated with cause 6 two cycles later. The test now
 keeps such an entry for six cycles after the port reset.
+
+The six failures of the fourth run were faults of the testbench, in four
+cases:
+
+- A check bit of a register word flipped in the cycle after a read of that
+  word (Small seed 36,000, Large seed 40,001). The register read port fetches
+  the check bits a cycle after the read, so the block found the single one
+  cycle after the flip and five cycles before the model did. The model now
+  decodes a register read with the data as read and the check bits of the
+  next cycle, and ``test_check_bit_after_read`` covers the case.
+- The checker's sparse-buffer copy valid bit set in a cycle after no write
+  (Large seeds 36,002 and 39,002). The block compares such a copy with the
+  slot the write would have used and reports the disagreement. The model
+  expected nothing. The specification now states the case, the model follows
+  it, and ``test_write_compare`` sets that bit in each channel.
+- A single and a double upset placed in one link request entry in the same
+  cycle (Small seed 37,002). The three flipped bits were miscorrected, so no
+  escalation followed within 80 cycles. The double upset now leaves an entry
+  that a single upset reached.
+- A tag single counted in the safe state (Small seed 38,002). An upset write
+  copy in the first cycles after reset escalated, as the specification's
+  limitations state, and the entry kept the check bits encoded from the upset
+  copy, so the tag check found a single there. The checks go on in the safe
+  state, as the specification now states, and the test no longer bounds the
+  single counts from above once the block has escalated.
+
+Each failing test of the fourth run passes when run again with these fixes
+(``STRESS_CYCLES=20000``, same seed and test).
 
 The second and third runs checked the counters 4,621 times and read
 ``STATUS`` in traffic 22,083 times. No run showed a coprocessor that took none
