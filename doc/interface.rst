@@ -277,6 +277,10 @@ else that the core must restore is in its state list, which it presents on
   no hidden state outside the state list.
 - Read data is combinational: the read addresses must come early enough in the
   cycle for the register-file read path to complete.
+- Register and control-register write valids, addresses and data must arrive
+  within the input budget of the constraints (20% of the period after the
+  driving core's clock tree), because the block encodes their check bits in
+  the same cycle.
 - In a cycle with ``o_X_restore_valid`` it loads ``o_X_restore_state`` into its
   state flops at the end of the cycle, whatever else it computed. The block
   ignores every write and handshake it presents in that cycle.
@@ -301,10 +305,11 @@ B and interrupt presentations, the control-register write ready, the TCM data
 and poison flag, and the coprocessor traffic. Only the register-file,
 control-register and restore data come from the checker's own copies.
 
-The R, B, interrupt and coprocessor response payloads cross the skew line as
-stored codewords with their check bits, next to the valids that the primary
-was shown. The checker decodes its own copy at the end of the skew line, so
-its payload never passes through the primary's decoder.
+The R, B, interrupt and coprocessor response payloads, and every TCM word
+that comes from the TCM checker's history or correction entries, cross the
+skew line as stored codewords with their check bits, next to the valids and
+flags that the primary was shown. The checker decodes its own copy at the end
+of the skew line, so its payload never passes through the primary's decoder.
 
 A detector presents a report in cycle r with an age a. The age names cycle
 r - a, the oldest cycle whose work may have used suspect data. The state at the
@@ -399,15 +404,15 @@ Detectors and distances
      - see the link protocol
      - up to N - 1
      - up to N
-   * - Primary covered-state check: read of cycle t, tag in cycle r, write
-       compare for the write of cycle s
-     - t + 1, r, s + 1
-     - 1
-     - 2
+   * - Primary covered-state check: read of cycle t, tag in cycle r
+     - t + 1, r
+     - 1 (0 for a tag report whose named cycle is discarded)
+     - 2 (1)
    * - Checker covered-state check, in the checker's own cycles
-     - t + 1, r, s + 1
-     - 3 (the checker's cycle x is the primary's x - 2)
-     - 4
+     - t + 1, r
+     - 3, as the checker's cycle x is the primary's x - 2 (2 for a tag
+       report whose named cycle is discarded)
+     - 4 (3)
 
 The comparator groups are the state list, register writes, control-register
 writes, AXI4 requests and readies, TCM requests, the interrupt acknowledge,
@@ -431,6 +436,14 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   restore from the snapshot of cycle x - C', so the report names x - C' - 1
   instead, and escalates if that cycle is itself a broadcast cycle. Otherwise,
   if x is discarded, the report is dropped.
+- A covered-state report names x = r - 1 (primary) or x = r - 3 (checker).
+  When x is discarded, a read report is dropped like an output report. A tag
+  report (see Tag checks) names x + 1 instead, the cycle that its channel was
+  executing, because the reads of that cycle used the flipped tag. It is
+  dropped only when x + 1 is discarded too, which happens only in the
+  checker's two stalled cycles after a broadcast, when the checker does no
+  work. A primary tag report in the first cycle after a broadcast or a
+  re-strobe therefore gives C = 1.
 - The kept report that names the oldest cycle sets C = r + 1 - x.
 - A state report in the first cycle after a restore of C' therefore gives
   C = C' + 5. That is within N only after a TCM rollback in the Large build, so
@@ -583,33 +596,20 @@ snapshot of a cycle is written at its end, except in a broadcast cycle and in
 a re-strobe cycle (below), whose work is discarded; those slots keep their
 older contents and are never a restore target.
 
-Register and control-register write data and tags come late through the
-core's logic, so they are stored raw at the end of the write cycle s, and each
-write port also loads a registered copy of its valid, tag and data. In cycle
-s + 1 the stored entry is compared with the copy:
-
-- the valid bit and tag always, the data only when the copy is valid;
-- the check bits of the data and of ``{valid, tag}`` are computed from the
-  copy and written at the end of s + 1 (the data's only for a valid copy);
-- if the stored entry differs from the copy, one of the two was upset. This
-  is a report in cycle s + 1 with age 1, naming the write cycle s, so the
-  rollback re-executes the write. No upset in s or s + 1 can become a valid
-  codeword, because the check bits always come from the copy and a
-  disagreement is always reported. No report is raised when a rollback in
-  s + 1 clears the entry anyway (any distance but 0).
-
-The sparse buffer stores only the writes it takes. A copy whose valid bit is
-set when no write was taken in s (an upset copy) is compared with the slot
-that the write would have used, which holds no entry unless the buffer is
-full, so the disagreement is reported in the same way.
-
-In cycle s + 1 the entry's check bits are not yet written, so neither its tag
-check nor a read check runs on it; the compare stands in for both.
+Register and control-register writes are encoded in the cycle of the write as
+well. The check bits of the data and of ``{valid, tag}`` are computed from the
+write port's inputs and written at the end of the write cycle s, at the same
+edge as the data and the tag, into check arrays beside the data. The encoders
+sit on the write side, so the read path still takes the raw word. From the end
+of s the entry is an ordinary codeword: the tag check of s + 1 covers it, and so
+does the read check of a read in s + 1. An upset can never meet an entry
+without its check bits.
 
 A retire moves the stored data with its check bits into the file word named
 by the corrected tag, so the word is protected end to end and is never
-encoded again. An entry that a rollback or a retire clears becomes the
-all-zero codeword.
+encoded again. A repair writes the corrected codeword as its decoder gives
+it, so no word is encoded anywhere but at its write. An entry that a rollback
+or a retire clears becomes the all-zero codeword.
 
 Read checks
 ~~~~~~~~~~~
@@ -625,14 +625,18 @@ retire replaces at the end of t is not checked, because its check bits are
 gone. The control-register read port, which is not on a critical path,
 registers the whole codeword in t. A read of a file word that
 was never written returns zero and is not checked,
-and neither is a read of an entry written in t - 1 (see above), a read that
-returns no word, or a read of an entry whose tag check finds an error in t
-(its data may never have been written, and the tag report covers the read).
-In t + 1 a decoder per read port checks the codeword:
+and neither is a read that returns no word, or a read of an entry whose tag
+check finds an error in t (its data may never have been written, and the tag
+check covers the read). In t + 1 a decoder per read port checks the codeword:
 
-- a single error is a report in cycle t + 1 with age 1 (C = 2 for the primary;
-  the checker's report is aged in the primary's timeline, age 3 and C = 4),
-  and the corrected word is written back through the repair port;
+- a single error in a data bit is a report in cycle t + 1 with age 1 (C = 2
+  for the primary; the checker's report is aged in the primary's timeline,
+  age 3 and C = 4), and the corrected codeword is written back through the
+  repair port;
+- a single error in a check bit means that the word the core read was right.
+  It raises no report, and the corrected codeword is written back and counted
+  in the same way. A check bit stuck in one word is therefore repaired on
+  every read of it and never rolls back;
 - a double error escalates with cause 7 (stored state).
 
 Reads are checked in every cycle out of reset, stalled or not. A report whose
@@ -644,12 +648,16 @@ Tag checks
 
 A flipped tag or valid bit misdirects reads and retires without any read
 seeing a bad codeword. Every entry of the delayed-write ring and the sparse
-buffer therefore has its ``{valid, tag}`` codeword decoded in every cycle r,
-except an entry written in r - 1:
+buffer therefore has its ``{valid, tag}`` codeword decoded in every cycle r, an
+entry written in r - 1 included:
 
-- a single is corrected at the end of r (the entry's own flops) and is a report
-  in cycle r with age 1, because the reads of r - 1 may already have used the
-  flipped bit;
+- a single in the valid bit or the tag is corrected at the end of r (the
+  entry's own flops) and is a tag report in cycle r with age 1, because the
+  reads of r - 1 may already have used the flipped bit. When cycle r - 1 is
+  discarded the report names cycle r instead (see Coordinator), because the
+  reads of r used the flipped bit too;
+- a single in a check bit is corrected at the end of r and counted, with no
+  report, because the valid bit and tag that were used are right;
 - a retire in r uses the corrected valid bit and tag;
 - a double escalates with cause 7.
 
@@ -660,8 +668,9 @@ Repairs
 ~~~~~~~
 
 Each channel's register file with its delayed-write ring has one repair port,
-and so has its control file with its sparse buffer. A repair writes a
-corrected word with fresh check bits, encoded in the landing cycle.
+and so has its control file with its sparse buffer. A repair writes the
+corrected codeword, data and check bits, as the decoder of the read or scrub
+check gave it.
 
 - A single found in cycle t + 1 by the read of cycle t lands at the end of
   t + 2, which is the broadcast cycle of its report. The broadcast never
@@ -689,6 +698,9 @@ parallel each channel computes every slice's syndrome and registers it at the
 end of k with the snapshot's slot. In cycle k + 1:
 
 - if every syndrome is zero, nothing more happens, which is the normal case;
+- if every single error is in a check bit and no slice holds a double, the
+  state the core loaded was right. Nothing more happens, and the singles are
+  counted;
 - otherwise the channel gives its restore strobe again, with the same
   snapshot read again from the ring and every single-error slice corrected,
   and the core loads it at the end of k + 1. This is a re-strobe. A double in
@@ -745,20 +757,22 @@ Counting and logging
 ~~~~~~~~~~~~~~~~~~~~
 
 ``COUNT[9]`` and ``COUNT[10]`` count the cycles in which the primary and the
-checker, respectively, found at least one single error in their covered
-state (read, tag, scrub or restore check). A write compare disagreement is a
-report, not a single error, and is not counted there. The checks go on in the
-safe state and their singles are still counted, for example a tag whose check
-bits were encoded from an upset write copy in the escalation cycle. ``COUNT[11]`` counts the
-cycles in which an entry with a corrected single error leaves a boundary
-buffer (an egress handshake of an AW, W or AR entry, or the primary's handshake
-of an R, B or interrupt entry). An entry delivered again after a rollback
-counts again, and a corrected burst length, which leaves with no entry of its
-own, is not counted. ``COUNT[12]`` counts the cycles in which the
-primary takes a coprocessor response with a corrected single error; request payloads are
-corrected in the port's clock domain and are not counted. Every double error
-in covered state escalates with cause 7, and the escalation's log entry names
-the channel and the structure.
+checker, respectively, found at least one single error in their covered state
+(read, tag, scrub or restore check), check-bit singles included. The checks go
+on in the safe state and their singles are still counted.
+
+``COUNT[11]`` counts the cycles in which an entry with a corrected single
+error leaves a boundary buffer (an egress handshake of an AW, W or AR entry,
+or the primary's handshake of an R, B or interrupt entry), and the cycles in
+which the primary receives a TCM history or correction-entry word with a
+corrected single (see TCM). An entry delivered again after a rollback counts
+again, and a corrected burst length, which leaves with no entry of its own, is
+not counted. ``COUNT[12]`` counts the cycles in which the primary takes a
+coprocessor response with a corrected single error. Request payloads are
+corrected in the port's clock domain and are not counted.
+
+Every double error in covered state escalates with cause 7, and the
+escalation's log entry names the channel and the structure.
 
 What each upset does
 ~~~~~~~~~~~~~~~~~~~~
@@ -770,7 +784,8 @@ What each upset does
      - Single
      - Double
    * - Snapshot slice, restored
-     - re-strobe in k + 1, one more cycle, no report
+     - re-strobe in k + 1, one more cycle, no report (nothing for a check
+       bit)
      - escalation, cause 7, in k + 1
    * - Snapshot slice, never restored
      - overwritten within N cycles, nothing
@@ -782,11 +797,15 @@ What each upset does
      - retired with it into the file, found there
      - same
    * - Ring or sparse-buffer valid or tag
-     - report, C = 2 (checker C = 4), corrected at once
+     - report, C = 2 (checker C = 4), corrected at once; C = 1 (checker
+       C = 3) when the cycle before is discarded
      - escalation
-   * - Entry or its registered copy, in the cycle after the write
-     - report naming the write cycle, C = 2 (checker C = 4)
-     - same
+   * - Entry in the cycle after its write, read in that cycle
+     - report, C = 2 (checker C = 4), repair
+     - escalation
+   * - A check bit of any covered codeword
+     - no report, repaired or corrected, counted
+     - escalation, as a double in the data
    * - Register-file or control-file word, read
      - report, C = 2 (checker C = 4), repair
      - escalation
@@ -824,9 +843,6 @@ modulo N.
    * - Register file word a
      - ``u_irf.u_file.mem_r[a]``
      - ``{check, data}``
-   * - Write copy of port p
-     - ``u_irf.copy_valid_r[p]``, ``u_irf.copy_tag_r[p]``, ``u_irf.copy_data_r[p]``
-     - as written
    * - Sparse-buffer entry data, entry e
      - ``u_csr.u_data.mem_r[e]``
      - ``XLEN`` data bits
@@ -839,9 +855,6 @@ modulo N.
    * - Control file word a
      - ``u_csr.u_file.mem_r[a]`` and ``u_csr.u_file_check.mem_r[a]``
      - data, and its check bits, in two arrays of at most 4,096 bits
-   * - Sparse-buffer write copy
-     - ``u_csr.copy_valid_r``, ``u_csr.copy_tag_r``, ``u_csr.copy_data_r``
-     - as written
    * - Snapshot of slot s
      - ``u_shadow.g_bank[b].u_ring.mem_r[s]``
      - the stored snapshot is the slices' codewords ``{check_i, slice_i}``
@@ -1148,6 +1161,10 @@ coprocessor response are the 64 payload bits.
      - ``u_replay.u_irq.u_dec``
      - ``u_chk_present.u_irq_dec``
      - ``replay_irq_id``
+   * - TCM history or correction-entry word
+     - ``u_tcm.u_held_dec``
+     - ``u_chk_present.u_tcm_dec``
+     - ``tcm_pri_data``
    * - Coprocessor response, port p
      - ``g_link[p].u_xdom.u_hub.u_end.u_check.g_offer[s].u_dec``, s = 0 for
        a stream entry and 1 for a re-delivery from the replay log
@@ -1160,7 +1177,8 @@ clock edge, and the checker decodes ``skew_d2_r`` in the cycle that follows.
 A flip deposited into ``skew_d2_r`` is seen by the checker until the next
 clock edge, and one deposited into ``skew_d1_r`` is seen in the next cycle.
 Each codeword keeps the bit order of its stored entry, and a response
-codeword has its payload in [63:0] and its check bits in [71:64].
+codeword has its payload in [63:0] and its check bits in [71:64]. The TCM codeword has its data in [63:0] and its
+check bits in [71:64] as well.
 
 .. list-table:: Skew line fields
    :header-rows: 1
@@ -1177,18 +1195,21 @@ codeword has its payload in [63:0] and its check bits in [71:64].
    * - Interrupt codeword, ``irq_valid``
      - [160:148], [161]
      - [86:74], [87]
-   * - ``tcm_poison``, ``tcm_data``
-     - [162], [226:163]
-     - [88], [152:89]
+   * - TCM poison copies, held flag
+     - [164:162], [165]
+     - [90:88], [91]
+   * - TCM codeword
+     - [237:166]
+     - [163:92]
    * - R codeword, ``rvalid``
-     - [382:227], [383]
-     - [236:153], [237]
+     - [393:238], [394]
+     - [247:164], [248]
    * - B codeword, ``bvalid``
-     - [394:384], [395]
-     - [248:238], [249]
+     - [405:395], [406]
+     - [259:249], [260]
    * - ``arready``, ``wready``, ``awready``, ``csr_wr_ready``
-     - [396], [397], [398], [399]
-     - [250], [251], [252], [253]
+     - [407], [408], [409], [410]
+     - [261], [262], [263], [264]
 
 TCM
 ---
@@ -1200,17 +1221,21 @@ waiting for the write response.
 
 - The primary's request passes straight to ``o_tcm_req`` and ``o_tcm_addr``.
   The codeword arrives in the next cycle and its 64 data bits go to the
-  primary in that cycle without correction.
-- The codeword is registered and decoded in the following cycle. A single error
-  allocates a correction entry (address and corrected word). A double error
-  allocates a poison entry. Either reports with age 2, so the rollback restores
-  the cycle of the request and the replay issues it again.
-- A request whose address hits a live entry gets the corrected word, or the raw
-  word with ``o_pri_tcm_poison`` high for a poison entry.
+  primary in that cycle without correction. This is a live word.
+- The codeword is registered and decoded in the following cycle. A single
+  error in a data bit allocates a correction entry. A double error allocates
+  a poison entry. Either reports with age 2, so the rollback restores the
+  cycle of the request and the replay issues it again.
+- A single error in a check bit means that the primary received the right
+  data. It raises no report and allocates no entry, and it is counted in
+  ``COUNT[2]``.
+- A request whose address hits a live entry gets the entry's word instead of
+  the live word.
 - In cycle k + 1 after a broadcast, the primary receives the word and poison
-  flag that it received in cycle k - C, corrected if its decode found a single
-  error, because the replayed cycle must see its original input. Live data
-  flows again from cycle k + 2.
+  flag that it received in cycle k - C, because the replayed cycle must see
+  its original input. The word comes from a history of the last N delivered
+  words, corrected where its decode found a single error. Live data flows
+  again from cycle k + 2.
 - An entry expires N cycles after the broadcast that followed its report,
   whether or not it was read again. A read of a word that is still bad starts
   a new correction. With every entry live, a new error replaces the oldest.
@@ -1226,6 +1251,51 @@ waiting for the write response.
 - A decoder self-test takes a flip of one or two bits, checks the decoder that
   is not serving, and gives its result three cycles later. The decoders swap
   roles after every test.
+
+The history and the correction entries hold (72,64) codewords, never decoded
+words. A word that the serving decoder has checked is stored as the decoder
+gives it: a single corrected, data or check bit, and a double left as read. A
+history word whose request was not decoded (a request of a discarded cycle) is
+stored as it was delivered. Nothing is encoded again. Poison is a flag of its
+own, kept as three copies beside each codeword (three ones for a double).
+
+A word from the history or an entry is a held word. It is decoded on the
+primary's presentation path, and the skew line carries the codeword, a held
+flag and the three poison copies, so the checker decodes its own copy of the
+same codeword. Each side delivers:
+
+- the corrected data of the held codeword;
+- poison high when at least two of the three copies are set, or when its
+  decoder finds the codeword uncorrectable.
+
+A single upset in a held codeword is therefore corrected on both sides and
+counted in ``COUNT[11]``. An upset in one poison copy is outvoted. A held
+codeword that the primary's decoder finds uncorrectable while its poison
+copies vote low was a good word hit by two upsets. It is delivered with poison
+high, so no wrong word reaches either channel, and it escalates with cause 6
+(held data). An upset on one side's decode path reaches one channel only and
+is found by the comparator.
+
+.. list-table:: TCM storage for fault injection
+   :header-rows: 1
+
+   * - Storage
+     - Path
+     - Layout
+   * - History slot s
+     - ``u_tcm.u_history.mem_r[s]``
+     - [63:0] data, [71:64] check bits, [74:72] poison copies
+   * - Correction entry e, codeword
+     - ``u_tcm.entry_code_r[e]``
+     - [63:0] data, [71:64] check bits
+   * - Correction entry e, poison copies
+     - ``u_tcm.entry_poison_r[e]``
+     - three copies
+
+The word delivered to the primary in cycle d is written at the end of cycle
+d + 1 into the history slot that ``u_tcm.wptr_r`` names in cycle d + 1, except
+in a re-strobe cycle. The history has N slots, and ``wptr_r`` steps by one
+every cycle, modulo N.
 
 Coprocessor links
 -----------------
@@ -1528,7 +1598,8 @@ are also in the C header ``sw/pml_regs.h``.
      - ``COUNT[i]``
      - RO
      - [31:0] saturating counter i, from 0 to 8: comparator state reports,
-       comparator output reports, TCM single errors, TCM double errors, link
+       comparator output reports, TCM single errors (reports, and check-bit
+       singles, which raise none), TCM double errors, link
        reports, rollbacks, escalations, latent faults, self-tests run
    * - 0x070
      - ``COUNT_CLEAR``
@@ -1671,12 +1742,6 @@ Limitations
 - Covered state is protected word by word: three or more flips in one
   codeword can be miscorrected, and two words of one channel with a single
   each, read in the same cycle, take one rollback each.
-- A tag upset first seen in a cycle whose previous cycle is discarded (the
-  first cycle after a broadcast, or after a re-strobe) is reported naming the
-  discarded cycle, so the report is dropped, although the reads of that cycle
-  used the flipped tag. The tag is corrected at the end of the cycle, and the
-  comparator finds the wrong read and rolls back with C = 4, one more
-  rollback that counts as a retry.
 - A covered-state report in the first cycles after reset (cycle 0 for the
   primary, cycles 0 to 2 for the checker) names a cycle before cycle 0 and
   escalates with cause 4.
@@ -1684,20 +1749,17 @@ Limitations
   channel, so a decoder that misses or invents an error leaves the comparator
   to find the mismatch, as before check bits, and cannot corrupt data
   silently.
-- The write compare, the registered copies, the read-port codeword registers
-  and the repair register hold no check bits of their own. An upset in them is
-  caught by the compare, by the read check, or by the comparator.
+- The read-port codeword registers and the repair registers hold no check
+  bits of their own. An upset in them is caught by the read check or by the
+  comparator.
 - The egress register of each commit queue, which holds one decoded entry, is
   reloaded from the protected storage every cycle. An upset in it is presented
   until the next clock edge, and leaves if the SoC accepts the entry in that
   cycle.
 - An uncorrectable held burst length escalates, but the zero beats of the safe
   state use it as read, so that burst can end early or late on the egress.
-- The TCM word that the primary receives in the cycle after a broadcast
-  comes from a history of delivered words, and a correction entry holds its
-  corrected word, both without check bits. The checker receives the same
-  word two cycles later through the skew line, so an upset in that history or
-  in a correction entry reaches both channels alike and is not detected.
+- Two upsets in one TCM history or correction-entry codeword deliver poison
+  and escalate. Three can be miscorrected on both sides alike.
 - The port side of a link has one channel, so its request decoder serves the
   coprocessor alone. An upset after that decoder, or a stuck correction term
   in it, reaches the coprocessor, and the response built from it reaches both

@@ -8,6 +8,7 @@ module pml_word_fix
 ) (
     input  logic [CHECK_W-1:0] i_syndrome,
     output logic [  WIDTH-1:0] o_flip,
+    output logic [CHECK_W-1:0] o_check_flip,
     output logic               o_single,
     output logic               o_double
 );
@@ -26,6 +27,7 @@ module pml_word_fix
       assign check_flip[j] = i_syndrome == COLUMN;
     end
 
+    assign o_check_flip = check_flip;
     assign o_single = (|o_flip) | (|check_flip);
     assign o_double = (|i_syndrome) & ~o_single;
   end else begin : g_hamming
@@ -52,6 +54,7 @@ module pml_word_fix
     // An odd flip count whose syndrome names no position is three or more
     // flips and is uncorrectable.
     assign known    = (syndrome == '0) | (|o_flip) | (|check_flip);
+    assign o_check_flip = parity ? {syndrome == '0, check_flip} : '0;
     assign o_single = parity & known;
     assign o_double = (parity | (|syndrome)) & ~o_single;
   end
@@ -64,8 +67,8 @@ module pml_word_fix
       assert (!(o_single && o_double))
       else $error("syndrome %h classed as both single and double", i_syndrome);
       a_one_flip :
-      assert ($countones(o_flip) <= 1)
-      else $error("syndrome %h matches more than one data bit", i_syndrome);
+      assert ($countones({o_check_flip, o_flip}) <= 1)
+      else $error("syndrome %h matches more than one bit", i_syndrome);
     end
   end
 `endif
