@@ -138,4 +138,4 @@ pnr-xstart-%:
 
 # Print the figures of both builds
 pnr-report:
-	@$(PYTHON) $(ROOT)/tools/pnr_report.py $(BUILDS:%=$(PNR_DIR)/%)
+	@$(PYTHON) $(ROOT)/tools/pnr_report.py --sdc $(SDC) $(BUILDS:%=$(PNR_DIR)/%)

@@ -10,6 +10,7 @@ DRC_ENTRY = re.compile(r"^\s*violation type:", re.I)
 DRC_COUNT = re.compile(r"Number of violations = (\d+)")
 VERDICT = re.compile(r"Verdict: (.*)")
 SIZES = ("cells", "area", "hold_cells", "hold_area", "unrouted")
+LATENCY_SET = re.compile(r"set (latency_min|latency_max) \[dict create ([^]]*)\]")
 
 
 class Missing(Exception):
@@ -20,6 +21,19 @@ def read(path):
     if not path.is_file():
         raise Missing(f"{path} is missing")
     return path.read_text(errors="replace")
+
+
+def constraint_latency(sdc, build):
+    """Clock tree figures of the constraints: the first pair serves Large, the second Small."""
+    pairs = LATENCY_SET.findall(read(sdc))
+    if len(pairs) != 4:
+        raise Missing(f"{sdc} does not hold two pairs of clock tree figures")
+    first = 0 if build == "large" else 2
+    figures = {}
+    for name, body in pairs[first:first + 2]:
+        words = body.split()
+        figures[name] = {clock: float(value) for clock, value in zip(words[::2], words[1::2])}
+    return figures
 
 
 def signoff_figures(folder):
@@ -80,7 +94,7 @@ def seconds(path):
     return f"{path.read_text().strip()} s" if path.is_file() else "not run"
 
 
-def report(folder):
+def report(folder, sdc):
     build = folder.name
     rows = []
     failures = []
@@ -110,6 +124,20 @@ def report(folder):
         row("unrouted nets", figures["unrouted"] == 0, f"{figures['unrouted']:.0f}")
         for corner in CORNERS:
             row(f"clock tree latency {corner} (ps)", True, ", ".join(figures[f"latency {corner}"]))
+
+        # The trees must lie within the constraints' figures: the latest slow-corner
+        # arrival at or below the maximum, the earliest fast-corner one at or above the minimum.
+        bounds = constraint_latency(sdc, build)
+        for text in figures["latency WC"]:
+            clock, _, late = text.replace(" to ", " ").split()
+            limit = bounds["latency_max"].get(clock)
+            row(f"{clock} tree WC within the constraints (ps)", limit is not None and float(late) <= limit,
+                f"latest {late} against {limit}")
+        for text in figures["latency BC"]:
+            clock, early, _ = text.replace(" to ", " ").split()
+            limit = bounds["latency_min"].get(clock)
+            row(f"{clock} tree BC within the constraints (ps)", limit is not None and float(early) >= limit,
+                f"earliest {early} against {limit}")
 
     def drc():
         count = drc_count(folder)
@@ -142,9 +170,13 @@ def report(folder):
 
 
 def main():
+    if len(sys.argv) < 3 or sys.argv[1] != "--sdc":
+        print("usage: pnr_report.py --sdc CONSTRAINTS FOLDER...")
+        return 2
+    sdc = Path(sys.argv[2])
     failures = []
-    for folder in sys.argv[1:]:
-        failures += report(Path(folder))
+    for folder in sys.argv[3:]:
+        failures += report(Path(folder), sdc)
     if failures:
         print(f"pnr: FAILED, {len(failures)} checks: {'; '.join(failures)}")
         return 1
