@@ -28,16 +28,16 @@ foreach port [get_ports -quiet i_cop_clk*] {
 # its earliest fast-corner (BC) arrival and the maximum its latest slow-corner
 # (WC) arrival, so that neither check is optimistic at either corner or in
 # synthesis. The tree moves by some 30 ps from one layout to the next, so the
-# figures span every routed layout measured, widened by 10 ps and rounded
-# outward to 10 ps. Measure them again when make pnr reports a tree outside
-# them. The Large build is the one with two port clocks, and these share one
-# pair of figures because either tree can come out the slower.
+# figures span every routed layout measured, widened by 30 ps and rounded
+# outward to 10 ps. make pnr fails a layout whose tree lies outside them. The
+# Large build is the one with two port clocks, and these share one pair of
+# figures because either tree can come out the slower.
 if {[llength $cop_clocks] > 1} {
   set latency_min [dict create core_clk 160 cop_clk0 50 cop_clk1 50]
-  set latency_max [dict create core_clk 380 cop_clk0 180 cop_clk1 180]
+  set latency_max [dict create core_clk 430 cop_clk0 230 cop_clk1 230]
 } else {
   set latency_min [dict create core_clk 110 cop_clk0 40]
-  set latency_max [dict create core_clk 290 cop_clk0 150]
+  set latency_max [dict create core_clk 330 cop_clk0 180]
 }
 
 # Split the ports by clock domain
