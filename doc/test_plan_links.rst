@@ -303,34 +303,44 @@ rollback must complete within 8 cycles of the port clock in use.
        port again (request ready or response valid)
    * - ``test_link_crossing_phases_<MHz>``
      - A coprocessor rollback at the full reach after a response handshake,
-       and a state-list flip injected 0 to 4 core cycles after the handshake
+       and a state-list flip injected 0 to 8 core cycles after the handshake
        is seen, both cut pointers resolving late. The port edge that starts
        the coprocessor rollback comes i/16 of a core cycle before a core
        edge, for i from 0 to 15.
      - From the start of the coprocessor rollback until the port stops
-       holding for the answer, and from the start of the broadcast until the
-       hub stops holding, where the broadcast sent an asking cut
+       holding for the answer, and from the start of each broadcast that
+       sent an asking cut until the hub stops holding, the broadcast of the
+       hub's link report included
 
 You run both builds with ``make test``, or one build with::
 
     make job JOB=top/large/test_link_phases
 
-A run takes under two minutes per build. At 250 MHz the hub phases include
-the eight of ``test_link_port_answer_behind_command``. With
+A run takes about 35 seconds in Small and 60 seconds in Large. At 250 MHz the
+hub phases include the eight of ``test_link_port_answer_behind_command``. With
 ``PML_LINK_PHASES=full`` in the environment, the hub tests take 32 phases and
 the crossing tests 40, which include the five of
-``test_link_answer_behind_crossing_cut``, and a run takes about twice as
-long. Each test prints a row for every rollback, the worst figure per phase,
-and a table of the worst figure of each kind for every build and frequency
-run so far. A rollback over the limit is reported with
-its build, frequency, phase, seeds and cycle.
+``test_link_answer_behind_crossing_cut``, and the run time grows with the
+number of phases. Each test prints a row for every rollback, the worst figure
+per phase, and a table of the worst figure of each kind for every build and
+frequency run so far. A rollback over the limit is reported with its build,
+frequency, phase, seeds and cycle.
 
 The port figures count port edges and the hub figures core edges, so they
-move in whole cycles of those clocks. Flips later than 4 core cycles after
-the handshake are left out. They come after the broadcast that the port's
-link report brings, which discards the flipped cycle or merges with the
-flip's own broadcast, and the channel models cannot restore their state after
-such a merged broadcast.
+move in whole cycles of those clocks.
+
+A flip 5 or more core cycles after the handshake can come too late to discard
+the primary's consumption of the voided response. The hub then reports the
+consumption, and a broadcast follows that restores the start of its cycle. The
+crossing tests give the reference model a link hook that expects this
+broadcast, with the earliest consumption of a voided response that no
+broadcast has discarded as its target, and the model checks every broadcast of
+the sweep with it. A link report in the same cycle as the flip's report takes
+the larger C. A link rollback that discards the flipped cycle restores the
+state from before the flip, so the flip's report is dropped and no broadcast
+of its own is expected. A flip that would fall in the first cycle after a
+broadcast is moved one cycle later, because a state report there escalates
+(interface specification, section "Coordinator").
 
 Counterexample cases
 --------------------

@@ -386,3 +386,69 @@ class HubCore:
             dut.i_chk_cop_req_valid.value = valid
             dut.i_chk_cop_req_data.value = data
             dut.i_chk_cop_rsp_ready.value = ready ^ flip["chk"]
+
+
+class LinkReports:
+    """Link reports that the hub owes the coordinator, for the reference model's link hook.
+
+    A coprocessor rollback that voids a response the primary has consumed makes
+    the hub report, and the broadcast that follows restores the start of the
+    cycle of the earliest such consumption that no broadcast has discarded.
+    """
+
+    def __init__(self, env, hub, port_side):
+        self.env = env
+        self.port_side = port_side
+        self.window = env.params["WINDOW"]
+        self.deliveries = []
+        self.voids = []
+        self.accepted = []
+        hub.watchers.append(self._hub)
+        port_side.watchers.append(self._port)
+        env.ref.link_check = self.check
+
+    def _hub(self, t, stall, rb_valid, rb_distance, samples, drive):
+        if t is None:
+            return
+        if stall != 1 and rb_valid != 1:
+            for port, sample in enumerate(samples):
+                if drive[port]["rsp_ready"] and sample["rsp_valid"] == 1:
+                    self.deliveries.append((t, port, sample["rsp_data"]))
+
+        # Drop the records that no report can reach any more
+        horizon = t - 8 * self.window - 32
+        self.deliveries = [d for d in self.deliveries if d[0] >= horizon]
+        self.voids = [v for v in self.voids if v[2] >= horizon]
+
+    def _port(self, port, p, now, sample, drive):
+        if not drive["rb_valid"] or self.env.cycle is None:
+            return
+
+        # Take the responses before the model undoes them at the end of this port cycle
+        cop = self.port_side.cops[port]
+        voided = {data for cycle, data in cop.sent if cycle >= p - drive["rb_distance"]}
+        self.voids.append((port, voided, self.env.cycle))
+
+    def _discarded(self, cycle, before):
+        return any(k - c <= cycle <= k for k, c in self.env.broadcasts if k < before)
+
+    def targets(self, t):
+        """Restore targets of the link reports that a broadcast in cycle t can carry."""
+        out = set()
+        reach = 6 * self.window + 24
+        for port, voided, cycle in self.voids:
+            if not t - reach <= cycle < t:
+                continue
+            consumed = [d for d, p, data in self.deliveries
+                        if p == port and data in voided and cycle - reach <= d < t and not self._discarded(d, t)]
+            if consumed:
+                out.add(min(consumed))
+        return out
+
+    def check(self, t, distance):
+        if distance is None:
+            return False
+        if t - distance not in self.targets(t):
+            return False
+        self.accepted.append((t, distance))
+        return True

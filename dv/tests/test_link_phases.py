@@ -5,6 +5,7 @@ import os
 import cocotb
 from cocotb.utils import get_sim_time
 
+from pmltb.cop import LinkReports
 from pmltb.core import read_int
 from pmltb.env import CLOCK_PS
 from test_links import CROSS_LIMIT, Bench, CrossWatch, HoldWatch, hub_rollback, resolve_late, trace_bit
@@ -13,7 +14,7 @@ from test_links import CROSS_LIMIT, Bench, CrossWatch, HoldWatch, hub_rollback, 
 FULL = os.environ.get("PML_LINK_PHASES") == "full"
 HUB_PHASES = 32 if FULL else 16
 PORT_PHASES = 40 if FULL else 16
-DELAYS = (0, 1, 2, 3, 4)
+DELAYS = tuple(range(9))
 PHASE_SLACK_PS = 10
 
 # Inject this many core cycles after the port clock is moved, so that its delayed edge comes first
@@ -174,12 +175,12 @@ async def crossing_sweep(dut, period_ps):
                                        cop={"latency": 2, "depth": 4}, hub={"total": None, "rate": 0.9, "ready": 1.0})
     env = bench.env
     holds = HoldWatch(bench)
+    reports = LinkReports(env, bench.hub, bench.port)
     hub_end = dut.u_top.g_link[0].u_xdom.u_hub.u_end
     hub_held = {}
     bench.hub.watchers.append(lambda t, *_: hub_held.__setitem__(t, read_int(hub_end.held_r)))
     cop = bench.port.cops[0]
     reach = bench.reach
-    allowed = []
     worst = {}
     escalated = False
     await bench.run(60)
@@ -220,15 +221,31 @@ async def crossing_sweep(dut, period_ps):
             cop.roll_back_at(handshake + reach, reach)
             bench.late_cuts()
             await bench.run(delay)
+
+            # Keep the flip out of the first cycle after a restore, where its report escalates
+            if env.broadcasts and env.broadcasts[-1][0] == env.cycle:
+                env.log.info("  flip moved past the first cycle after the broadcast of cycle %d", env.cycle)
+                await bench.run(1)
             before = len(env.broadcasts)
-            injection = env.inject("pri", "state", bit=trace_bit(env, 48 + (phase + delay) % 16))
-            await bench.run(2 * bench.window + 24)
+            accepted = len(reports.accepted)
+            bit = trace_bit(env, 48 + (phase + delay) % 16)
+            injection = env.inject("pri", "state", bit=bit)
+            env.ref.state_flips[("pri", injection.cycle)] = 1 << bit
+            await bench.run(bench.window + 8)
+            await env.quiet()
             new = env.broadcasts[before:]
-            allowed += [k for k, _ in new]
-            reports = ", ".join(f"{c}" for k, c in new if k != injection.broadcast) or "-"
+            links = reports.accepted[accepted:]
+            others = ", ".join(f"{c}" for k, c in new if k != injection.broadcast) or "-"
 
             # Expect the injected broadcast, merged with a link report in the same cycle if one comes
-            if not any(k == injection.broadcast and c >= injection.distance for k, c in new):
+            # A link rollback decided by the report cycle that covers the flip's named cycle restores the state
+            # from before the flip, so the flip's report is dropped and the flip leaves no trace.
+            named = injection.cycle - 1
+            erased = [(k, c) for k, c in links if k < injection.broadcast and k - c <= named <= k]
+            if erased:
+                env.log.info("  the link rollback k=%d C=%d discards the flipped cycle %d", *erased[0],
+                             injection.cycle)
+            elif not any(k == injection.broadcast and c >= injection.distance for k, c in new):
                 bench.error(f"phase {phase} delay {delay}: expected a broadcast in cycle {injection.broadcast} "
                             f"with C of at least {injection.distance}, seen {new}")
 
@@ -236,11 +253,19 @@ async def crossing_sweep(dut, period_ps):
             own = [p for p, _ in cop.own if p >= handshake + reach]
             seen = bench.core_phase(bench.port.edge_time[own[0] - 1]) if own else None
             at = "-" if seen is None else f"{seen:.0f}"
-            took = {"port": holds.completion("u_port", 0, own[0]) if own else None,
-                    "hub": holds.completion("u_hub", 0, injection.broadcast)
-                    if hub_held.get(injection.broadcast + 1) else None}
+            # Time every hub rollback of the round whose cut asked, the link ones included
+            took = {"port": holds.completion("u_port", 0, own[0]) if own else None, "hub": None}
+            cycles = {"port": own[0] if own else None, "hub": injection.broadcast}
+            for k, _ in new:
+                if not hub_held.get(k + 1):
+                    continue
+                value = holds.completion("u_hub", 0, k)
+                if value is None:
+                    bench.error(f"phase {phase} delay {delay}: the hub's cut of cycle {k} was never answered")
+                elif took["hub"] is None or value > took["hub"]:
+                    took["hub"], cycles["hub"] = value, k
             env.log.info("  %-5d %-7s %-5d %-7s %-7d %-6s %-7s %s", phase, at, delay,
-                         own[0] if own else "-", injection.broadcast, reports,
+                         own[0] if own else "-", injection.broadcast, others,
                          *("-" if took[side] is None else f"{took[side]:.2f}" for side in ("port", "hub")))
             if not own:
                 bench.error(f"phase {phase} delay {delay}: the coprocessor did not roll back")
@@ -249,7 +274,7 @@ async def crossing_sweep(dut, period_ps):
                             f"{target} ps planned")
             if took["port"] is None and own:
                 bench.error(f"phase {phase} delay {delay}: the port's own cut was never answered")
-            for side, cycle in (("port", own[0] if own else None), ("hub", injection.broadcast)):
+            for side, cycle in cycles.items():
                 value = took[side]
                 if value is None:
                     continue
@@ -277,7 +302,9 @@ async def crossing_sweep(dut, period_ps):
     await bench.drain()
     for port in range(bench.ports):
         bench.check_port(port)
-    bench.finish(allowed)
+    env.log.info("link rollbacks that the reference model took from the hub's reports: %s",
+                 ", ".join(f"k={k} C={c}" for k, c in reports.accepted) or "none")
+    bench.finish()
 
 
 @cocotb.test()
