@@ -12,7 +12,7 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-single: read_slang -D FORMAL -D SYNTHESIS --top pml_irf -G XLEN=2 -G ISSUE=1 -G READ_PORTS=1 -G WINDOW=4 pml_pkg.sv pml_ram_ar.sv pml_ecc_enc.sv pml_word_enc.sv pml_word_syn.sv pml_word_fix.sv pml_word_dec.sv pml_irf.sv pml_irf_check.sv
+single: read_slang -D FORMAL -D SYNTHESIS -D PROVE_READ_CODES --top pml_irf -G XLEN=2 -G ISSUE=1 -G READ_PORTS=1 -G WINDOW=4 pml_pkg.sv pml_ram_ar.sv pml_ecc_enc.sv pml_word_enc.sv pml_word_syn.sv pml_word_fix.sv pml_word_dec.sv pml_irf.sv pml_irf_check.sv
 dual: read_slang -D FORMAL -D SYNTHESIS --top pml_irf -G XLEN=2 -G ISSUE=2 -G READ_PORTS=2 -G WINDOW=2 pml_pkg.sv pml_ram_ar.sv pml_ecc_enc.sv pml_word_enc.sv pml_word_syn.sv pml_word_fix.sv pml_word_dec.sv pml_irf.sv pml_irf_check.sv
 prep -top pml_irf
 flatten

@@ -9,7 +9,8 @@ module pml_irf_check
     parameter int WINDOW = 8,
     localparam int COUNT_W = $clog2(WINDOW + 1),
     localparam int SLOT_W = (WINDOW > 1) ? $clog2(WINDOW) : 1,
-    localparam int ENTRIES = WINDOW * ISSUE
+    localparam int ENTRIES = WINDOW * ISSUE,
+    localparam int CHECK_W = word_check_w(XLEN)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,7 +41,12 @@ module pml_irf_check
     input logic                                  i_scrub_single,
     input logic                                  i_repair_file_en,
     input logic [REG_ADDR_W-1:0]                 i_repair_addr,
-    input logic [   ENTRIES-1:0]                 i_repair_entry_en
+    input logic [   ENTRIES-1:0]                 i_repair_entry_en,
+    input logic [    WINDOW-1:0][     ISSUE-1:0] i_tag_single,
+    input logic [    WINDOW-1:0][     ISSUE-1:0] i_tag_double,
+    input logic [READ_PORTS-1:0][      XLEN-1:0] i_read_data,
+    input logic [READ_PORTS-1:0][   CHECK_W-1:0] i_read_check,
+    input logic [READ_PORTS-1:0]                 i_read_checked
 );
 
   // Identity of a stored word: the cycle stamp and port of the write that
@@ -50,37 +56,40 @@ module pml_irf_check
   localparam int PORT_W = (ISSUE > 1) ? $clog2(ISSUE) : 1;
   localparam int ID_W = STAMP_W + PORT_W;
 
-  logic [   STAMP_W-1:0]                      stamp_r;
-  logic [    WINDOW-1:0][ISSUE-1:0][ID_W-1:0] entry_id_r;
-  logic [      ID_W-1:0]                      file_id_r;
-  logic [   ENTRIES-1:0][ ID_W-1:0]           entry_id;
-  logic [  READ_PORTS:0][ ID_W-1:0]           read_id;
-  logic [  READ_PORTS:0]                      read_known;
-  logic [  READ_PORTS:0][ ID_W-1:0]           read_id_r;
-  logic [  READ_PORTS:0]                      read_known_r;
-  logic                                       source_valid;
-  logic [      ID_W-1:0]                      source_id;
-  logic                                       source_known;
-  logic                                       land_valid_r;
-  logic [      ID_W-1:0]                      land_id_r;
-  logic                                       land_known_r;
-  logic                                       repair_fresh;
+  logic [   STAMP_W-1:0]                        stamp_r;
+  logic [    WINDOW-1:0][  ISSUE-1:0][ID_W-1:0] entry_id_r;
+  logic [      ID_W-1:0]                        file_id_r;
+  logic [   ENTRIES-1:0][   ID_W-1:0]           entry_id;
+  logic [  READ_PORTS:0][   ID_W-1:0]           read_id;
+  logic [  READ_PORTS:0]                        read_known;
+  logic [  READ_PORTS:0][   ID_W-1:0]           read_id_r;
+  logic [  READ_PORTS:0]                        read_known_r;
+  logic                                         source_valid;
+  logic [      ID_W-1:0]                        source_id;
+  logic                                         source_known;
+  logic                                         land_valid_r;
+  logic [      ID_W-1:0]                        land_id_r;
+  logic                                         land_known_r;
+  logic                                         repair_fresh;
 
-  logic                                       first_r = 1'b1;
-  logic [      WINDOW:0]                      hole_r;
-  logic [   COUNT_W-1:0]                      since_r;
-  logic                                       track_r;
-  logic [REG_ADDR_W-1:0]                      track_addr_r;
-  logic [      XLEN-1:0]                      value_r;
-  logic [      WINDOW:1][ XLEN-1:0]           history_r;
+  logic                                         first_r = 1'b1;
+  logic [      WINDOW:0]                        hole_r;
+  logic [   COUNT_W-1:0]                        since_r;
+  logic                                         track_r;
+  logic [REG_ADDR_W-1:0]                        track_addr_r;
+  logic [      XLEN-1:0]                        value_r;
+  logic [      WINDOW:1][   XLEN-1:0]           history_r;
 
-  logic [     ISSUE-1:0]                      keep;
-  logic [REG_ADDR_W-1:0]                      first_addr;
-  logic [REG_ADDR_W-1:0]                      match_addr;
-  logic [      XLEN-1:0]                      written;
-  logic                                       write_hit;
-  logic [      XLEN-1:0]                      restored;
-  logic [READ_PORTS-1:0]                      read_good;
+  logic [     ISSUE-1:0]                        keep;
+  logic [REG_ADDR_W-1:0]                        first_addr;
+  logic [REG_ADDR_W-1:0]                        match_addr;
+  logic [      XLEN-1:0]                        written;
+  logic                                         write_hit;
+  logic [      XLEN-1:0]                        restored;
+  logic [READ_PORTS-1:0]                        read_good;
+  logic [READ_PORTS-1:0][CHECK_W-1:0]           read_syndrome;
+  logic                                         tags_clean;
+  logic                                         reads_clean;
 
   // Pick the tracked register, a free constant in the formal run and the
   // first one written after reset in simulation
@@ -159,6 +168,28 @@ module pml_irf_check
   for (genvar read = 0; read < READ_PORTS; read++) begin : g_read
     assign read_good[read] = !track_r || i_rd_addr[read] != track_addr_r
         || o_rd_data[read] == value_r;
+  end
+
+  // Recompute the syndrome of every checked read. With no upset, each
+  // stored word and each valid and tag is a codeword from the end of its
+  // write, through repairs and retires.
+  for (genvar read = 0; read < READ_PORTS; read++) begin : g_syndrome
+    pml_word_syn #(
+        .WIDTH(XLEN)
+    ) u_syn (
+        .i_data    (i_read_data[read]),
+        .i_check   (i_read_check[read]),
+        .o_syndrome(read_syndrome[read])
+    );
+  end
+
+  assign tags_clean = (i_tag_single == '0) && (i_tag_double == '0);
+
+  always_comb begin
+    reads_clean = 1'b1;
+    for (int read = 0; read < READ_PORTS; read++) begin
+      if (i_read_checked[read] && read_syndrome[read] != '0) reads_clean = 1'b0;
+    end
   end
 
   // Give every slot write and clear a new identity
@@ -278,6 +309,19 @@ module pml_irf_check
 
   a_repair_fresh :
   assert property (@(posedge i_clk) !i_rst_n || repair_fresh);
+
+  a_tags_clean :
+  assert property (@(posedge i_clk) !i_rst_n || tags_clean);
+
+  // Prove the read codewords in the single-issue task only, because they
+  // take the dual-issue task past its time limit
+`ifdef PROVE_READ_CODES
+  a_reads_clean :
+  assert property (@(posedge i_clk) !i_rst_n || reads_clean);
+`else
+  logic unused_reads;
+  assign unused_reads = reads_clean;
+`endif
 `else
   logic checks_on;
 
@@ -294,6 +338,14 @@ module pml_irf_check
   a_repair_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) repair_fresh)
   else $error("a repair overwrote a newer write");
+
+  a_tags_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) tags_clean)
+  else $error("a valid and tag is no codeword with no upset");
+
+  a_reads_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) reads_clean)
+  else $error("a checked read is no codeword with no upset");
 `endif
 
 endmodule
@@ -327,5 +379,10 @@ bind pml_irf pml_irf_check #(
     .i_scrub_single     (scrub_single),
     .i_repair_file_en   (repair_file_en),
     .i_repair_addr      (repair_target_r.addr),
-    .i_repair_entry_en  (repair_entry_en)
+    .i_repair_entry_en  (repair_entry_en),
+    .i_tag_single       (tag_single),
+    .i_tag_double       (tag_double),
+    .i_read_data        (read_data_r),
+    .i_read_check       (read_check),
+    .i_read_checked     (read_checked_r)
 );

@@ -26,6 +26,7 @@ module pml_irf
     input logic [REG_ADDR_W-1:0] i_scrub_addr,
 
     output logic   o_report,
+    output logic   o_tag_report,
     output logic   o_corrected,
     output logic   o_double,
     output store_e o_double_where
@@ -46,41 +47,34 @@ module pml_irf
 
   logic [SLOT_W-1:0] slot_r;
   logic [SLOT_W-1:0] slot_nxt;
-  logic [SLOT_W-1:0] slot_prev;
   logic [WINDOW-1:0][ISSUE-1:0][RF_TAG_CODE_W-1:0] tag_code_r;
   logic [WINDOW-1:0][ISSUE-1:0][RF_TAG_CODE_W-1:0] tag_code_nxt;
   logic [REG_COUNT-1:0] written_r;
   logic [REG_COUNT-1:0] written_nxt;
 
-  logic [ISSUE-1:0] copy_valid_r;
-  logic [ISSUE-1:0][REG_ADDR_W-1:0] copy_tag_r;
-  logic [ISSUE-1:0][XLEN-1:0] copy_data_r;
-  logic [ISSUE-1:0][CHECK_W-1:0] copy_check;
-  logic [ISSUE-1:0][TAG_CHECK_W-1:0] copy_tag_check;
-  logic [ISSUE-1:0] compare_miss;
-  logic [ISSUE-1:0] check_write;
+  logic [ISSUE-1:0][CHECK_W-1:0] write_check;
+  logic [ISSUE-1:0][TAG_CHECK_W-1:0] write_tag_check;
 
   logic [WINDOW-1:0][SLOT_W-1:0] slot_age;
   logic [WINDOW-1:0] slot_clear;
   logic [ISSUE-1:0] write_keep;
-  logic [ISSUE-1:0][WINDOW+1:0][XLEN-1:0] ring_data;
+  logic [ISSUE-1:0][WINDOW:0][XLEN-1:0] ring_data;
   logic [ISSUE-1:0][WINDOW:0][CHECK_W-1:0] ring_check;
-  logic [WINDOW+1:0][SLOT_W-1:0] ring_rd_addr;
+  logic [WINDOW:0][SLOT_W-1:0] ring_rd_addr;
 
   logic [ENTRIES-1:0][REG_ADDR_W-1:0] entry_tag;
   logic [ENTRIES-1:0] entry_valid;
   logic [ENTRIES-1:0][XLEN-1:0] entry_data;
   logic [ENTRIES-1:0][CHECK_W-1:0] entry_check;
-  logic [ENTRIES-1:0] entry_recent;
   logic [ENTRIES-1:0] entry_tag_bad;
+  logic [ENTRIES-1:0] entry_kept;
   logic [ENTRIES-1:0] entry_stays;
   logic [ISSUE-1:0][ENTRIES-1:0] entry_retiring;
 
   logic [WINDOW-1:0][ISSUE-1:0][RF_TAG_W-1:0] tag_fixed;
   logic [WINDOW-1:0][ISSUE-1:0][TAG_CHECK_W-1:0] tag_fixed_check;
-  logic [WINDOW-1:0][ISSUE-1:0] tag_found_single;
-  logic [WINDOW-1:0][ISSUE-1:0] tag_found_double;
   logic [WINDOW-1:0][ISSUE-1:0] tag_single;
+  logic [WINDOW-1:0][ISSUE-1:0] tag_check_single;
   logic [WINDOW-1:0][ISSUE-1:0] tag_double;
 
   logic retire_drop;
@@ -100,15 +94,15 @@ module pml_irf
   logic [READ_PORTS-1:0] read_file_pick;
   logic [READ_PORTS-1:0][XLEN-1:0] read_data_r;
   logic [READ_PORTS-1:0][ENTRIES-1:0] read_pick_r;
-  logic [READ_PORTS-1:0] read_file_pick_r;
-  logic [READ_PORTS-1:0][REG_ADDR_W-1:0] read_addr_r;
   logic [READ_PORTS-1:0][CHECK_W-1:0] read_check;
   logic [READ_PORTS-1:0] read_checked_r;
   logic [READ_PORTS-1:0] read_checked_nxt;
   target_t [READ_PORTS-1:0] read_target_r;
   target_t [READ_PORTS-1:0] read_target_nxt;
   logic [READ_PORTS-1:0][XLEN-1:0] read_fixed;
+  logic [READ_PORTS-1:0][CHECK_W-1:0] read_fixed_check;
   logic [READ_PORTS-1:0] read_found_single;
+  logic [READ_PORTS-1:0] read_check_single;
   logic [READ_PORTS-1:0] read_found_double;
   logic [READ_PORTS-1:0] read_single;
   logic [READ_PORTS-1:0] read_double;
@@ -118,7 +112,9 @@ module pml_irf
   target_t scrub_target_r;
   target_t scrub_target_nxt;
   logic [XLEN-1:0] scrub_fixed;
+  logic [CHECK_W-1:0] scrub_fixed_check;
   logic scrub_found_single;
+  logic scrub_check_single;
   logic scrub_found_double;
   logic scrub_single;
   logic scrub_double;
@@ -127,9 +123,8 @@ module pml_irf
   target_t repair_source;
   target_t repair_target_r;
   target_t repair_target_nxt;
-  logic [XLEN-1:0] repair_data_r;
-  logic [XLEN-1:0] repair_data_nxt;
-  logic [CHECK_W-1:0] repair_check;
+  logic [CODE_W-1:0] repair_word_r;
+  logic [CODE_W-1:0] repair_word_nxt;
   logic repair_file_en;
   logic [ENTRIES-1:0] repair_entry_en;
   logic [ISSUE-1:0] repair_port_en;
@@ -140,13 +135,6 @@ module pml_irf
     slot_nxt = slot_r + 1'b1;
     if (slot_r == SLOT_W'(WINDOW - 1)) begin
       slot_nxt = '0;
-    end
-  end
-
-  always_comb begin
-    slot_prev = slot_r - 1'b1;
-    if (slot_r == '0) begin
-      slot_prev = SLOT_W'(WINDOW - 1);
     end
   end
 
@@ -170,33 +158,42 @@ module pml_irf
   // Keep this cycle's writes unless stalled or rolled back
   assign write_keep = i_wr_valid & {ISSUE{~i_hold & ~i_rollback_valid}};
 
-  // Read every row, then the oldest row and the row of the last cycle
-  for (genvar slot = 0; slot < WINDOW + 2; slot++) begin : g_ring_addr
+  // Read every row, then the oldest row for the retire
+  for (genvar slot = 0; slot <= WINDOW; slot++) begin : g_ring_addr
     if (slot < WINDOW) begin : g_row
       assign ring_rd_addr[slot] = SLOT_W'(slot);
-    end else if (slot == WINDOW) begin : g_oldest
+    end else begin : g_oldest
       assign ring_rd_addr[slot] = slot_r;
-    end else begin : g_last
-      assign ring_rd_addr[slot] = slot_prev;
     end
   end
 
-  // Store ring data raw and its check bits one cycle later. The check bits
-  // are written for a stored valid entry too, so that a flipped copy valid
-  // bit leaves no stale check bits beside the new data.
+  // Store ring data with its check bits, encoded from the write port in the
+  // write cycle. The encoders sit in front of the check flops only.
   for (genvar port = 0; port < ISSUE; port++) begin : g_port
-    assign check_write[port] = copy_valid_r[port] | tag_code_r[slot_prev][port][REG_ADDR_W];
+    pml_word_enc #(
+        .WIDTH(XLEN)
+    ) u_write_enc (
+        .i_data (i_wr_data[port]),
+        .o_check(write_check[port])
+    );
+
+    pml_word_enc #(
+        .WIDTH(RF_TAG_W)
+    ) u_write_tag_enc (
+        .i_data ({1'b1, i_wr_addr[port]}),
+        .o_check(write_tag_check[port])
+    );
 
     pml_ram_ar #(
         .WIDTH (XLEN),
         .DEPTH (WINDOW),
-        .READS (WINDOW + 2),
+        .READS (WINDOW + 1),
         .WRITES(2)
     ) u_data (
         .i_clk    (i_clk),
         .i_wr_en  ({write_keep[port], repair_port_en[port]}),
         .i_wr_addr({slot_r, repair_port_slot[port]}),
-        .i_wr_data({i_wr_data[port], repair_data_r}),
+        .i_wr_data({i_wr_data[port], repair_word_r[XLEN-1:0]}),
         .i_rd_addr(ring_rd_addr),
         .o_rd_data(ring_data[port])
     );
@@ -208,48 +205,12 @@ module pml_irf
         .WRITES(2)
     ) u_check (
         .i_clk    (i_clk),
-        .i_wr_en  ({check_write[port], repair_port_en[port]}),
-        .i_wr_addr({slot_prev, repair_port_slot[port]}),
-        .i_wr_data({copy_check[port], repair_check}),
-        .i_rd_addr(ring_rd_addr[WINDOW:0]),
+        .i_wr_en  ({write_keep[port], repair_port_en[port]}),
+        .i_wr_addr({slot_r, repair_port_slot[port]}),
+        .i_wr_data({write_check[port], repair_word_r[CODE_W-1:XLEN]}),
+        .i_rd_addr(ring_rd_addr),
         .o_rd_data(ring_check[port])
     );
-
-    pml_word_enc #(
-        .WIDTH(XLEN)
-    ) u_copy_enc (
-        .i_data (copy_data_r[port]),
-        .o_check(copy_check[port])
-    );
-
-    pml_word_enc #(
-        .WIDTH(RF_TAG_W)
-    ) u_copy_tag_enc (
-        .i_data ({copy_valid_r[port], copy_tag_r[port]}),
-        .o_check(copy_tag_check[port])
-    );
-
-    // Compare the entry of the last cycle with its copy
-    assign compare_miss[port] = (tag_code_r[slot_prev][port][RF_TAG_W-1:0] !=
-        {copy_valid_r[port], copy_tag_r[port]}) |
-        (copy_valid_r[port] & (ring_data[port][WINDOW+1] != copy_data_r[port]));
-  end
-
-  // Hold the kept writes for the compare
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      copy_valid_r <= '0;
-      copy_tag_r   <= '0;
-      copy_data_r  <= '0;
-    end else begin
-      copy_valid_r <= write_keep;
-      for (int port = 0; port < ISSUE; port++) begin
-        copy_tag_r[port] <= write_keep[port] ? i_wr_addr[port] : '0;
-        if (write_keep[port]) begin
-          copy_data_r[port] <= i_wr_data[port];
-        end
-      end
-    end
   end
 
   // Flatten the ring into entries, slot major
@@ -260,9 +221,10 @@ module pml_irf
       assign entry_valid[INDEX] = tag_code_r[slot][port][REG_ADDR_W];
       assign entry_data[INDEX] = ring_data[port][slot];
       assign entry_check[INDEX] = ring_check[port][slot];
-      assign entry_recent[INDEX] = SLOT_W'(slot) == slot_prev;
-      assign entry_tag_bad[INDEX] = tag_found_single[slot][port] | tag_found_double[slot][port];
+      assign entry_tag_bad[INDEX] = (tag_single[slot][port] & ~tag_check_single[slot][port]) |
+          tag_double[slot][port];
       assign entry_stays[INDEX] = ~slot_clear[slot] & (SLOT_W'(slot) != slot_r);
+      assign entry_kept[INDEX] = ~write_keep[port] | (SLOT_W'(slot) != slot_r);
       for (genvar retire = 0; retire < ISSUE; retire++) begin : g_retiring
         if (retire == port) begin : g_own
           assign entry_retiring[retire][INDEX] = SLOT_W'(slot) == slot_r;
@@ -273,33 +235,25 @@ module pml_irf
     end
   end
 
-  // Decode every valid and tag, skipping the slot of the last cycle
+  // Decode every valid and tag
   for (genvar slot = 0; slot < WINDOW; slot++) begin : g_tag_slot
     for (genvar port = 0; port < ISSUE; port++) begin : g_tag_port
       pml_word_dec #(
           .WIDTH(RF_TAG_W)
       ) u_dec (
-          .i_data  (tag_code_r[slot][port][RF_TAG_W-1:0]),
-          .i_check (tag_code_r[slot][port][RF_TAG_CODE_W-1-:TAG_CHECK_W]),
-          .o_data  (tag_fixed[slot][port]),
-          .o_single(tag_found_single[slot][port]),
-          .o_double(tag_found_double[slot][port])
+          .i_data        (tag_code_r[slot][port][RF_TAG_W-1:0]),
+          .i_check       (tag_code_r[slot][port][RF_TAG_CODE_W-1-:TAG_CHECK_W]),
+          .o_data        (tag_fixed[slot][port]),
+          .o_check       (tag_fixed_check[slot][port]),
+          .o_single      (tag_single[slot][port]),
+          .o_check_single(tag_check_single[slot][port]),
+          .o_double      (tag_double[slot][port])
       );
-
-      pml_word_enc #(
-          .WIDTH(RF_TAG_W)
-      ) u_enc (
-          .i_data (tag_fixed[slot][port]),
-          .o_check(tag_fixed_check[slot][port])
-      );
-
-      assign tag_single[slot][port] = tag_found_single[slot][port] & (SLOT_W'(slot) != slot_prev);
-      assign tag_double[slot][port] = tag_found_double[slot][port] & (SLOT_W'(slot) != slot_prev);
     end
   end
 
   // Update valid, tag and check bits. A clear or a new write wins over
-  // a correction and over the check bits of the last cycle's write.
+  // a correction.
   always_comb begin
     tag_code_nxt = tag_code_r;
     for (int slot = 0; slot < WINDOW; slot++) begin
@@ -309,16 +263,14 @@ module pml_irf
         end
       end
     end
-    for (int port = 0; port < ISSUE; port++) begin
-      tag_code_nxt[slot_prev][port][RF_TAG_CODE_W-1-:TAG_CHECK_W] = copy_tag_check[port];
-    end
     for (int slot = 0; slot < WINDOW; slot++) begin
       if (slot_clear[slot]) begin
         tag_code_nxt[slot] = '0;
       end
     end
     for (int port = 0; port < ISSUE; port++) begin
-      tag_code_nxt[slot_r][port] = write_keep[port] ? {TAG_CHECK_W'(0), 1'b1, i_wr_addr[port]} : '0;
+      tag_code_nxt[slot_r][port] = write_keep[port] ?
+          {write_tag_check[port], 1'b1, i_wr_addr[port]} : '0;
     end
   end
 
@@ -331,7 +283,7 @@ module pml_irf
     assign retire_en[port] = tag_fixed[slot_r][port][REG_ADDR_W] & ~retire_drop;
     assign retire_addr[port] = tag_fixed[slot_r][port][REG_ADDR_W-1:0];
     assign retire_repair[port] = |(repair_target_r.entry & entry_retiring[port]) & retire_en[port];
-    assign retire_word[port] = retire_repair[port] ? {repair_check, repair_data_r} :
+    assign retire_word[port] = retire_repair[port] ? repair_word_r :
         {ring_check[port][WINDOW], ring_data[port][WINDOW]};
   end
 
@@ -374,8 +326,14 @@ module pml_irf
   // Write the file from the retires, with the repair as the lowest port
   assign file_wr_en   = {retire_en, repair_file_en};
   assign file_wr_addr = {retire_addr, repair_target_r.addr};
-  assign file_wr_word = {retire_word, repair_check, repair_data_r};
-  assign file_rd_addr = {read_addr_r, i_scrub_addr, i_rd_addr};
+  assign file_wr_word = {retire_word, repair_word_r};
+  always_comb begin
+    for (int read = 0; read < READ_PORTS; read++) begin
+      file_rd_addr[READ_PORTS+1+read] = read_target_r[read].addr;
+    end
+    file_rd_addr[READ_PORTS] = i_scrub_addr;
+    file_rd_addr[READ_PORTS-1:0] = i_rd_addr;
+  end
 
   pml_ram_ar #(
       .WIDTH (CODE_W),
@@ -464,17 +422,19 @@ module pml_irf
         retire_en,
         retire_addr
     );
-    assign read_checked_nxt[read] = (read_file_pick[read] & read_target_nxt[read].file) |
-        |(read_pick[read] & ~entry_recent & ~entry_tag_bad);
+    assign read_checked_nxt[read] = ~|(read_pick[read] & entry_tag_bad) &
+        (read_target_nxt[read].file | |(read_pick[read] & entry_kept));
 
-    // Fetch the check bits a cycle later, off the read path. They are still
-    // those of the word returned: an entry's check bits change only in the
-    // cycle after its write, or by a repair of the same word.
+    // Fetch the check bits a cycle later, off the read path, from where the
+    // word is then. An entry that retired under a new write of its slot is
+    // fetched from its file word, because the write replaced its check bits.
+    // Otherwise only a repair of the same word can have changed them.
     always_comb begin
-      read_check[read] = {CHECK_W{read_file_pick_r[read]}} &
+      read_check[read] = {CHECK_W{read_target_r[read].file}} &
           file_rd_word[READ_PORTS+1+read][CODE_W-1:XLEN];
       for (int index = 0; index < ENTRIES; index++) begin
-        read_check[read] |= {CHECK_W{read_pick_r[read][index]}} & entry_check[index];
+        read_check[read] |= {CHECK_W{read_pick_r[read][index] & ~read_target_r[read].file}} &
+            entry_check[index];
       end
     end
 
@@ -488,11 +448,13 @@ module pml_irf
     pml_word_dec #(
         .WIDTH(XLEN)
     ) u_dec (
-        .i_data  (read_data_r[read]),
-        .i_check (read_check[read]),
-        .o_data  (read_fixed[read]),
-        .o_single(read_found_single[read]),
-        .o_double(read_found_double[read])
+        .i_data        (read_data_r[read]),
+        .i_check       (read_check[read]),
+        .o_data        (read_fixed[read]),
+        .o_check       (read_fixed_check[read]),
+        .o_single      (read_found_single[read]),
+        .o_check_single(read_check_single[read]),
+        .o_double      (read_found_double[read])
     );
   end
 
@@ -512,22 +474,26 @@ module pml_irf
   pml_word_dec #(
       .WIDTH(XLEN)
   ) u_scrub_dec (
-      .i_data  (scrub_code_r[XLEN-1:0]),
-      .i_check (scrub_code_r[CODE_W-1:XLEN]),
-      .o_data  (scrub_fixed),
-      .o_single(scrub_found_single),
-      .o_double(scrub_found_double)
+      .i_data        (scrub_code_r[XLEN-1:0]),
+      .i_check       (scrub_code_r[CODE_W-1:XLEN]),
+      .o_data        (scrub_fixed),
+      .o_check       (scrub_fixed_check),
+      .o_single      (scrub_found_single),
+      .o_check_single(scrub_check_single),
+      .o_double      (scrub_found_double)
   );
+
+  // A scrub single raises no report, whichever bit it names
+  logic unused_scrub;
+  assign unused_scrub = scrub_check_single;
 
   assign scrub_single = scrub_found_single & scrub_checked_r;
   assign scrub_double = scrub_found_double & scrub_checked_r;
 
   always_ff @(posedge i_clk) begin
-    read_data_r      <= o_rd_data;
-    read_pick_r      <= read_pick;
-    read_file_pick_r <= read_file_pick;
-    read_addr_r      <= i_rd_addr;
-    scrub_code_r     <= file_rd_word[READ_PORTS];
+    read_data_r  <= o_rd_data;
+    read_pick_r  <= read_pick;
+    scrub_code_r <= file_rd_word[READ_PORTS];
   end
 
   always_ff @(posedge i_clk) begin
@@ -548,12 +514,12 @@ module pml_irf
   always_comb begin
     repair_found    = 1'b0;
     repair_source   = '0;
-    repair_data_nxt = scrub_fixed;
+    repair_word_nxt = {scrub_fixed_check, scrub_fixed};
     for (int read = 0; read < READ_PORTS; read++) begin
       if (read_single[read] && !repair_found) begin
         repair_found    = 1'b1;
         repair_source   = read_target_r[read];
-        repair_data_nxt = read_fixed[read];
+        repair_word_nxt = {read_fixed_check[read], read_fixed[read]};
       end
     end
     if (scrub_single && !repair_found) begin
@@ -569,24 +535,17 @@ module pml_irf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       repair_target_r <= '0;
-      repair_data_r   <= '0;
+      repair_word_r   <= '0;
     end else begin
       repair_target_r <= repair_target_nxt;
       if (repair_found) begin
-        repair_data_r <= repair_data_nxt;
+        repair_word_r <= repair_word_nxt;
       end
     end
   end
 
-  // Land the repair with fresh check bits. An entry that retires in this
-  // cycle takes the repaired word into the file instead.
-  pml_word_enc #(
-      .WIDTH(XLEN)
-  ) u_repair_enc (
-      .i_data (repair_data_r),
-      .o_check(repair_check)
-  );
-
+  // Land the corrected codeword as decoded. An entry that retires in this
+  // cycle takes it into the file instead.
   assign repair_entry_en = repair_target_r.entry & entry_stays;
 
   always_comb begin
@@ -611,8 +570,10 @@ module pml_irf
     end
   end
 
-  // Report the checks of this cycle
-  assign o_report = (|read_single) | (|tag_single) | ((|compare_miss) & ~slot_clear[slot_prev]);
+  // Report the checks of this cycle. A single that names a check bit is
+  // counted and repaired, but the word that was used was right.
+  assign o_tag_report = |(tag_single & ~tag_check_single);
+  assign o_report = (|(read_single & ~read_check_single)) | o_tag_report;
   assign o_corrected = (|read_single) | (|tag_single) | scrub_single;
   assign o_double = (|read_double) | (|tag_double) | scrub_double;
 
@@ -637,10 +598,20 @@ module pml_irf
       .o_on   (checks_on)
   );
 
+  logic [SLOT_W-1:0] slot_prev;
   logic reset_done_r;
   logic [ISSUE-1:0] keep_last_r;
   logic [ISSUE-1:0] stored_valid;
+  logic [ISSUE-1:0] stored_upset;
   logic [ENTRIES-1:0] fixed_valid;
+  logic [ENTRIES-1:0] entry_recent;
+
+  always_comb begin
+    slot_prev = slot_r - 1'b1;
+    if (slot_r == '0) begin
+      slot_prev = SLOT_W'(WINDOW - 1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     reset_done_r <= i_rst_n;
@@ -649,10 +620,12 @@ module pml_irf
 
   for (genvar port = 0; port < ISSUE; port++) begin : g_stored
     assign stored_valid[port] = tag_code_r[slot_prev][port][REG_ADDR_W];
+    assign stored_upset[port] = tag_single[slot_prev][port] | tag_double[slot_prev][port];
   end
 
   for (genvar index = 0; index < ENTRIES; index++) begin : g_fixed
-    assign fixed_valid[index] = tag_fixed[index/ISSUE][index%ISSUE][REG_ADDR_W];
+    assign fixed_valid[index]  = tag_fixed[index/ISSUE][index%ISSUE][REG_ADDR_W];
+    assign entry_recent[index] = SLOT_W'(index / ISSUE) == slot_prev;
   end
 
   a_distance_in_window :
@@ -666,8 +639,8 @@ module pml_irf
 
   a_slot_keeps_own_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    reset_done_r && stored_valid != keep_last_r |-> |compare_miss)
-  else $error("the slot of the last cycle lost its kept writes with no compare miss");
+    reset_done_r && stored_valid != keep_last_r |-> |stored_upset)
+  else $error("the slot of the last cycle lost its kept writes with no tag error");
 
   a_hold_drops_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_hold |-> write_keep == '0)

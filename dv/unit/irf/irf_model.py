@@ -14,6 +14,7 @@ class IrfModel:
     def reset(self):
         self.cycle = 0
         self.committed = [0] * REG_COUNT
+        self.retired = set()
         # cycle -> list of (address, data) in port order, absent when discarded
         self.pending = {}
         self.start_images = {}
@@ -46,9 +47,75 @@ class IrfModel:
         leaving = self.cycle - self.window
         for address, data in self.pending.pop(leaving, []):
             self.committed[address] = data
+            self.retired.add(address)
 
         self.cycle += 1
 
     def image_at(self, cycle):
         """Register image seen at the start of an earlier cycle."""
         return self.start_images[cycle]
+
+
+# Check bits of covered stored words, written from the code definitions
+TCM_DATA_W = 64
+TCM_CHECK_W = 8
+
+
+def _hsiao_columns():
+    columns = []
+    for weight in (3, 5):
+        for pattern in range(1 << TCM_CHECK_W):
+            if bin(pattern).count("1") == weight:
+                columns.append(pattern)
+    return columns[:TCM_DATA_W]
+
+
+HSIAO_COLUMNS = _hsiao_columns()
+
+
+def hamming_bits(width):
+    """Hamming check bits of the extended code on a field of this width."""
+    bits = 0
+    for r in range(11, 0, -1):
+        if (1 << r) >= width + r + 1:
+            bits = r
+    return bits
+
+
+def hamming_position(index):
+    """Position of data bit index, skipping the powers of two."""
+    position = 2
+    for _ in range(index + 1):
+        position += 1
+        if position & (position - 1) == 0:
+            position += 1
+    return position
+
+
+def check_width(width):
+    return TCM_CHECK_W if width == TCM_DATA_W else hamming_bits(width) + 1
+
+
+def check_bits(data, width):
+    """Check bits of a stored word: the (72,64) code on 64 bits and the
+    extended Hamming code otherwise."""
+    if width == TCM_DATA_W:
+        check = 0
+        for index, column in enumerate(HSIAO_COLUMNS):
+            if data >> index & 1:
+                check ^= column
+        return check
+    hamming = 0
+    for index in range(width):
+        if data >> index & 1:
+            hamming ^= hamming_position(index)
+    parity = (bin(data).count("1") + bin(hamming).count("1")) & 1
+    return parity << hamming_bits(width) | hamming
+
+
+def tag_code(valid, tag, tag_w=5):
+    """Stored valid and tag of a ring entry, {check, valid, tag}."""
+    if not valid:
+        return 0
+    field = 1 << tag_w | tag
+    return check_bits(field, tag_w + 1) << (tag_w + 1) | field

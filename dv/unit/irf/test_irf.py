@@ -6,15 +6,18 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from irf_model import REG_COUNT, IrfModel
+from irf_model import REG_COUNT, IrfModel, check_bits, check_width, tag_code
 
 PERIOD_NS = 10
 REG_ADDR_W = 5
 
 # Check results of a clean cycle, and the structures named by a double
-CLEAR = {"report": 0, "corrected": 0, "double": 0}
+CLEAR = {"report": 0, "tag_report": 0, "corrected": 0, "double": 0}
 TAG_CODE_W = 11
+TAG_DATA_W = 6
 REPORT = {"report": 1, "corrected": 1}
+TAG_REPORT = {"report": 1, "tag_report": 1, "corrected": 1}
+CORRECTED = {"corrected": 1}
 STORE_RF_WORD = 0
 STORE_RF_TAG = 1
 STORE_SCRUB = 4
@@ -147,6 +150,7 @@ class IrfBench:
         dut = self.dut
         flags = {
             "report": int(dut.o_report.value),
+            "tag_report": int(dut.o_tag_report.value),
             "corrected": int(dut.o_corrected.value),
             "double": int(dut.o_double.value),
         }
@@ -200,8 +204,30 @@ class IrfBench:
         base = (slot * self.issue + port) * TAG_CODE_W
         self.flip(self.dut.tag_code_r, *(base + bit for bit in bits))
 
-    def flip_copy(self, name, port, width, bit):
-        self.flip(getattr(self.dut, name), port * width + bit)
+    def check_stored_codes(self):
+        """Compare every entry's valid and tag, every valid entry's check
+        bits and every retired file word with the encoder of the model."""
+        for slot in range(self.window):
+            for port in range(self.issue):
+                code = self.tag_code(slot, port)
+                valid = code >> (TAG_DATA_W - 1) & 1
+                tag = code & ((1 << (TAG_DATA_W - 1)) - 1)
+                assert code == tag_code(valid, tag), (
+                    f"cycle {self.model.cycle}: entry {slot}/{port} valid and tag {code:#x}"
+                )
+                if valid:
+                    data = int(self.ring_data(port, slot).value)
+                    check = int(self.ring_check(port, slot).value)
+                    assert check == check_bits(data, self.xlen), (
+                        f"cycle {self.model.cycle}: entry {slot}/{port} check {check:#x} "
+                        f"for data {data:#x}"
+                    )
+        for address in self.model.retired:
+            word = int(self.file_word(address).value)
+            data = self.model.committed[address]
+            assert word == check_bits(data, self.xlen) << self.xlen | data, (
+                f"cycle {self.model.cycle}: file word {address} is {word:#x}"
+            )
 
     async def idle(self, count, expect=None):
         for _ in range(count):
@@ -415,12 +441,12 @@ async def random_stream(dut):
 YOUNG = range(20, 28)
 
 
-def young_writes(bench, rng, register):
+def young_writes(bench, rng, register, every_port=False):
     """Writes to registers other than the one under test and register 0."""
     return [
         (port, rng.choice([r for r in YOUNG if r != register]), bench.random_data(rng))
         for port in range(bench.issue)
-        if rng.random() < 0.7
+        if every_port or rng.random() < 0.7
     ]
 
 
@@ -445,16 +471,21 @@ async def ring_single_case(bench, rng, where, read_age, port, register):
         bit = rng.randrange(bench.check_w)
         bench.flip(check, bit)
 
-    # Read, report and rollback
+    # Read with a write on every port, so that an entry read in its retire
+    # cycle has its slot rewritten. A data single is reported and answered
+    # with a rollback, a check-bit single is only counted.
     got, _ = await bench.cycle(
-        writes=young_writes(bench, rng, register),
+        writes=young_writes(bench, rng, register, every_port=True),
         reads=[register] * bench.read_ports,
         check_reads=where == "check",
     )
     if where == "data":
         assert got[0] == value ^ (1 << bit), "the read path must return the raw word"
-    await bench.cycle(writes=young_writes(bench, rng, register), expect=REPORT)
-    await bench.cycle(writes=young_writes(bench, rng, register), rollback=2)
+        await bench.cycle(writes=young_writes(bench, rng, register), expect=REPORT)
+        await bench.cycle(writes=young_writes(bench, rng, register), rollback=2)
+    else:
+        await bench.cycle(writes=young_writes(bench, rng, register), expect=CORRECTED)
+        await bench.cycle(writes=young_writes(bench, rng, register))
 
     # The entry retires at the end of its write cycle plus the window
     landing = bench.model.cycle - 1
@@ -475,15 +506,16 @@ async def ring_single_case(bench, rng, where, read_age, port, register):
 
 @cocotb.test()
 async def ring_word_single(dut):
-    """A single in a ring entry's data or check bits, read at every age, is
-    reported in the next cycle and repaired by the cycle of the rollback,
-    with younger writes in the slots that the rollback clears. An entry that
-    retires before or in that cycle takes the repair into its file word."""
+    """A single in a ring entry, read at every age from the cycle after its
+    write, is found in the next cycle and repaired two cycles after the read,
+    with younger writes in the slots that the rollback clears. A data single
+    is reported, a check-bit single is not. An entry that retires before or
+    in the landing cycle takes the repair into its file word."""
     bench = IrfBench(dut)
     await bench.start()
     rng = random.Random(31)
     for where in ("data", "check"):
-        for read_age in range(2, bench.window + 1):
+        for read_age in range(1, bench.window + 1):
             port = read_age % bench.issue
             register = 1 + read_age
             place = await ring_single_case(bench, rng, where, read_age, port, register)
@@ -539,32 +571,39 @@ async def ring_tag_single(dut):
         empty_slot = bench.slot()
         await bench.idle(1)
 
-        # Flip a live entry
+        # Flip a live entry. A check-bit single is corrected with no report.
+        reported = bit < TAG_DATA_W
+        expect = TAG_REPORT if reported else CORRECTED
         good = bench.tag_code(slot, port)
         bench.flip_tag_code(slot, port, bit)
-        await bench.cycle(expect=REPORT)
+        await bench.cycle(expect=expect)
         assert bench.tag_code(slot, port) == good, "the tag was not corrected"
 
-        # Flip an empty entry, seen in the same cycle as the rollback. Its
-        # stale word may be read as register 0 and checked in the next cycle.
+        # Flip an empty entry, seen in the cycle of the rollback that answers
+        # the report. Its stale word may be read as register 0 and checked in
+        # the next cycle.
         bench.flip_tag_code(empty_slot, 0, bit)
-        await bench.cycle(rollback=2, check_reads=False, expect=REPORT)
+        await bench.cycle(rollback=2 if reported else None, check_reads=False, expect=expect)
         assert bench.tag_code(empty_slot, 0) == 0, "the cleared entry was not cleared"
         await bench.cycle(expect=False)
         await bench.read_all()
         dut._log.info("tag bit %d corrected on a live and an empty entry", bit)
 
-    # Flip the tag of an entry in its retire cycle
-    for bit in range(REG_ADDR_W):
-        register = 12 + bit
+    # Flip the valid and tag or the check bits of an entry in its retire cycle
+    for bit in list(range(REG_ADDR_W)) + [TAG_DATA_W, TAG_CODE_W - 1]:
+        register = 12 + bit % 8
         slot = bench.slot()
         await bench.cycle(writes=[(0, register, bench.random_data(rng))])
         await bench.idle(bench.window - 1)
         assert bench.slot() == slot
         bench.flip_tag_code(slot, 0, bit)
-        await bench.cycle(check_reads=False, expect=REPORT)
-        await bench.cycle(rollback=2)
+        if bit < TAG_DATA_W:
+            await bench.cycle(check_reads=False, expect=TAG_REPORT)
+            await bench.cycle(rollback=2)
+        else:
+            await bench.cycle(expect=CORRECTED)
         await bench.read_all()
+        bench.check_stored_codes()
         dut._log.info("tag bit %d corrected in the retire cycle", bit)
 
     # Read a register whose retiring entry has a flipped tag. The read misses
@@ -579,7 +618,7 @@ async def ring_tag_single(dut):
     assert bench.slot() == slot
     bench.flip_tag_code(slot, 0, 0)
     reads = [register] * bench.read_ports
-    await bench.cycle(reads=reads, check_reads=False, expect=REPORT)
+    await bench.cycle(reads=reads, check_reads=False, expect=TAG_REPORT)
     await bench.cycle(rollback=2)
     await bench.read_all()
     dut._log.info("file word replaced by a retire through a flipped tag left unchecked")
@@ -596,7 +635,7 @@ async def ring_tag_double(dut):
     await bench.cycle(writes=[(0, 3, bench.random_data(rng))])
     await bench.idle(1)
     bench.flip_tag_code(slot, 0, 1, 7)
-    double = {"double": 1, "where": STORE_RF_TAG}
+    double = {"double": 1, "where": STORE_RF_TAG, "tag_report": 0}
     await bench.cycle(expect=double)
     await bench.cycle(expect=double)
     dut._log.info("tag double reported in two cycles")
@@ -622,7 +661,7 @@ async def file_single_case(bench, rng, register, bits, scrub):
 @cocotb.test()
 async def file_word_single(dut):
     """A single in a file word, read or scrubbed, is repaired two cycles
-    after the read. Only a read raises a report."""
+    after the read. Only a read of a flipped data bit raises a report."""
     bench = IrfBench(dut)
     await bench.start()
     rng = random.Random(35)
@@ -631,11 +670,14 @@ async def file_word_single(dut):
             register = 1 + bit % 16
             word, good = await file_single_case(bench, rng, register, [bit], scrub)
             if scrub:
-                await bench.cycle(expect={"corrected": 1})
+                await bench.cycle(expect=CORRECTED)
                 await bench.cycle()
-            else:
+            elif bit < bench.xlen:
                 await bench.cycle(expect=REPORT)
                 await bench.cycle(rollback=2)
+            else:
+                await bench.cycle(expect=CORRECTED)
+                await bench.cycle()
             assert int(word.value) == good, f"file word {register} not repaired"
             await bench.read_all()
             dut._log.info("file bit %d repaired, found by %s", bit, "scrub" if scrub else "read")
@@ -682,78 +724,133 @@ async def scrub_meets_retire(dut):
 async def two_singles_one_cycle(dut):
     """Two singles found in one cycle: the lowest read port is repaired and
     the other word is repaired after its next read. A scrub single found in
-    the same cycle as a read single is not repaired."""
+    the same cycle as a read single is not repaired. Data singles are
+    reported and check-bit singles are only counted."""
     bench = IrfBench(dut)
     await bench.start()
     rng = random.Random(38)
     if bench.read_ports < 2:
         dut._log.info("single read port in this build")
         return
-    goods = {}
-    for register in (10, 11, 12):
-        await bench.cycle(writes=[(0, register, bench.random_data(rng))])
-    await bench.idle(bench.window + 1)
-    for register in (10, 11, 12):
-        goods[register] = int(bench.file_word(register).value)
-        bench.flip(bench.file_word(register), bench.xlen)
-    reads = [10, 11] + [0] * (bench.read_ports - 2)
-    await bench.cycle(reads=reads, scrub=12)
-    await bench.cycle(expect=REPORT)
-    await bench.cycle(rollback=2)
-    assert int(bench.file_word(10).value) == goods[10]
-    assert int(bench.file_word(11).value) != goods[11]
-    assert int(bench.file_word(12).value) != goods[12]
-    for register in (11, 12):
-        await bench.cycle(reads=[register] * bench.read_ports)
-        await bench.cycle(expect=REPORT)
-        await bench.cycle(rollback=2)
-        assert int(bench.file_word(register).value) == goods[register]
-    await bench.read_all()
-    dut._log.info("two singles in one cycle repaired in two rollbacks")
+    for bit, name in ((1, "data"), (bench.xlen, "check-bit")):
+        reported = bit < bench.xlen
+        expect = REPORT if reported else CORRECTED
+        goods = {}
+        for register in (10, 11, 12):
+            await bench.cycle(writes=[(0, register, bench.random_data(rng))])
+        await bench.idle(bench.window + 1)
+        for register in (10, 11, 12):
+            goods[register] = int(bench.file_word(register).value)
+            bench.flip(bench.file_word(register), bit)
+        reads = [10, 11] + [0] * (bench.read_ports - 2)
+        await bench.cycle(reads=reads, scrub=12, check_reads=not reported)
+        await bench.cycle(expect=expect)
+        await bench.cycle(rollback=2 if reported else None)
+        assert int(bench.file_word(10).value) == goods[10]
+        assert int(bench.file_word(11).value) != goods[11]
+        assert int(bench.file_word(12).value) != goods[12]
+        for register in (11, 12):
+            await bench.cycle(reads=[register] * bench.read_ports, check_reads=not reported)
+            await bench.cycle(expect=expect)
+            await bench.cycle(rollback=2 if reported else None)
+            assert int(bench.file_word(register).value) == goods[register]
+        await bench.read_all()
+        dut._log.info("two %s singles in one cycle repaired one after the other", name)
 
 
 @cocotb.test()
-async def write_compare(dut):
-    """An upset of a write's entry or its copy in the cycle after the write
-    is reported in that cycle, except in a broadcast cycle, and the read of
-    that entry is not checked."""
+async def flip_after_write(dut):
+    """A flip in an entry in the cycle after its write, with a read of the
+    entry in that cycle, is found like any other single: a data, valid or
+    tag single is reported and corrected, a check-bit single is corrected
+    with no report, and neither escalates. In a broadcast cycle that clears
+    the entry, a read single is still reported and its repair dropped."""
     bench = IrfBench(dut)
     await bench.start()
     rng = random.Random(39)
     port = bench.issue - 1
-    # An upset valid bit or tag keeps the check bits of the copy, so the tag
-    # check also reports it in the rollback cycle, before the clear.
+    register = 14
+    check_bit = bench.check_w - 1
     cases = [
-        ("copy_data_r", lambda: bench.flip_copy("copy_data_r", port, bench.xlen, 7), None),
-        ("copy_tag_r", lambda: bench.flip_copy("copy_tag_r", port, REG_ADDR_W, 2), REPORT),
-        ("copy_valid_r", lambda: bench.flip_copy("copy_valid_r", port, 1, 0), REPORT),
-        ("ring data", lambda: bench.flip(bench.ring_data(port, slot), 5), None),
-        ("ring tag", lambda: bench.flip_tag_code(slot, port, 3), REPORT),
-        ("ring valid", lambda: bench.flip_tag_code(slot, port, 5), REPORT),
+        ("ring data", lambda slot: bench.flip(bench.ring_data(port, slot), 5)),
+        ("ring check", lambda slot: bench.flip(bench.ring_check(port, slot), check_bit)),
+        ("ring tag", lambda slot: bench.flip_tag_code(slot, port, 3)),
+        ("ring valid", lambda slot: bench.flip_tag_code(slot, port, 5)),
+        ("ring tag check", lambda slot: bench.flip_tag_code(slot, port, 8)),
     ]
-    for name, upset, after in cases:
+    for name, upset in cases:
         for broadcast in (False, True):
-            register = 14
             slot = bench.slot()
-            await bench.cycle(writes=[(port, register, bench.random_data(rng))])
-            upset()
-            if broadcast:
-                await bench.cycle(rollback=1)
-            else:
-                await bench.cycle(
-                    reads=[register] * bench.read_ports,
-                    check_reads=False,
-                    expect={"report": 1},
-                )
-                await bench.cycle(rollback=2, expect=after)
-            await bench.read_all()
-            dut._log.info("%s upset checked, broadcast %s", name, broadcast)
+            value = bench.random_data(rng)
+            await bench.cycle(writes=[(port, register, value)])
+            upset(slot)
+            reads = [register] * bench.read_ports
+            tag_flip = name in ("ring tag", "ring valid")
+            read_clean = name in ("ring check", "ring tag check")
 
-    # Check bits of the entry are rewritten from the copy
-    slot = bench.slot()
-    await bench.cycle(writes=[(port, 15, bench.random_data(rng))])
-    bench.flip_tag_code(slot, port, 8)
-    await bench.cycle()
-    await bench.idle(2)
-    await bench.read_all()
-    dut._log.info("tag check bits rewritten from the copy")
+            # Cycle s + 1: the tag check and the read
+            expect = None
+            if tag_flip:
+                expect = TAG_REPORT
+            elif name == "ring tag check":
+                expect = CORRECTED
+            await bench.cycle(
+                reads=reads,
+                check_reads=read_clean,
+                rollback=1 if broadcast else None,
+                expect=expect,
+            )
+
+            # Cycle s + 2: the read check, or the rollback for a tag report
+            if name == "ring data":
+                await bench.cycle(expect=REPORT)
+                if not broadcast:
+                    await bench.cycle(rollback=2)
+            elif name == "ring check":
+                await bench.cycle(expect=CORRECTED)
+                await bench.cycle()
+            elif tag_flip and not broadcast:
+                await bench.cycle(rollback=2)
+            else:
+                await bench.cycle()
+
+            # A tag report names the write cycle, so its rollback clears
+            # the entry too
+            if not broadcast and not tag_flip:
+                data = int(bench.ring_data(port, slot).value)
+                check = int(bench.ring_check(port, slot).value)
+                assert data == value, f"{name}: entry data {data:#x} not repaired"
+                assert check == check_bits(value, bench.xlen), f"{name}: check {check:#x}"
+                assert bench.tag_code(slot, port) == tag_code(1, register), f"{name}: tag"
+            else:
+                assert bench.tag_code(slot, port) == 0, f"{name}: entry not cleared"
+            await bench.read_all()
+            dut._log.info("%s flip after the write checked, broadcast %s", name, broadcast)
+
+
+@cocotb.test()
+async def stored_codewords(dut):
+    """Every stored entry, valid and tag and retired file word carries the
+    check bits of the code, from random writes, stalls and rollbacks."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(40)
+    assert bench.check_w == check_width(bench.xlen)
+    for _ in range(600):
+        writes = [
+            (port, rng.randrange(REG_COUNT), bench.random_data(rng))
+            for port in range(bench.issue)
+            if rng.random() < 0.8
+        ]
+        rollback = rng.randrange(bench.window + 1) if rng.random() < 0.05 else None
+        await bench.cycle(
+            writes=writes,
+            reads=[rng.randrange(REG_COUNT) for _ in range(bench.read_ports)],
+            hold=rng.random() < 0.05,
+            rollback=rollback,
+        )
+        bench.check_stored_codes()
+    dut._log.info(
+        "stored codewords checked over 600 cycles, %d registers retired",
+        len(bench.model.retired),
+    )
