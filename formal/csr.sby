@@ -29,7 +29,8 @@ restore: chformal -assert -remove pml_csr/u_csr_check.a_repair_fits
 # No scrub finds anything without an upset, so the reads are unchanged.
 restore: cutpoint -undef pml_csr/scrub_word_r
 restore: setundef -zero pml_csr/scrub_word_r
-repair: chformal -assert -remove pml_csr/u_csr_check.a_read_restored
+# The cut read and scrub words repair with any value and report findings
+repair: chformal -assert -remove pml_csr/u_csr_check.a_read_restored pml_csr/u_csr_check.a_entries_clean pml_csr/u_csr_check.a_no_finding
 repair: cutpoint pml_csr/read_word_r pml_csr/scrub_word_r
 
 [files]

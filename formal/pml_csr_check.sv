@@ -8,7 +8,9 @@ module pml_csr_check
     parameter int SLOTS = 2,
     localparam int COUNT_W = $clog2(WINDOW + 1),
     localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1,
-    localparam int STAMP_W = 4
+    localparam int STAMP_W = 4,
+    localparam int CHECK_W = word_check_w(XLEN),
+    localparam int TAG_CHECK_W = CSR_TAG_CODE_W - CSR_TAG_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,8 +31,16 @@ module pml_csr_check
     input logic [CSR_ADDR_W-1:0] i_scrub_addr,
 
     input logic o_overflow,
+    input logic o_report,
+    input logic o_corrected,
+    input logic o_double,
 
     input logic [SLOTS-1:0] entry_valid,
+
+    // Stored codewords of the entries
+    input logic [SLOTS-1:0][   XLEN-1:0] entry_data,
+    input logic [SLOTS-1:0][CHECK_W-1:0] entry_check,
+    input logic [SLOTS-1:0][CSR_TAG_CODE_W-1:0] entry_tag_code,
 
     // Writes, reads and repairs of the storage
     input logic                  push,
@@ -138,19 +148,19 @@ module pml_csr_check
 
   // Stamp every push and carry the stamp into the tracked file word with its
   // retire, so that a repair can be matched with the write it read
-  logic [STAMP_W-1:0]             stamp_r;
+  logic [STAMP_W-1:0]              stamp_r;
   logic [  SLOTS-1:0][STAMP_W-1:0] slot_stamp_r;
-  logic [STAMP_W-1:0]             file_stamp_r;
-  logic [STAMP_W-1:0]             read_stamp;
-  logic [STAMP_W-1:0]             read_stamp_r;
-  logic [STAMP_W-1:0]             scrub_stamp_r;
-  logic [STAMP_W-1:0]             repair_stamp_r;
-  logic                           read_tracked_r;
-  logic                           scrub_tracked_r;
-  logic                           repair_tracked_r;
-  logic                           entry_fits;
-  logic                           file_fits;
-  logic                           bypass_fits;
+  logic [STAMP_W-1:0]              file_stamp_r;
+  logic [STAMP_W-1:0]              read_stamp;
+  logic [STAMP_W-1:0]              read_stamp_r;
+  logic [STAMP_W-1:0]              scrub_stamp_r;
+  logic [STAMP_W-1:0]              repair_stamp_r;
+  logic                            read_tracked_r;
+  logic                            scrub_tracked_r;
+  logic                            repair_tracked_r;
+  logic                            entry_fits;
+  logic                            file_fits;
+  logic                            bypass_fits;
 
   assign read_stamp = read_entry ? slot_stamp_r[read_slot] : file_stamp_r;
 
@@ -179,10 +189,37 @@ module pml_csr_check
 
   // A repair must land on the write that its read returned. The retire of
   // the same cycle wins over a file repair, so that case is left out.
-  assign entry_fits  = !repair_entry_en || slot_stamp_r[repair_slot] == repair_stamp_r;
+  assign entry_fits = !repair_entry_en || slot_stamp_r[repair_slot] == repair_stamp_r;
   assign file_fits   = !repair_file_en || !repair_tracked_r || repair_addr != track_addr_r ||
                        (retire_write && retire_addr == track_addr_r) || file_stamp_r == repair_stamp_r;
   assign bypass_fits = !repair_bypass || slot_stamp_r[head_r] == repair_stamp_r;
+
+  // Encode every live entry again, which must match its stored check bits
+  // from the end of its write cycle on
+  logic [SLOTS-1:0] entry_clean;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_entry_code
+    logic [    CHECK_W-1:0] data_check;
+    logic [TAG_CHECK_W-1:0] tag_check;
+
+    pml_word_enc #(
+        .WIDTH(XLEN)
+    ) u_data_enc (
+        .i_data (entry_data[slot]),
+        .o_check(data_check)
+    );
+
+    pml_word_enc #(
+        .WIDTH(CSR_TAG_W)
+    ) u_tag_enc (
+        .i_data (entry_tag_code[slot][CSR_TAG_W-1:0]),
+        .o_check(tag_check)
+    );
+
+    assign entry_clean[slot] = !entry_valid[slot] ||
+        (entry_check[slot] == data_check &&
+         entry_tag_code[slot][CSR_TAG_CODE_W-1:CSR_TAG_W] == tag_check);
+  end
 
 `ifdef FORMAL
   // Tie the grant to the ready, read the tracked register, and keep each
@@ -211,6 +248,10 @@ module pml_csr_check
   assert property (@(posedge i_clk) !i_rst_n || !o_overflow);
   a_repair_fits :
   assert property (@(posedge i_clk) !i_rst_n || (entry_fits && file_fits && bypass_fits));
+  a_entries_clean :
+  assert property (@(posedge i_clk) !i_rst_n || &entry_clean);
+  a_no_finding :
+  assert property (@(posedge i_clk) !i_rst_n || first_r || !(o_report || o_corrected || o_double));
 `else
   logic checks_on;
 
@@ -245,6 +286,18 @@ module pml_csr_check
   a_repair_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) entry_fits && file_fits && bypass_fits)
   else $error("repair overwrites a newer write");
+
+  a_entries_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) &entry_clean)
+  else
+    $error(
+        "live entries %b hold a codeword that differs from its data", entry_valid & ~entry_clean
+    );
+
+  a_no_finding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !(o_report || o_corrected || o_double))
+  else $error("check finding with no upset");
 `endif
 
 endmodule
@@ -268,7 +321,13 @@ bind pml_csr pml_csr_check #(
     .o_rd_data          (o_rd_data),
     .i_scrub_addr       (i_scrub_addr),
     .o_overflow         (o_overflow),
+    .o_report           (o_report),
+    .o_corrected        (o_corrected),
+    .o_double           (o_double),
     .entry_valid        (valid_raw),
+    .entry_data         (data_rd[SLOTS-1:0]),
+    .entry_check        (check_rd[SLOTS-1:0]),
+    .entry_tag_code     (tag_code),
     .push               (push),
     .tail_r             (tail_r),
     .head_r             (head_r),

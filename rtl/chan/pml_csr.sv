@@ -31,6 +31,7 @@ module pml_csr
 
     // Check results of this cycle
     output logic   o_report,
+    output logic   o_tag_report,
     output logic   o_corrected,
     output logic   o_double,
     output store_e o_double_where
@@ -104,11 +105,6 @@ module pml_csr
   logic [CSR_COUNT-1:0] written_r;
   logic [CSR_COUNT-1:0] written_nxt;
 
-  logic copy_valid_r;
-  logic [CSR_ADDR_W-1:0] copy_tag_r;
-  logic [XLEN-1:0] copy_data_r;
-  logic [SLOT_W-1:0] copy_slot_r;
-
   logic [WORD_W-1:0] read_word_r;
   logic read_checked_r;
   target_t read_target_r;
@@ -117,8 +113,8 @@ module pml_csr
   target_t scrub_target_r;
   target_t repair_r;
   target_t repair_nxt;
-  logic [XLEN-1:0] repair_data_r;
-  logic [XLEN-1:0] repair_data_nxt;
+  logic [WORD_W-1:0] repair_word_r;
+  logic [WORD_W-1:0] repair_word_nxt;
 
   logic room;
   logic accept;
@@ -137,22 +133,18 @@ module pml_csr
   tag_code_t [SLOTS-1:0] tag_code;
   logic [SLOTS-1:0] valid_raw;
   logic [SLOTS-1:0] valid_fixed;
-  logic [SLOTS-1:0] settled;
   logic [SLOTS-1:0][CSR_TAG_W-1:0] tag_fixed;
-  logic [SLOTS-1:0][TAG_CHECK_W-1:0] tag_refit;
+  logic [SLOTS-1:0][TAG_CHECK_W-1:0] tag_check_fixed;
   logic [SLOTS-1:0] tag_single;
+  logic [SLOTS-1:0] tag_check_single;
+  logic [SLOTS-1:0] tag_report;
   logic [SLOTS-1:0] tag_double;
 
-  logic fresh;
-  logic fresh_write;
-  logic [XLEN-1:0] fresh_data;
-  logic [CHECK_W-1:0] copy_check;
-  logic [TAG_CHECK_W-1:0] copy_tag_check;
-  logic disagree;
+  logic [CHECK_W-1:0] write_check;
+  logic [TAG_CHECK_W-1:0] write_tag_check;
 
-  logic [SLOTS+1:0][SLOT_W-1:0] entry_rd_addr;
-  logic [SLOTS+1:0][XLEN-1:0] data_rd;
-  logic [SLOTS:0][SLOT_W-1:0] check_rd_addr;
+  logic [SLOTS:0][SLOT_W-1:0] entry_rd_addr;
+  logic [SLOTS:0][XLEN-1:0] data_rd;
   logic [SLOTS:0][CHECK_W-1:0] check_rd;
   logic [1:0][CSR_ADDR_W-1:0] file_rd_addr;
   logic [1:0][WORD_W-1:0] file_rd;
@@ -164,7 +156,6 @@ module pml_csr
   logic repair_bypass;
   logic repair_entry_en;
   logic repair_file_en;
-  logic [CHECK_W-1:0] repair_check;
 
   logic [WORD_W-1:0] read_word;
   logic read_checked;
@@ -172,13 +163,16 @@ module pml_csr
   target_t scrub_target;
   target_t read_follow;
   target_t scrub_follow;
-  logic [XLEN-1:0] read_fixed;
+  logic [WORD_W-1:0] read_fixed;
   logic read_single;
+  logic read_check_single;
   logic read_double;
-  logic [XLEN-1:0] scrub_fixed;
+  logic read_report;
+  logic [WORD_W-1:0] scrub_fixed;
   logic scrub_single;
+  logic scrub_check_single_unused;
   logic scrub_double;
-  logic write_report;
+  logic repair_from_read;
 
   // Throttle at SLOTS writes in the last WINDOW - 1 cycles
   assign room = $countones(monitor_r[WINDOW-2:0]) < SLOTS;
@@ -250,69 +244,64 @@ module pml_csr
     assign entry_clear[slot] = entry_drop[slot] | (retire & (head_r == SLOT_W'(slot)));
   end
 
-  // Check every tag code except the entry pushed in the last cycle, whose
-  // check bits are written only at the end of this one. The monitor marks
-  // that entry, so an upset copy valid bit cannot move the check elsewhere.
-  assign fresh = monitor_r[0];
-
-  // Write no check bits in reset, when the slot register is not yet known
-  assign fresh_write = fresh & i_rst_n;
-
+  // Check every tag code. A single that names a check bit leaves the valid
+  // bit and tag that reads used intact, so it is corrected without a report.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_tag
-    logic [CSR_TAG_W-1:0] decoded;
-    logic                 single;
-    logic                 double;
-
     assign tag_code[slot]  = tag_code_t'(tag_code_r[slot]);
     assign valid_raw[slot] = tag_code[slot].valid;
-    assign settled[slot]   = ~(fresh & (copy_slot_r == SLOT_W'(slot)));
 
     pml_word_dec #(
         .WIDTH(CSR_TAG_W)
     ) u_dec (
-        .i_data  ({tag_code[slot].valid, tag_code[slot].tag}),
-        .i_check (tag_code[slot].check),
-        .o_data  (decoded),
-        .o_single(single),
-        .o_double(double)
+        .i_data        ({tag_code[slot].valid, tag_code[slot].tag}),
+        .i_check       (tag_code[slot].check),
+        .o_data        (tag_fixed[slot]),
+        .o_check       (tag_check_fixed[slot]),
+        .o_single      (tag_single[slot]),
+        .o_check_single(tag_check_single[slot]),
+        .o_double      (tag_double[slot])
     );
 
-    assign tag_single[slot]  = settled[slot] & single;
-    assign tag_double[slot]  = settled[slot] & double;
-    assign tag_fixed[slot]   = settled[slot] ? decoded : {tag_code[slot].valid, tag_code[slot].tag};
+    assign tag_report[slot]  = tag_single[slot] & ~tag_check_single[slot];
     assign valid_fixed[slot] = tag_fixed[slot][CSR_TAG_W-1];
-
-    pml_word_enc #(
-        .WIDTH(CSR_TAG_W)
-    ) u_refit (
-        .i_data (tag_fixed[slot]),
-        .o_check(tag_refit[slot])
-    );
   end
 
-  // Entry storage, read by row, at the head and at the last pushed slot
-  for (genvar port = 0; port < SLOTS + 2; port++) begin : g_entry_addr
+  // Encode the write data and tag in the write cycle
+  pml_word_enc #(
+      .WIDTH(XLEN)
+  ) u_write_enc (
+      .i_data (i_wr_data),
+      .o_check(write_check)
+  );
+
+  pml_word_enc #(
+      .WIDTH(CSR_TAG_W)
+  ) u_write_tag_enc (
+      .i_data ({1'b1, i_wr_addr}),
+      .o_check(write_tag_check)
+  );
+
+  // Read entries by row and at the head
+  for (genvar port = 0; port < SLOTS + 1; port++) begin : g_entry_addr
     if (port < SLOTS) begin : g_row
       assign entry_rd_addr[port] = SLOT_W'(port);
-    end else if (port == SLOTS) begin : g_head
+    end else begin : g_head
       assign entry_rd_addr[port] = head_r;
-    end else begin : g_copy
-      assign entry_rd_addr[port] = copy_slot_r;
     end
   end
 
-  assign check_rd_addr = entry_rd_addr[SLOTS:0];
-
+  // Store the data and its check bits with the push. A repair lands as the
+  // decoder corrected it, and a push to the same row wins.
   pml_ram_ar #(
       .WIDTH (XLEN),
       .DEPTH (SLOTS),
-      .READS (SLOTS + 2),
+      .READS (SLOTS + 1),
       .WRITES(2)
   ) u_data (
       .i_clk    (i_clk),
       .i_wr_en  ({push, repair_entry_en}),
       .i_wr_addr({tail_r & SLOT_MASK, repair_r.slot & SLOT_MASK}),
-      .i_wr_data({i_wr_data, repair_data_r}),
+      .i_wr_data({i_wr_data, repair_word_r[XLEN-1:0]}),
       .i_rd_addr(entry_rd_addr),
       .o_rd_data(data_rd)
   );
@@ -324,54 +313,11 @@ module pml_csr
       .WRITES(2)
   ) u_check (
       .i_clk    (i_clk),
-      .i_wr_en  ({fresh_write, repair_entry_en}),
-      .i_wr_addr({copy_slot_r & SLOT_MASK, repair_r.slot & SLOT_MASK}),
-      .i_wr_data({copy_check, repair_check}),
-      .i_rd_addr(check_rd_addr),
+      .i_wr_en  ({push, repair_entry_en}),
+      .i_wr_addr({tail_r & SLOT_MASK, repair_r.slot & SLOT_MASK}),
+      .i_wr_data({write_check, repair_word_r[WORD_W-1:XLEN]}),
+      .i_rd_addr(entry_rd_addr),
       .o_rd_data(check_rd)
-  );
-
-  // Register a copy of every write
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      copy_valid_r <= 1'b0;
-    end else begin
-      copy_valid_r <= push;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    copy_tag_r  <= i_wr_addr;
-    copy_data_r <= i_wr_data;
-    copy_slot_r <= tail_r;
-  end
-
-  // Compare the last pushed entry with its copy and encode the copy
-  assign fresh_data = data_rd[SLOTS+1];
-
-  always_comb begin
-    disagree = 1'b0;
-    if (copy_valid_r || fresh) begin
-      disagree = (tag_code[copy_slot_r&SLOT_MASK].valid != copy_valid_r) ||
-                 (tag_code[copy_slot_r&SLOT_MASK].tag != copy_tag_r) ||
-                 (copy_valid_r && fresh_data != copy_data_r);
-    end
-  end
-
-  assign write_report = disagree & ~entry_drop[copy_slot_r&SLOT_MASK];
-
-  pml_word_enc #(
-      .WIDTH(XLEN)
-  ) u_copy_enc (
-      .i_data (copy_data_r),
-      .o_check(copy_check)
-  );
-
-  pml_word_enc #(
-      .WIDTH(CSR_TAG_W)
-  ) u_copy_tag_enc (
-      .i_data ({1'b1, copy_tag_r}),
-      .o_check(copy_tag_check)
   );
 
   // Retire the head with its corrected tag
@@ -383,21 +329,14 @@ module pml_csr
   assign repair_entry_en = i_rst_n & repair_r.live & repair_r.entry & ~entry_clear[repair_r.slot&SLOT_MASK];
   assign repair_file_en = i_rst_n & repair_r.live & ~repair_r.entry;
 
-  pml_word_enc #(
-      .WIDTH(XLEN)
-  ) u_repair_enc (
-      .i_data (repair_data_r),
-      .o_check(repair_check)
-  );
-
   // Hold retired words with their check bits in the control file. The retire
   // is the higher port, so it wins over a repair of the same word. A repair
   // that lands on the retiring head takes the repair port to the retire's
   // address instead, and the retire port stays idle, to avoid a word-wide mux
   // on the retire data.
-  assign file_wr_en   = {retire_write & ~repair_bypass, repair_file_en | repair_bypass};
+  assign file_wr_en = {retire_write & ~repair_bypass, repair_file_en | repair_bypass};
   assign file_wr_addr = {retire_addr, repair_bypass ? retire_addr : repair_r.addr};
-  assign file_wr_data = {{check_rd[SLOTS], data_rd[SLOTS]}, {repair_check, repair_data_r}};
+  assign file_wr_data = {{check_rd[SLOTS], data_rd[SLOTS]}, repair_word_r};
   assign file_rd_addr = {i_scrub_addr, i_rd_addr};
 
   // Keep the data and the check bits in two arrays, so that neither exceeds
@@ -451,22 +390,16 @@ module pml_csr
   // Shift the write monitor
   assign monitor_nxt = {monitor_r[WINDOW-2:0] & ~monitor_clear, push};
 
-  // Update the tag codes. A push beats a clear, a clear beats the check bits
-  // of the copy, and those beat a correction.
+  // Update the tag codes. A push beats a clear, and a clear beats the
+  // corrected codeword, which is the stored one when there is no single.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_tag_next
     always_comb begin
-      tag_code_nxt[slot] = tag_code[slot];
-      if (tag_single[slot]) begin
-        tag_code_nxt[slot] = {tag_refit[slot], tag_fixed[slot]};
-      end
-      if (fresh && copy_slot_r == SLOT_W'(slot)) begin
-        tag_code_nxt[slot].check = copy_tag_check;
-      end
+      tag_code_nxt[slot] = {tag_check_fixed[slot], tag_fixed[slot]};
       if (entry_clear[slot]) begin
         tag_code_nxt[slot] = '0;
       end
       if (push && tail_r == SLOT_W'(slot)) begin
-        tag_code_nxt[slot] = '{check: '0, valid: 1'b1, tag: i_wr_addr};
+        tag_code_nxt[slot] = '{check: write_tag_check, valid: 1'b1, tag: i_wr_addr};
       end
     end
   end
@@ -547,10 +480,10 @@ module pml_csr
 
   assign o_rd_data = read_word[XLEN-1:0];
 
-  // Check only words with check bits: a written file word or a settled entry.
-  // A pick through an upset valid bit or tag is left to the tag report,
-  // because the entry's data may never have been written.
-  assign read_checked = file_pick | |(pick & settled & ~tag_single & ~tag_double);
+  // Check a written file word or an entry. A pick through an upset valid bit
+  // or tag is left to the tag report, because the entry's data may never
+  // have been written.
+  assign read_checked = file_pick | |(pick & ~tag_report & ~tag_double);
 
   assign scrub_target = '{live: 1'b1, entry: 1'b0, slot: '0, addr: i_scrub_addr};
 
@@ -576,37 +509,43 @@ module pml_csr
   pml_word_dec #(
       .WIDTH(XLEN)
   ) u_read_dec (
-      .i_data  (read_word_r[XLEN-1:0]),
-      .i_check (read_word_r[WORD_W-1:XLEN]),
-      .o_data  (read_fixed),
-      .o_single(read_single),
-      .o_double(read_double)
+      .i_data        (read_word_r[XLEN-1:0]),
+      .i_check       (read_word_r[WORD_W-1:XLEN]),
+      .o_data        (read_fixed[XLEN-1:0]),
+      .o_check       (read_fixed[WORD_W-1:XLEN]),
+      .o_single      (read_single),
+      .o_check_single(read_check_single),
+      .o_double      (read_double)
   );
 
   pml_word_dec #(
       .WIDTH(XLEN)
   ) u_scrub_dec (
-      .i_data  (scrub_word_r[XLEN-1:0]),
-      .i_check (scrub_word_r[WORD_W-1:XLEN]),
-      .o_data  (scrub_fixed),
-      .o_single(scrub_single),
-      .o_double(scrub_double)
+      .i_data        (scrub_word_r[XLEN-1:0]),
+      .i_check       (scrub_word_r[WORD_W-1:XLEN]),
+      .o_data        (scrub_fixed[XLEN-1:0]),
+      .o_check       (scrub_fixed[WORD_W-1:XLEN]),
+      .o_single      (scrub_single),
+      .o_check_single(scrub_check_single_unused),
+      .o_double      (scrub_double)
   );
 
   // Pick one repair, the read before the scrub
-  assign read_follow  = follow(read_target_r, retire_write, head_r, retire_addr, entry_clear);
+  assign read_follow = follow(read_target_r, retire_write, head_r, retire_addr, entry_clear);
   assign scrub_follow = follow(scrub_target_r, retire_write, head_r, retire_addr, entry_clear);
 
+  assign repair_from_read = read_checked_r & read_single & read_follow.live;
+
   always_comb begin
-    repair_nxt      = '0;
-    repair_data_nxt = read_fixed;
-    if (read_checked_r && read_single && read_follow.live) begin
+    repair_nxt = '0;
+    if (repair_from_read) begin
       repair_nxt = read_follow;
     end else if (scrub_checked_r && scrub_single && scrub_follow.live) begin
-      repair_nxt      = scrub_follow;
-      repair_data_nxt = scrub_fixed;
+      repair_nxt = scrub_follow;
     end
   end
+
+  assign repair_word_nxt = repair_from_read ? read_fixed : scrub_fixed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -617,12 +556,17 @@ module pml_csr
   end
 
   always_ff @(posedge i_clk) begin
-    repair_data_r <= repair_data_nxt;
+    repair_word_r <= repair_word_nxt;
   end
 
   // Report the results of this cycle
+  // Report no single that names a check bit, because the word that was used
+  // is right
+  assign read_report = read_checked_r & read_single & ~read_check_single;
+
   always_comb begin
-    o_report = (read_checked_r & read_single) | (|tag_single) | write_report;
+    o_tag_report = |tag_report;
+    o_report = read_report | o_tag_report;
     o_corrected = (read_checked_r & read_single) | (scrub_checked_r & scrub_single) | (|tag_single);
     o_double = (read_checked_r & read_double) | (|tag_double) | (scrub_checked_r & scrub_double);
     o_double_where = STORE_SCRUB;
@@ -652,14 +596,12 @@ module pml_csr
   int   recent_count;
   logic address_known;
   logic data_known;
-  logic fresh_cleared;
 
   assign entry_count = $countones(valid_fixed);
   assign monitor_count = $countones(monitor_r);
   assign recent_count = $countones(monitor_r[WINDOW-2:0]);
   assign address_known = !$isunknown(i_rd_addr);
   assign data_known = !$isunknown(o_rd_data);
-  assign fresh_cleared = fresh & ~valid_raw[copy_slot_r];
 
   // Stop the bookkeeping checks after a tag double, which escalates and leaves
   // the entry's valid bit unknown until reset
@@ -682,11 +624,9 @@ module pml_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) monitor_count <= SLOTS)
   else $error("write monitor holds %0d writes, above %0d", monitor_count, SLOTS);
 
-  // An upset valid bit of the last pushed entry is counted only after its
-  // check bits are written, one cycle later.
   a_entries_match_monitor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || books_off)
-    !fresh_cleared |-> entry_count == monitor_count)
+    entry_count == monitor_count)
   else $error("buffer holds %0d entries but the monitor %0d", entry_count, monitor_count);
 
   a_ready_rule :
@@ -725,7 +665,7 @@ module pml_csr
 
   a_repair_not_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    repair_entry_en |-> !(fresh && repair_r.slot == copy_slot_r) && !(push && repair_r.slot == tail_r))
+    repair_entry_en |-> !(push && repair_r.slot == tail_r))
   else $error("repair of entry %0d collides with a new write", repair_r.slot);
 
   a_repair_file_written :
@@ -733,9 +673,9 @@ module pml_csr
     repair_file_en |-> written_r[repair_r.addr])
   else $error("repair of control file word %0d, which was never written", repair_r.addr);
 
-  a_fresh_entry_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    fresh && !disagree |-> valid_raw[copy_slot_r])
+  a_last_push_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || books_off)
+    monitor_r[0] |-> valid_fixed[entry_age[0]])
   else $error("the entry pushed in the last cycle is not valid");
 `endif
 

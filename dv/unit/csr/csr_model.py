@@ -1,6 +1,22 @@
 """Reference model of the control register file with its write throttle."""
 
+from unit.shadow.word_code import WordCode
+
 CSR_COUNT = 64
+CSR_ADDR_W = 6
+
+# A sparse-buffer entry's {valid, tag} codeword, valid on top
+TAG_CODE = WordCode(1 + CSR_ADDR_W)
+
+
+def word_code(width):
+    """Code of a control-register word and its check bits."""
+    return WordCode(width)
+
+
+def tag_code(address):
+    """The {check, valid, tag} codeword of a live entry."""
+    return TAG_CODE.encode(1 << CSR_ADDR_W | address)
 
 
 class CsrModel:

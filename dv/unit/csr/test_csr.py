@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from csr_model import CSR_COUNT, CsrModel
+from csr_model import CSR_COUNT, CsrModel, tag_code, word_code
 
 PERIOD_NS = 10
 
@@ -16,12 +16,13 @@ STORE_CSR_WORD = 2
 STORE_CSR_TAG = 3
 STORE_SCRUB = 4
 
-# Check results of a cycle, as (report, corrected, double)
-QUIET = (0, 0, 0)
-SINGLE = (1, 1, 0)
-SCRUB_SINGLE = (0, 1, 0)
-DOUBLE = (0, 0, 1)
-MISMATCH = (1, 0, 0)
+# Check results of a cycle, as (report, tag report, corrected, double)
+QUIET = (0, 0, 0, 0)
+SINGLE = (1, 0, 1, 0)
+TAG_SINGLE = (1, 1, 1, 0)
+CHECK_SINGLE = (0, 0, 1, 0)
+SCRUB_SINGLE = (0, 0, 1, 0)
+DOUBLE = (0, 0, 0, 1)
 
 # Bits of a tag code {check[4:0], valid, tag[5:0]}
 TAG_VALID_BIT = 6
@@ -66,6 +67,7 @@ class CsrBench:
         self.window = int(dut.WINDOW.value)
         self.slots = int(dut.SLOTS.value)
         self.model = CsrModel(self.window, self.slots)
+        self.code = word_code(self.xlen)
         self.reads_checked = 0
         self.taken = 0
         self.throttled = 0
@@ -113,8 +115,8 @@ class CsrBench:
                     expect=QUIET, where=None, read_value=None):
         """Run one cycle. write is (address, data) or None; grant defaults
         to the block's own ready, as the primary channel sees it. expect is
-        the cycle's (report, corrected, double), or None for any; read_value
-        replaces the model's read where an upset word is read raw."""
+        the cycle's (report, tag report, corrected, double), or None for
+        any; read_value replaces the model's read where an upset word is read raw."""
         dut = self.dut
         await Timer(1, unit="ns")
         ready = self.ready()
@@ -143,12 +145,14 @@ class CsrBench:
 
         self.results = (
             int(dut.o_report.value),
+            int(dut.o_tag_report.value),
             int(dut.o_corrected.value),
             int(dut.o_double.value),
         )
         if expect is not None:
             assert self.results == expect, (
-                f"cycle {self.model.cycle}: report, corrected, double {self.results}, "
+                f"cycle {self.model.cycle}: report, tag report, corrected, double "
+                f"{self.results}, "
                 f"expected {expect}"
             )
         if where is not None:
@@ -186,12 +190,22 @@ class CsrBench:
             await self.cycle(read=read)
 
     async def push(self, address, data):
-        """Write once the ready allows, and return the entry's slot and cycle."""
+        """Write once the ready allows, check that the entry holds both
+        codewords at the end of the write cycle, and return its slot and
+        cycle."""
         while not self.model.ready():
             await self.cycle()
         slot = int(self.dut.tail_r.value)
         written = self.model.cycle
         assert await self.cycle(write=(address, data)), "write refused"
+        stored = self.entry_word(slot)
+        assert stored == self.code.encode(data), (
+            f"entry {slot} holds {stored:#x}, expected {self.code.encode(data):#x}"
+        )
+        stored = int(self.dut.tag_code_r[slot].value)
+        assert stored == tag_code(address), (
+            f"tag code {stored:#x} of entry {slot}, expected {tag_code(address):#x}"
+        )
         return slot, written
 
     async def commit(self, address, data):
@@ -473,22 +487,24 @@ async def checker_follows_delayed_grant(dut):
 
 @cocotb.test()
 async def entry_word_repair(dut):
-    """A single upset in a settled entry is read raw, reported in the next
-    cycle and repaired at the end of the broadcast cycle, into the entry or,
-    when the entry retires first, into its file word. With a lead of
-    WINDOW - 2 the entry retires in the landing cycle itself."""
+    """A single upset in an entry is read raw and found in the next cycle. A
+    data bit is reported and a check bit only counted, and either is
+    repaired two cycles after the read, into the entry or, when the entry
+    retires first, into its file word. With a lead of WINDOW - 2 the entry
+    retires in the landing cycle itself, and with a lead of 1 the read is in
+    the cycle after the write."""
     bench = CsrBench(dut)
     await bench.start()
     rng = random.Random(31)
     register = 9
     window = bench.window
-    for lead in sorted({2, window - 2, window - 1, window}):
+    for lead in sorted({1, 2, window - 2, window - 1, window}):
         for part in ("data", "check"):
             await bench.idle(window + 1)
             data = bench.random_data(rng)
             slot, written = await bench.push(register, data)
             await bench.idle(written + lead - bench.model.cycle)
-            codeword = bench.entry_word(slot)
+            codeword = bench.code.encode(data)
             raw = data
             if part == "data":
                 bit = rng.randrange(bench.xlen)
@@ -498,8 +514,12 @@ async def entry_word_repair(dut):
                 bit = rng.randrange(bench.check_w)
                 flip(dut.u_check.mem_r[slot], bit)
             await bench.cycle(read=register, read_value=raw)
-            await bench.cycle(expect=SINGLE)
-            await bench.cycle(rollback=2)
+            if part == "data":
+                await bench.cycle(expect=SINGLE)
+                await bench.cycle(rollback=2)
+            else:
+                await bench.cycle(expect=CHECK_SINGLE)
+                await bench.cycle()
             landing = bench.model.cycle - 1
             if written + window <= landing:
                 place = "file word"
@@ -515,26 +535,34 @@ async def entry_word_repair(dut):
 
 @cocotb.test()
 async def tag_code_correction(dut):
-    """A single upset in a settled entry's tag, valid or check bits is
-    reported and corrected in the same cycle, and the entry still reads and
-    retires as written."""
+    """A single upset in an entry's tag or valid bit is reported as a tag
+    report and corrected in the same cycle. An upset check bit is corrected
+    and counted with no report, and the entry still reads and retires as
+    written."""
     bench = CsrBench(dut)
     await bench.start()
     rng = random.Random(32)
     register = 9
     other = 40
-    for bit, name in ((0, "tag"), (TAG_VALID_BIT, "valid"), (TAG_CHECK_LOW + 2, "check")):
+    cases = [(0, "tag", TAG_SINGLE), (TAG_VALID_BIT, "valid", TAG_SINGLE)]
+    cases += [(TAG_CHECK_LOW + bit, f"check {bit}", CHECK_SINGLE) for bit in range(5)]
+    for bit, name, expect in cases:
         await bench.idle(bench.window + 1)
         data = bench.random_data(rng)
         slot, _ = await bench.push(register, data)
         await bench.idle(1)
-        code = int(dut.tag_code_r[slot].value)
         flip(dut.tag_code_r[slot], bit)
-        await bench.cycle(read=other, expect=SINGLE)
+        await bench.cycle(read=other, expect=expect)
         stored = int(dut.tag_code_r[slot].value)
-        assert stored == code, f"tag code {stored:#x} after correction, expected {code:#x}"
-        await bench.cycle(rollback=2)
+        assert stored == tag_code(register), (
+            f"tag code {stored:#x} after correction, expected {tag_code(register):#x}"
+        )
+        if expect == TAG_SINGLE:
+            await bench.cycle(rollback=2)
         await bench.idle(bench.window + 1, read=register)
+        if expect == CHECK_SINGLE:
+            stored = int(file_word(dut, register).value)
+            assert stored == bench.code.encode(data), "entry retired with another word"
         dut._log.info("%s bit upset in a tag code corrected", name)
 
 
@@ -549,9 +577,9 @@ async def tag_upset_at_retire(dut):
     data = bench.random_data(rng)
     slot, written = await bench.push(register, data)
     await bench.idle(written + bench.window - bench.model.cycle)
-    codeword = bench.entry_word(slot)
+    codeword = bench.code.encode(data)
     flip(dut.tag_code_r[slot], 1)
-    await bench.cycle(read=40, expect=SINGLE)
+    await bench.cycle(read=40, expect=TAG_SINGLE)
     stored = int(file_word(dut, register).value)
     assert stored == codeword, f"file word {stored:#x}, expected {codeword:#x}"
     await bench.cycle(rollback=2)
@@ -562,8 +590,9 @@ async def tag_upset_at_retire(dut):
 
 @cocotb.test()
 async def file_word_repair(dut):
-    """A single upset in a control-file word is read raw, reported and
-    repaired at the end of the broadcast cycle."""
+    """A single upset in a control-file word is read raw and repaired two
+    cycles after the read, at the end of the broadcast cycle for a data bit,
+    which is reported. A check bit is counted with no report."""
     bench = CsrBench(dut)
     await bench.start()
     rng = random.Random(34)
@@ -571,6 +600,7 @@ async def file_word_repair(dut):
     for part in ("data", "check"):
         data = bench.random_data(rng)
         codeword = await bench.commit(register, data)
+        assert codeword == bench.code.encode(data), f"file word {codeword:#x} after the retire"
         raw = data
         if part == "data":
             bit = rng.randrange(bench.xlen)
@@ -579,8 +609,12 @@ async def file_word_repair(dut):
             bit = bench.xlen + rng.randrange(bench.check_w)
         flip(file_word(dut, register), bit)
         await bench.cycle(read=register, read_value=raw)
-        await bench.cycle(expect=SINGLE)
-        await bench.cycle(rollback=2)
+        if part == "data":
+            await bench.cycle(expect=SINGLE)
+            await bench.cycle(rollback=2)
+        else:
+            await bench.cycle(expect=CHECK_SINGLE)
+            await bench.cycle()
         stored = int(file_word(dut, register).value)
         assert stored == codeword, f"file word {stored:#x}, expected {codeword:#x}"
         await bench.idle(2, read=register)
@@ -670,59 +704,102 @@ async def read_repair_before_scrub(dut):
 
 
 @cocotb.test()
-async def write_copy_mismatch(dut):
-    """An upset in the entry or its copy in the cycle after the write is
-    reported, naming the write cycle, and the rollback removes the write."""
+async def upset_after_write(dut):
+    """An upset in an entry in the cycle after its write, with a read of the
+    entry in that cycle. A data bit is reported by the read check and a tag
+    or valid bit by the tag check, and a check bit of either codeword is
+    repaired with no report. Nothing escalates."""
     bench = CsrBench(dut)
     await bench.start()
     rng = random.Random(38)
     register = 9
-    cases = (
-        ("copy valid", lambda slot: flip(dut.copy_valid_r, 0), QUIET),
-        ("copy tag", lambda slot: flip(dut.copy_tag_r, 0), SINGLE),
-        ("copy data", lambda slot: flip(dut.copy_data_r, 5), QUIET),
-        ("entry data", lambda slot: flip(dut.u_data.mem_r[slot], 3), QUIET),
-        ("entry valid", lambda slot: flip(dut.tag_code_r[slot], TAG_VALID_BIT), SINGLE),
-        ("entry tag", lambda slot: flip(dut.tag_code_r[slot], 0), SINGLE),
-    )
-    for name, upset, broadcast in cases:
+    for part in ("data", "check", "tag", "valid", "tag check"):
         await bench.idle(bench.window + 1)
-        slot, _ = await bench.push(register, bench.random_data(rng))
-        upset(slot)
-        await bench.cycle(expect=MISMATCH)
-        await bench.cycle(rollback=2, expect=broadcast)
-        await bench.idle(bench.window + 1, read=register)
-        dut._log.info("%s upset after the write reported", name)
+        before = bench.model.read(register)
+        data = bench.random_data(rng)
+        slot, _ = await bench.push(register, data)
+        raw = data
+        if part == "data":
+            bit = rng.randrange(bench.xlen)
+            flip(dut.u_data.mem_r[slot], bit)
+            raw ^= 1 << bit
+        elif part == "check":
+            flip(dut.u_check.mem_r[slot], rng.randrange(bench.check_w))
+        elif part == "tag":
+            flip(dut.tag_code_r[slot], rng.randrange(TAG_VALID_BIT))
+            raw = before
+        elif part == "valid":
+            flip(dut.tag_code_r[slot], TAG_VALID_BIT)
+            raw = before
+        else:
+            flip(dut.tag_code_r[slot], TAG_CHECK_LOW + rng.randrange(5))
 
-    await bench.idle(bench.window + 1)
-    flip(dut.copy_valid_r, 0)
-    await bench.cycle(expect=MISMATCH)
-    await bench.cycle(rollback=2)
-    await bench.idle(2)
-    dut._log.info("copy valid raised without a write reported")
+        if part in ("tag", "valid"):
+            # The read misses the entry, and the rollback removes the write
+            await bench.cycle(read=register, read_value=raw, expect=TAG_SINGLE)
+            stored = int(dut.tag_code_r[slot].value)
+            assert stored == tag_code(register), f"tag code {stored:#x} after correction"
+            await bench.cycle(rollback=2)
+        elif part == "tag check":
+            await bench.cycle(read=register, expect=CHECK_SINGLE)
+            stored = int(dut.tag_code_r[slot].value)
+            assert stored == tag_code(register), f"tag code {stored:#x} after correction"
+            await bench.cycle()
+        else:
+            await bench.cycle(read=register, read_value=raw)
+            if part == "data":
+                await bench.cycle(expect=SINGLE)
+                await bench.cycle(rollback=2)
+            else:
+                await bench.cycle(expect=CHECK_SINGLE)
+                await bench.cycle()
+            stored = bench.entry_word(slot)
+            assert stored == bench.code.encode(data), f"entry holds {stored:#x} after the repair"
+        await bench.idle(bench.window + 1, read=register)
+        dut._log.info("%s upset in the cycle after the write handled", part)
 
 
 @cocotb.test()
-async def write_copy_in_broadcast(dut):
-    """A mismatch in a broadcast cycle raises no report, and a checker
-    rollback of distance 0 keeps the entry with its check bits."""
+async def tag_check_bit_with_data_upset(dut):
+    """A check-bit single in an entry's tag code raises no report, so a read
+    of the entry in that cycle is still checked and finds a data upset."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(41)
+    register = 9
+    data = bench.random_data(rng)
+    slot, written = await bench.push(register, data)
+    flip(dut.tag_code_r[slot], TAG_CHECK_LOW + 3)
+    flip(dut.u_data.mem_r[slot], 7)
+    await bench.cycle(read=register, read_value=data ^ (1 << 7), expect=CHECK_SINGLE)
+    assert int(dut.tag_code_r[slot].value) == tag_code(register), "tag code not corrected"
+    await bench.cycle(expect=SINGLE)
+    await bench.cycle(rollback=2)
+    if written + bench.window < bench.model.cycle:
+        stored = int(file_word(dut, register).value)
+    else:
+        stored = bench.entry_word(slot)
+    assert stored == bench.code.encode(data), f"word {stored:#x} after the repair"
+    await bench.idle(bench.window + 1, read=register)
+    dut._log.info("read of an entry with a tag check-bit single checked and repaired")
+
+
+@cocotb.test()
+async def entry_kept_by_rollback_zero(dut):
+    """A checker rollback of distance 0 in the cycle after a write keeps the
+    entry with its check bits, and it reads and retires clean."""
     bench = CsrBench(dut)
     await bench.start()
     rng = random.Random(39)
     register = 9
-    await bench.push(register, bench.random_data(rng))
-    flip(dut.copy_data_r, 2)
-    await bench.cycle(rollback=1)
-    await bench.idle(bench.window + 1, read=register)
-    dut._log.info("mismatch in a broadcast cycle not reported")
-
     data = bench.random_data(rng)
     slot, _ = await bench.push(register, data)
-    await bench.cycle(rollback=0)
+    await bench.cycle(rollback=0, read=register)
     await bench.cycle(read=register)
-    word = bench.entry_word(slot)
+    assert bench.entry_word(slot) == bench.code.encode(data), "entry changed by the rollback"
     await bench.idle(bench.window + 1, read=register)
-    assert int(file_word(dut, register).value) == word, "entry changed before its retire"
+    stored = int(file_word(dut, register).value)
+    assert stored == bench.code.encode(data), f"file word {stored:#x} after the retire"
     dut._log.info("entry kept by a rollback of distance 0 read and retired clean")
 
 
@@ -794,8 +871,9 @@ async def read_through_flipped_valid(dut):
     for read in (0, 5):
         dut.i_rd_addr.value = read
         await Timer(PERIOD_NS // 4, unit="ns")
-        seen.append((int(dut.o_report.value), int(dut.o_corrected.value), int(dut.o_double.value)))
+        seen.append((int(dut.o_report.value), int(dut.o_tag_report.value),
+                     int(dut.o_corrected.value), int(dut.o_double.value)))
         await FallingEdge(dut.i_clk)
     dut._log.info("check results of the flip cycle and the next: %s", seen)
-    assert seen[0] == SINGLE, f"tag single expected in the flip cycle, seen {seen[0]}"
+    assert seen[0] == TAG_SINGLE, f"tag single expected in the flip cycle, seen {seen[0]}"
     assert seen[1] == QUIET, f"the read through the flipped valid bit was checked: {seen[1]}"
