@@ -4,6 +4,7 @@ module pml_coord_check
   import pml_pkg::*;
 #(
     parameter int WINDOW = 8,
+    parameter int LINK_PORTS = 2,
     localparam int TIMEOUT_W = 16,
     localparam int ELAPSED_W = TIMEOUT_W + 1,
     localparam int COUNTED_W = $clog2(WINDOW + 2)
@@ -15,6 +16,18 @@ module pml_coord_check
     input logic                 i_egress_idle,
     input logic                 i_link_wait,
     input logic                 i_restrobe,
+
+    input logic                  i_cmp_state_valid,
+    input logic                  i_cmp_output_valid,
+    input logic                  i_tcm_valid,
+    input logic [LINK_PORTS-1:0] i_link_valid,
+    input logic                  i_pri_store_valid,
+    input logic                  i_pri_store_tag,
+    input logic                  i_chk_store_valid,
+    input logic                  i_chk_store_tag,
+    input logic                  i_overflow,
+    input logic                  i_data_fault,
+    input logic                  i_store_fault,
 
     input logic               o_rollback_valid,
     input logic [ DIST_W-1:0] o_rollback_distance,
@@ -29,20 +42,31 @@ module pml_coord_check
     input logic [TIMEOUT_W-1:0] safe_elapsed_r
 );
 
-  logic                 first_r = 1'b1;
-  logic [          2:1] broadcast_r;
-  logic [          2:1] restrobe_r;
-  logic                 safe_r;
-  logic                 safe_idle_r;
-  logic [TIMEOUT_W-1:0] timeout_r;
-  logic [ELAPSED_W-1:0] elapsed_r;
-  logic [ELAPSED_W-1:0] bound;
-  logic [ELAPSED_W-1:0] timer;
-  logic [COUNTED_W-1:0] counted_r;
-  logic                 window_open;
-  logic                 open_r;
-  logic [  RETRY_W-1:0] count_r;
-  logic                 live_r;
+  logic                             first_r = 1'b1;
+  logic [          2:1]             broadcast_r;
+  logic [          3:1]             restrobe_r;
+  logic [          3:1][DIST_W-1:0] distance_r;
+  logic [          3:0]             discarded;
+  logic                             store_alone;
+  logic                             pri_alone;
+  logic                             chk_alone;
+  logic                             pri_kept;
+  logic                             chk_kept;
+  logic [   DIST_W-1:0]             store_distance;
+  logic                             store_kept_r;
+  logic                             store_dropped_r;
+  logic [   DIST_W-1:0]             store_distance_r;
+  logic                             safe_r;
+  logic                             safe_idle_r;
+  logic [TIMEOUT_W-1:0]             timeout_r;
+  logic [ELAPSED_W-1:0]             elapsed_r;
+  logic [ELAPSED_W-1:0]             bound;
+  logic [ELAPSED_W-1:0]             timer;
+  logic [COUNTED_W-1:0]             counted_r;
+  logic                             window_open;
+  logic                             open_r;
+  logic [  RETRY_W-1:0]             count_r;
+  logic                             live_r;
 
   // Remember the last broadcasts and the time in the safe state
   always_ff @(posedge i_clk) begin
@@ -51,15 +75,58 @@ module pml_coord_check
     if (!i_rst_n) begin
       broadcast_r <= '0;
       restrobe_r  <= '0;
+      distance_r  <= '0;
       safe_r      <= 1'b0;
       safe_idle_r <= 1'b0;
       elapsed_r   <= '0;
     end else begin
       broadcast_r <= {broadcast_r[1], o_rollback_valid};
-      restrobe_r  <= {restrobe_r[1], i_restrobe};
+      restrobe_r  <= {restrobe_r[2:1], i_restrobe};
+      distance_r  <= {distance_r[2:1], o_rollback_valid ? o_rollback_distance : DIST_W'(0)};
       safe_r      <= o_safe_state;
       safe_idle_r <= o_safe_state & i_egress_idle;
       if (o_safe_state && elapsed_r != '1) elapsed_r <= elapsed_r + ELAPSED_W'(1);
+    end
+  end
+
+  // Mark the discarded cycles r - a for a up to 3
+  // A broadcast in r - j with distance C discards r - j - C to r - j, and a
+  // re-strobe discards its own cycle.
+  always_comb begin
+    for (int a = 0; a <= 3; a++) begin
+      discarded[a] = (a == 0) ? i_restrobe : restrobe_r[a];
+      if (o_rollback_valid && 32'(o_rollback_distance) >= a) discarded[a] = 1'b1;
+      for (int j = 1; j <= a; j++) begin
+        if (distance_r[j] != '0 && 32'(distance_r[j]) >= a - j) discarded[a] = 1'b1;
+      end
+    end
+  end
+
+  // Follow one covered-state report that comes alone
+  // A tag report about a discarded cycle names the next one, unless that
+  // cycle is discarded as well.
+  assign store_alone = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid && !i_tcm_valid
+      && i_link_valid == '0 && !i_overflow && !i_data_fault && !i_store_fault;
+  assign pri_alone = store_alone && i_pri_store_valid && !i_chk_store_valid;
+  assign chk_alone = store_alone && i_chk_store_valid && !i_pri_store_valid;
+  assign pri_kept = !discarded[1] || (i_pri_store_tag && !discarded[0]);
+  assign chk_kept = !discarded[3] || (i_chk_store_tag && !discarded[2]);
+
+  always_comb begin
+    store_distance = '0;
+    if (pri_alone) store_distance = discarded[1] ? DIST_W'(1) : DIST_W'(2);
+    if (chk_alone) store_distance = discarded[3] ? DIST_W'(3) : DIST_W'(4);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_kept_r     <= 1'b0;
+      store_dropped_r  <= 1'b0;
+      store_distance_r <= '0;
+    end else begin
+      store_kept_r     <= (pri_alone && pri_kept) || (chk_alone && chk_kept);
+      store_dropped_r  <= (pri_alone && !pri_kept) || (chk_alone && !chk_kept);
+      store_distance_r <= store_distance;
     end
   end
 
@@ -114,7 +181,7 @@ module pml_coord_check
   a_restrobe_stall :
   assert property (@(posedge i_clk) !i_rst_n || !i_restrobe || (o_pri_stall && o_chk_stall));
   a_restrobe_checker_stall :
-  assert property (@(posedge i_clk) !i_rst_n || restrobe_r == '0 || o_chk_stall);
+  assert property (@(posedge i_clk) !i_rst_n || restrobe_r[2:1] == '0 || o_chk_stall);
   a_restrobe_safe :
   assert property (@(posedge i_clk) !i_rst_n || !i_restrobe || !o_safe_state || o_escalate_valid);
   a_request_in_safe :
@@ -132,6 +199,12 @@ module pml_coord_check
   a_retry_held :
   assert property (@(posedge i_clk) !i_rst_n || !live_r || o_rollback_valid
       || o_retry_count == (open_r ? count_r : '0));
+  a_store_kept :
+  assert property (@(posedge i_clk) !i_rst_n || !store_kept_r || o_escalate_valid
+      || (o_rollback_valid && o_rollback_distance == store_distance_r));
+  a_store_dropped :
+  assert property (@(posedge i_clk) !i_rst_n || !store_dropped_r
+      || (!o_rollback_valid && !o_escalate_valid));
 `else
   logic checks_on;
 
@@ -206,12 +279,28 @@ module pml_coord_check
     $error(
         "retry count %0d without a broadcast, expected %0d", o_retry_count, open_r ? count_r : '0
     );
+
+  a_store_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      store_kept_r |-> o_escalate_valid || (o_rollback_valid && o_rollback_distance == store_distance_r))
+  else
+    $error(
+        "kept covered-state report gave distance %0d, expected %0d",
+        o_rollback_distance,
+        store_distance_r
+    );
+
+  a_store_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      store_dropped_r |-> !o_rollback_valid && !o_escalate_valid)
+  else $error("covered-state report about discarded work was acted on");
 `endif
 
 endmodule
 
 bind pml_coord pml_coord_check #(
-    .WINDOW(WINDOW)
+    .WINDOW    (WINDOW),
+    .LINK_PORTS(LINK_PORTS)
 ) u_check (
     .i_clk               (i_clk),
     .i_rst_n             (i_rst_n),
@@ -219,6 +308,17 @@ bind pml_coord pml_coord_check #(
     .i_egress_idle       (i_egress_idle),
     .i_link_wait         (i_link_wait),
     .i_restrobe          (i_restrobe),
+    .i_cmp_state_valid   (i_cmp_state_valid),
+    .i_cmp_output_valid  (i_cmp_output_valid),
+    .i_tcm_valid         (i_tcm_valid),
+    .i_link_valid        (i_link_valid),
+    .i_pri_store_valid   (i_pri_store_valid),
+    .i_pri_store_tag     (i_pri_store_tag),
+    .i_chk_store_valid   (i_chk_store_valid),
+    .i_chk_store_tag     (i_chk_store_tag),
+    .i_overflow          (i_overflow),
+    .i_data_fault        (i_data_fault),
+    .i_store_fault       (i_store_fault),
     .o_rollback_valid    (o_rollback_valid),
     .o_rollback_distance (o_rollback_distance),
     .o_chk_rollback_valid(o_chk_rollback_valid),

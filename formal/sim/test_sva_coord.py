@@ -18,8 +18,8 @@ async def random_reports(dut):
     # Idle inputs before reset ends
     for port in ("i_cmp_state_valid", "i_cmp_output_valid", "i_tcm_valid", "i_tcm_age",
                  "i_link_valid", "i_link_age", "i_overflow", "i_data_fault", "i_egress_idle",
-                 "i_link_wait", "i_pri_store_valid", "i_chk_store_valid", "i_store_fault",
-                 "i_restrobe"):
+                 "i_link_wait", "i_pri_store_valid", "i_pri_store_tag", "i_chk_store_valid",
+                 "i_chk_store_tag", "i_store_fault", "i_restrobe"):
         getattr(dut, port).value = 0
     dut.i_retry_limit.value = 2
     dut.i_safe_timeout.value = rng.randrange(24)
@@ -73,7 +73,12 @@ async def random_reports(dut):
         dut.i_link_age.value = link_age
         dut.i_overflow.value = int(rng.random() < 0.0005)
         dut.i_data_fault.value = int(rng.random() < 0.0005)
-        dut.i_pri_store_valid.value = int(rng.random() < 0.005)
-        dut.i_chk_store_valid.value = int(rng.random() < 0.005)
+        # Half of the covered-state reports carry the tag flag
+        pri_store = rng.random() < 0.005
+        chk_store = rng.random() < 0.005
+        dut.i_pri_store_valid.value = int(pri_store)
+        dut.i_pri_store_tag.value = int(pri_store and rng.random() < 0.5)
+        dut.i_chk_store_valid.value = int(chk_store)
+        dut.i_chk_store_tag.value = int(chk_store and rng.random() < 0.5)
         dut.i_store_fault.value = int(rng.random() < 0.0002)
         dut.i_egress_idle.value = int(rng.random() < 0.2)

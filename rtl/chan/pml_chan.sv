@@ -41,6 +41,7 @@ module pml_chan
     output logic   [   SCRUB_INDEX_W-1:0] o_scrub_index,
     output logic   [   SCRUB_SWEEP_W-1:0] o_scrub_sweeps,
     output logic                          o_store_report,
+    output logic                          o_store_tag_report,
     output logic                          o_store_corrected,
     output logic                          o_store_double,
     output store_e                        o_store_where,
@@ -61,10 +62,12 @@ module pml_chan
   logic   [      CSR_ADDR_W-1:0] csr_scrub_addr;
 
   logic                          rf_report;
+  logic                          rf_tag_report;
   logic                          rf_corrected;
   logic                          rf_double;
   store_e                        rf_double_where;
   logic                          csr_report;
+  logic                          csr_tag_report;
   logic                          csr_corrected;
   logic                          csr_double;
   store_e                        csr_double_where;
@@ -142,6 +145,7 @@ module pml_chan
       .i_scrub_valid      (rf_scrub_valid),
       .i_scrub_addr       (rf_scrub_addr),
       .o_report           (rf_report),
+      .o_tag_report       (rf_tag_report),
       .o_corrected        (rf_corrected),
       .o_double           (rf_double),
       .o_double_where     (rf_double_where)
@@ -169,6 +173,7 @@ module pml_chan
       .i_scrub_valid      (csr_scrub_valid),
       .i_scrub_addr       (csr_scrub_addr),
       .o_report           (csr_report),
+      .o_tag_report       (csr_tag_report),
       .o_corrected        (csr_corrected),
       .o_double           (csr_double),
       .o_double_where     (csr_double_where)
@@ -193,6 +198,7 @@ module pml_chan
 
   // Merge the check results
   assign o_store_report    = rf_report | csr_report;
+  assign o_store_tag_report = rf_tag_report | csr_tag_report;
   assign o_store_corrected = rf_corrected | csr_corrected | shadow_corrected;
   assign o_store_double    = rf_double | csr_double | shadow_double;
 
@@ -225,6 +231,11 @@ module pml_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_restore_valid == (i_rollback_valid | o_restrobe))
   else $error("restore strobe without a rollback or a re-strobe");
+
+  a_tag_report_is_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_store_tag_report |-> o_store_report)
+  else $error("tag report without a covered-state report");
 
   a_scrub_index_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -46,6 +46,8 @@ module pml_shadow
   logic [SYNDROME_W-1:0] syndrome;
   logic [    SLICES-1:0] slice_single;
   logic [    SLICES-1:0] slice_double;
+  logic [    SLICES-1:0] slice_check_single;
+  logic [    SLICES-1:0] slice_repair;
   logic                  restore_checked;
 
   logic [    SLOT_W-1:0] pending_slot_r;
@@ -90,6 +92,11 @@ module pml_shadow
 
     logic [CHECK_W-1:0] check;
     logic [  WIDTH-1:0] flip;
+    logic [CHECK_W-1:0] check_flip;
+    logic [CHECK_W-1:0] live_check_flip;
+    logic [  WIDTH-1:0] live_flip_unused;
+    logic               live_single_unused;
+    logic               live_double_unused;
 
     pml_word_enc #(
         .WIDTH(WIDTH)
@@ -112,11 +119,29 @@ module pml_shadow
     pml_word_fix #(
         .WIDTH(WIDTH)
     ) u_fix (
-        .i_syndrome(syndrome_r[CHECK_LOW+:CHECK_W]),
-        .o_flip    (flip),
-        .o_single  (slice_single[slice]),
-        .o_double  (slice_double[slice])
+        .i_syndrome  (syndrome_r[CHECK_LOW+:CHECK_W]),
+        .o_flip      (flip),
+        .o_check_flip(check_flip),
+        .o_single    (slice_single[slice]),
+        .o_double    (slice_double[slice])
     );
+
+    assign slice_check_single[slice] = |check_flip;
+
+    // Mark the slices that need a re-strobe while the restore is read
+    // Only the check-bit match of this classifier is used, so synthesis keeps
+    // a small compare per slice ahead of the flag register.
+    pml_word_fix #(
+        .WIDTH(WIDTH)
+    ) u_live_fix (
+        .i_syndrome  (syndrome[CHECK_LOW+:CHECK_W]),
+        .o_flip      (live_flip_unused),
+        .o_check_flip(live_check_flip),
+        .o_single    (live_single_unused),
+        .o_double    (live_double_unused)
+    );
+
+    assign slice_repair[slice]  = (|syndrome[CHECK_LOW+:CHECK_W]) & ~(|live_check_flip);
 
     assign snapshot[LOW+:WIDTH] = stored_rd[CODE_LOW+:WIDTH];
     assign repaired[LOW+:WIDTH] = stored_rd[CODE_LOW+:WIDTH] ^ flip;
@@ -148,8 +173,10 @@ module pml_shadow
   end
 
   // Hold the syndromes of a stored restore for one cycle
-  // The any-error flag is registered so that the re-strobe, which stalls the
-  // primary, comes from flops and not from an OR over every syndrome.
+  // The re-strobe flag is registered so that the re-strobe, which stalls the
+  // primary, comes from flops and not from an OR over every slice. A snapshot
+  // whose only errors are check-bit singles restored the right state and
+  // does not set it.
   assign restore_checked = i_rollback_valid & (i_rollback_distance != '0);
 
   always_ff @(posedge i_clk) begin
@@ -158,7 +185,7 @@ module pml_shadow
       flagged_r <= 1'b0;
     end else begin
       pending_r <= restore_checked;
-      flagged_r <= restore_checked & (|syndrome);
+      flagged_r <= restore_checked & (|slice_repair);
     end
   end
 
@@ -250,8 +277,13 @@ module pml_shadow
 
   a_flag_matches_syndromes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    pending_r |-> flagged_r == (o_corrected || o_double))
-  else $error("registered error flag disagrees with the registered syndromes");
+    pending_r |-> flagged_r == |(slice_double | (slice_single & ~slice_check_single)))
+  else $error("registered re-strobe flag disagrees with the registered syndromes");
+
+  a_check_single_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    pending_r && (slice_check_single != '0) |-> o_corrected)
+  else $error("check-bit single in a restored snapshot not counted");
 `endif
 
 endmodule

@@ -19,7 +19,9 @@ module pml_coord
     input logic [LINK_PORTS-1:0]            i_link_valid,
     input logic [LINK_PORTS-1:0][AGE_W-1:0] i_link_age,
     input logic                             i_pri_store_valid,
+    input logic                             i_pri_store_tag,
     input logic                             i_chk_store_valid,
+    input logic                             i_chk_store_tag,
     input logic                             i_overflow,
     input logic                             i_data_fault,
     input logic                             i_store_fault,
@@ -202,13 +204,19 @@ module pml_coord
     slot_keep[SLOT_TCM] = !discarded_now[i_tcm_age];
     slot_age[SLOT_TCM] = i_tcm_age;
 
+    // Move a tag report about a discarded cycle to the channel's own cycle
+    // The reads of that cycle used the flipped tag too. It is dropped only
+    // when that cycle is discarded as well, as in the checker's stalls.
     slot_valid[SLOT_PRI_STORE] = i_pri_store_valid;
-    slot_keep[SLOT_PRI_STORE] = !discarded_now[STORE_AGE];
-    slot_age[SLOT_PRI_STORE] = AGE_W'(STORE_AGE);
+    slot_keep[SLOT_PRI_STORE] = !discarded_now[STORE_AGE]
+        || (i_pri_store_tag && !discarded_now[STORE_AGE-1]);
+    slot_age[SLOT_PRI_STORE] = discarded_now[STORE_AGE] ? AGE_W'(STORE_AGE - 1) : AGE_W'(STORE_AGE);
 
     slot_valid[SLOT_CHK_STORE] = i_chk_store_valid;
-    slot_keep[SLOT_CHK_STORE] = !discarded_now[CHK_STORE_AGE];
-    slot_age[SLOT_CHK_STORE] = AGE_W'(CHK_STORE_AGE);
+    slot_keep[SLOT_CHK_STORE] = !discarded_now[CHK_STORE_AGE]
+        || (i_chk_store_tag && !discarded_now[CHK_STORE_AGE-1]);
+    slot_age[SLOT_CHK_STORE] = discarded_now[CHK_STORE_AGE] ? AGE_W'(CHK_STORE_AGE - 1)
+        : AGE_W'(CHK_STORE_AGE);
 
     for (int p = 0; p < LINK_PORTS; p++) begin
       slot_valid[SLOT_LINK+p] = i_link_valid[p];
@@ -406,6 +414,11 @@ module pml_coord
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       o_rollback_valid |=> o_chk_stall ##1 o_chk_stall)
   else $error("checker not stalled after a broadcast");
+
+  a_store_tag_with_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      (!i_pri_store_tag || i_pri_store_valid) && (!i_chk_store_tag || i_chk_store_valid))
+  else $error("tag flag without a covered-state report");
 
   a_safe_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_safe_state |=> o_safe_state)

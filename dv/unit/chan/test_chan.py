@@ -1,4 +1,4 @@
-"""Unit tests of the channel's scrub walker."""
+"""Unit tests of the channel: scrub walker and covered-state report flags."""
 
 import random
 
@@ -156,3 +156,198 @@ async def random_intervals(dut):
     assert int(dut.o_store_double.value) == 0 and int(dut.o_store_corrected.value) == 0
     dut._log.info("%d cycles, %d steps, index %d, sweeps %d", bench.cycle_count, bench.steps,
                   bench.model.index, bench.model.sweeps)
+
+
+# Valid and tag codewords: {check, valid, tag}
+RF_TAG_W = 5
+CSR_TAG_W = 6
+TAG_CHECK_W = 5
+
+
+def flip_bits(handle, *bits):
+    value = int(handle.value)
+    for bit in bits:
+        value ^= 1 << bit
+    handle.value = value
+
+
+class StoreBench:
+    """Drives writes and reads of one channel and flips stored bits between edges."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.issue = int(dut.ISSUE.value)
+        self.xlen = int(dut.XLEN.value)
+        self.window = int(dut.WINDOW.value)
+        self.rf_code_w = RF_TAG_W + 1 + TAG_CHECK_W
+        self.rf_check_w = 8 if self.xlen == 64 else 7
+
+    async def start(self):
+        await ChanBench(self.dut).start()
+
+    def quiet(self):
+        dut = self.dut
+        dut.i_rf_wr_valid.value = 0
+        dut.i_csr_wr_valid.value = 0
+        dut.i_csr_wr_grant.value = 0
+        # Read only words never written, which are not checked
+        dut.i_rf_rd_addr.value = 0
+
+    async def cycle(self, flips=()):
+        """Flip bits at the start of a cycle, then sample its store flags."""
+        for flip in flips:
+            flip()
+        await Timer(PERIOD_NS // 4, unit="ns")
+        seen = {
+            "report": int(self.dut.o_store_report.value),
+            "tag report": int(self.dut.o_store_tag_report.value),
+            "corrected": int(self.dut.o_store_corrected.value),
+        }
+        await RisingEdge(self.dut.i_clk)
+        await FallingEdge(self.dut.i_clk)
+        self.quiet()
+        return seen
+
+    async def idle(self, count):
+        for _ in range(count):
+            seen = await self.cycle()
+            assert seen == {"report": 0, "tag report": 0, "corrected": 0}, seen
+
+    async def write_register(self, address, data, port=0):
+        """Write one register through one port and return the ring slot it went to."""
+        dut = self.dut
+        slot = int(dut.u_irf.slot_r.value)
+        dut.i_rf_wr_valid.value = 1 << port
+        dut.i_rf_wr_addr.value = address << (port * 5)
+        dut.i_rf_wr_data.value = data << (port * self.xlen)
+        await self.cycle()
+        return slot
+
+    def rf_tag_code(self, slot, port):
+        word = int(self.dut.u_irf.tag_code_r.value)
+        return (word >> ((slot * self.issue + port) * self.rf_code_w)) & ((1 << self.rf_code_w) - 1)
+
+    def flip_rf_tag(self, slot, port, bit):
+        base = (slot * self.issue + port) * self.rf_code_w
+        return lambda: flip_bits(self.dut.u_irf.tag_code_r, base + bit)
+
+    def flip_csr_tag(self, entry, bit):
+        return lambda: flip_bits(self.dut.u_csr.tag_code_r[entry], bit)
+
+    def flip_rf_word(self, address, bit):
+        return lambda: flip_bits(self.dut.u_irf.u_file.mem_r[address], bit)
+
+
+def tag_expectation(kind):
+    """Flags of a single in a {valid, tag} codeword: only a valid or tag bit reports."""
+    reported = int(kind != "check")
+    return {"report": reported, "tag report": reported, "corrected": 1}
+
+
+@cocotb.test()
+async def tag_reports(dut):
+    """Singles in the valid and tag codewords of the ring and the sparse buffer:
+    a valid or tag bit raises a tag report, a check bit is only counted."""
+    bench = StoreBench(dut)
+    await bench.start()
+    bench.quiet()
+    await bench.idle(3)
+    rng = random.Random(502)
+    rf_bits = {"tag": rng.randrange(RF_TAG_W), "valid": RF_TAG_W, "check": RF_TAG_W + 1 + rng.randrange(TAG_CHECK_W)}
+    csr_bits = {"tag": rng.randrange(CSR_TAG_W), "valid": CSR_TAG_W,
+                "check": CSR_TAG_W + 1 + rng.randrange(TAG_CHECK_W)}
+    csr_entries = len(dut.u_csr.tag_code_r)
+
+    for kind, bit in rf_bits.items():
+        # Entry written two cycles before the flip, on a port chosen by the case
+        port = ("tag", "valid", "check").index(kind) % bench.issue
+        slot = await bench.write_register(7, rng.getrandbits(bench.xlen), port=port)
+        clean = bench.rf_tag_code(slot, port)
+        await bench.idle(1)
+        seen = await bench.cycle([bench.flip_rf_tag(slot, port, bit)])
+        assert seen == tag_expectation(kind), f"ring entry {kind} bit {bit}: {seen}"
+        assert bench.rf_tag_code(slot, port) == clean, f"ring entry {kind} bit not corrected"
+        await bench.idle(bench.window + 2)
+
+        # Empty entry, the all-zero codeword
+        slot = (int(dut.u_irf.slot_r.value) + 1) % bench.window
+        seen = await bench.cycle([bench.flip_rf_tag(slot, 0, bit)])
+        assert seen == tag_expectation(kind), f"empty ring entry {kind} bit {bit}: {seen}"
+        assert bench.rf_tag_code(slot, 0) == 0, f"empty ring entry {kind} bit not corrected"
+        await bench.idle(2)
+        dut._log.info("ring %s bit %d: %s", kind, bit, seen)
+
+    for kind, bit in csr_bits.items():
+        entry = rng.randrange(csr_entries)
+        seen = await bench.cycle([bench.flip_csr_tag(entry, bit)])
+        assert seen == tag_expectation(kind), f"sparse-buffer entry {kind} bit {bit}: {seen}"
+        assert int(dut.u_csr.tag_code_r[entry].value) == 0, f"sparse-buffer {kind} bit not corrected"
+        await bench.idle(2)
+        dut._log.info("sparse buffer %s bit %d: %s", kind, bit, seen)
+
+
+@cocotb.test()
+async def read_reports(dut):
+    """A single in a read register-file word reports with no tag flag, a check
+    bit is only counted, and the repair restores the codeword."""
+    bench = StoreBench(dut)
+    await bench.start()
+    bench.quiet()
+    await bench.idle(3)
+    rng = random.Random(503)
+    address = 5
+    await bench.write_register(address, rng.getrandbits(bench.xlen))
+    await bench.idle(bench.window + 3)
+    clean = int(dut.u_irf.u_file.mem_r[address].value)
+    cases = (("data", rng.randrange(bench.xlen)), ("check", bench.xlen + rng.randrange(bench.rf_check_w)))
+    for kind, bit in cases:
+        dut.i_rf_rd_addr.value = address
+        seen = await bench.cycle([bench.flip_rf_word(address, bit)])
+        assert seen == {"report": 0, "tag report": 0, "corrected": 0}, f"read cycle: {seen}"
+        seen = await bench.cycle()
+        want = {"report": int(kind == "data"), "tag report": 0, "corrected": 1}
+        assert seen == want, f"{kind} bit {bit} of a read word: {seen}, expected {want}"
+        await bench.idle(3)
+        stored = int(dut.u_irf.u_file.mem_r[address].value)
+        assert stored == clean, f"{kind} bit {bit}: word {stored:#x} after the repair, expected {clean:#x}"
+        dut._log.info("register-file word %s bit %d: %s, repaired", kind, bit, seen)
+
+
+@cocotb.test()
+async def restore_check_bits(dut):
+    """A restored snapshot whose only single is in a check bit is counted with
+    no re-strobe, and a data-bit single re-strobes."""
+    bench = StoreBench(dut)
+    await bench.start()
+    bench.quiet()
+    rng = random.Random(504)
+    state_w = int(dut.STATE_W.value)
+    for _ in range(bench.window + 2):
+        dut.i_state.value = rng.getrandbits(state_w)
+        await bench.cycle()
+    distance = 2
+    # Slice 0 lies in bank 0 as {check, data}
+    for kind, bit in (("check", 64 + rng.randrange(8)), ("data", rng.randrange(64))):
+        slot = (int(dut.u_shadow.slot_r.value) - distance) % bench.window
+        flip_bits(dut.u_shadow.g_bank[0].u_ring.mem_r[slot], bit)
+        dut.i_rollback_valid.value = 1
+        dut.i_rollback_distance.value = distance
+        await Timer(PERIOD_NS // 4, unit="ns")
+        assert int(dut.o_restore_valid.value) == 1 and int(dut.o_restrobe.value) == 0
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_rollback_valid.value = 0
+        dut.i_rollback_distance.value = 0
+        await Timer(PERIOD_NS // 4, unit="ns")
+        restrobe = int(dut.o_restrobe.value)
+        corrected = int(dut.o_store_corrected.value)
+        assert restrobe == int(kind == "data"), f"{kind} bit {bit}: re-strobe {restrobe}"
+        assert int(dut.o_restore_valid.value) == restrobe and corrected == 1
+        assert int(dut.o_store_report.value) == 0
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        flip_bits(dut.u_shadow.g_bank[0].u_ring.mem_r[slot], bit)
+        for _ in range(bench.window + 2):
+            dut.i_state.value = rng.getrandbits(state_w)
+            await bench.cycle()
+        dut._log.info("snapshot %s bit %d restored: re-strobe %d, counted", kind, bit, restrobe)

@@ -34,7 +34,9 @@ class Reports:
     tcm_age: int = 0
     links: list = field(default_factory=list)  # (valid, age) a port
     pri_store: bool = False
+    pri_store_tag: bool = False
     chk_store: bool = False
+    chk_store_tag: bool = False
     overflow: bool = False
     data_fault: bool = False
     store_fault: bool = False
@@ -123,6 +125,17 @@ class CoordModel:
             return None
         return x, False
 
+    def _store_target(self, x, tag, restrobe=False):
+        """Cycle named by a covered-state report about cycle x, or None when dropped.
+
+        A tag report about a discarded cycle moves to the channel's own cycle,
+        x + 1, whose reads used the flipped tag as well."""
+        if not self._discarded_now(x, restrobe):
+            return x
+        if tag and not self._discarded_now(x + 1, restrobe):
+            return x + 1
+        return None
+
     def step(self, rep, retry_limit, safe_timeout, egress_idle):
         """Advance one cycle with the reports of this cycle."""
         r = self.cycle
@@ -145,10 +158,11 @@ class CoordModel:
                 kept.append((SRC_CMP_OUTPUT, r - CMP_AGE, False))
             if rep.tcm and not self._discarded_now(r - rep.tcm_age, strobe):
                 kept.append((SRC_TCM, r - rep.tcm_age, False))
-            if rep.pri_store and not self._discarded_now(r - STORE_AGE, strobe):
-                kept.append((SRC_STORE, r - STORE_AGE, False))
-            if rep.chk_store and not self._discarded_now(r - CHK_STORE_AGE, strobe):
-                kept.append((SRC_STORE, r - CHK_STORE_AGE, False))
+            for valid, tag, age in ((rep.pri_store, rep.pri_store_tag, STORE_AGE),
+                                    (rep.chk_store, rep.chk_store_tag, CHK_STORE_AGE)):
+                target = self._store_target(r - age, tag, strobe) if valid else None
+                if target is not None:
+                    kept.append((SRC_STORE, target, False))
             for valid, age in rep.links:
                 if valid and not self._discarded_now(r - age, strobe):
                     kept.append((SRC_LINK, r - age, True))

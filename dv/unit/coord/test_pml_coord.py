@@ -63,7 +63,9 @@ class Harness:
         dut.i_link_valid.value = valid
         dut.i_link_age.value = ages
         dut.i_pri_store_valid.value = int(rep.pri_store)
+        dut.i_pri_store_tag.value = int(rep.pri_store_tag)
         dut.i_chk_store_valid.value = int(rep.chk_store)
+        dut.i_chk_store_tag.value = int(rep.chk_store_tag)
         dut.i_overflow.value = int(rep.overflow)
         dut.i_data_fault.value = int(rep.data_fault)
         dut.i_store_fault.value = int(rep.store_fault)
@@ -720,6 +722,100 @@ async def store_reports(dut):
     dut._log.info("%d covered-state reports dropped and %d kept after a broadcast", dropped, kept)
 
 
+@cocotb.test()
+async def store_tag_reports(dut):
+    """A tag report about a discarded cycle names the channel's own cycle, C = 1
+    for the primary and C = 3 for the checker, and is dropped only when that
+    cycle is discarded too."""
+    h = await setup(dut)
+    n = h.window
+    channels = (("pri_store", STORE_AGE), ("chk_store", CHK_STORE_AGE))
+
+    # Every placement after one broadcast, against the rule written out here
+    moved = dropped = kept = 0
+    for c in range(1, n + 1):
+        for delay in range(0, 6):
+            for name, age in channels:
+                for tag in (False, True):
+                    await h.reset(1)
+                    k = await broadcast_at(h, c)
+                    await h.idle_cycles(delay)
+                    named = h.now - age
+                    await h.cycle(Reports(**{name: True, name + "_tag": tag}))
+                    seen = await h.cycle()
+
+                    def discarded(x):
+                        return k - c <= x <= k
+
+                    if not discarded(named):
+                        want = age + 1
+                        kept += 1
+                    elif tag and not discarded(named + 1):
+                        want = age
+                        moved += 1
+                    else:
+                        want = None
+                        dropped += 1
+                    assert seen["o_rollback_valid"] == int(want is not None), (c, delay, name, tag, seen)
+                    if want is not None:
+                        assert seen["o_rollback_distance"] == want, (c, delay, name, tag, seen)
+    dut._log.info("tag and read reports after a broadcast: %d kept, %d moved, %d dropped",
+                  kept, moved, dropped)
+
+    # Named cycle k: the primary's report in k + 1 gives C = 1, the checker's in k + 3 gives C = 3
+    for name, age, offset, want in (("pri_store", STORE_AGE, 1, 1), ("chk_store", CHK_STORE_AGE, 3, 3),
+                                    ("chk_store", CHK_STORE_AGE, 1, None),
+                                    ("chk_store", CHK_STORE_AGE, 2, None)):
+        await h.reset(1)
+        k = await broadcast_at(h, 2)
+        await h.run_to(k + offset)
+        seen = await h.cycle(Reports(**{name: True, name + "_tag": True}))
+        if name == "chk_store":
+            assert seen["o_chk_stall"] == int(offset < 3)
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == int(want is not None), (name, offset, seen)
+        if want is not None:
+            assert seen["o_rollback_distance"] == want
+            assert seen["o_chk_rollback_valid"] == int(want >= 2)
+        dut._log.info("%s tag report in k + %d: %s", name, offset,
+                      "dropped in the checker's stall" if want is None else f"C = {want}")
+
+
+@cocotb.test()
+async def store_tag_after_restrobe(dut):
+    """Tag reports around a re-strobe, whose cycle k + 1 is discarded."""
+    h = await setup(dut)
+    n = h.window
+    cases = [
+        # Primary: k + 1 is the re-strobe itself, k + 2 names k + 1 and moves on
+        (1, Reports(pri_store=True, pri_store_tag=True, restrobe=True), None),
+        (2, Reports(pri_store=True, pri_store_tag=True), 1),
+        (2, Reports(pri_store=True), None),
+        (3, Reports(pri_store=True, pri_store_tag=True), 2),
+        # Checker: k + 3 names k and k + 1, both discarded, k + 4 moves to k + 2
+        (3, Reports(chk_store=True, chk_store_tag=True), None),
+        (4, Reports(chk_store=True, chk_store_tag=True), 3),
+        (4, Reports(chk_store=True), None),
+        (5, Reports(chk_store=True, chk_store_tag=True), 4),
+    ]
+    for c in (1, 2, n):
+        for offset, rep, want in cases:
+            await h.reset(1)
+            k = await broadcast_at(h, c)
+            await h.cycle()
+            if offset > 1:
+                await h.cycle(Reports(restrobe=True))
+                await h.run_to(k + offset)
+            assert h.now == k + offset
+            await h.cycle(rep)
+            assert k + 1 in h.model.restrobes
+            seen = await h.cycle()
+            assert seen["o_rollback_valid"] == int(want is not None), (c, offset, rep, seen)
+            if want is not None:
+                assert seen["o_rollback_distance"] == want, (c, offset, rep, seen)
+        dut._log.info("%d tag reports around a re-strobe after C = %d checked", len(cases), c)
+
+
 async def prime_retry(h, at):
     """Leave a broadcast two cycles before cycle at, so that a report there is a retry."""
     h.limit = 0
@@ -935,6 +1031,8 @@ async def random_traffic_restrobes(dut):
             store_fault=rng.random() < 0.0005,
             restrobe=strobe and rng.random() < 0.5,
         )
+        rep.pri_store_tag = rep.pri_store and rng.random() < 0.5
+        rep.chk_store_tag = rep.chk_store and rng.random() < 0.5
         seen = await h.cycle(rep)
         rollbacks += seen["o_rollback_valid"]
         restrobes += int(rep.restrobe)

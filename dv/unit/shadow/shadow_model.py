@@ -58,6 +58,16 @@ class SnapshotLayout:
             double |= two
         return single, double
 
+    def needs_restrobe(self, syndromes):
+        """Whether some slice holds a data-bit single or a double.
+
+        A single that names a check bit leaves the restored state right."""
+        for (_, _, code), syndrome in zip(self.slices, syndromes):
+            flip, _, two = code.classify(syndrome)
+            if flip or two:
+                return True
+        return False
+
     def data_bit(self, index, bit):
         return self.slices[index][1] + bit
 
@@ -144,7 +154,7 @@ class ShadowModel:
         if rollback:
             slot = self.target_slot(rollback)
             syndromes = self.layout.syndromes(self.ring[slot])
-            self.pending = (slot, syndromes, any(syndromes))
+            self.pending = (slot, syndromes, self.layout.needs_restrobe(syndromes))
         if not expected.valid:
             self.ring[self.slot] = self.layout.encode(state)
             self.ring_cycle[self.slot] = (self.epoch, self.cycle)

@@ -200,7 +200,8 @@ async def random_restores(dut):
 @cocotb.test()
 async def single_restrobes(dut):
     """A single in one slice of the restored snapshot, at every distance and
-    phase: raw restore, then a re-strobe with the corrected state."""
+    phase: raw restore, then a re-strobe with the corrected state for a data
+    bit, and only the count for a check bit."""
     bench = ShadowBench(dut)
     await bench.start()
     rng = random.Random(33)
@@ -223,11 +224,56 @@ async def single_restrobes(dut):
             wrong = first.state ^ target_state
             assert bin(wrong).count("1") == (1 if in_data else 0), "model restore is not the raw snapshot"
             second = await bench.cycle(rng.getrandbits(bench.state_w))
-            assert second.restrobe and second.corrected and not second.double
-            assert second.state == target_state
+            assert second.restrobe == in_data and second.corrected and not second.double
+            if in_data:
+                assert second.state == target_state
             await bench.fill(rng)
-        dut._log.info("singles at distances 1 to %d re-strobed at phase %d", bench.window, phase)
-    assert bench.restrobes == bench.window * bench.window
+        dut._log.info("singles at distances 1 to %d checked at phase %d", bench.window, phase)
+    data_cases = sum(1 for p in range(bench.window) for d in range(1, bench.window + 1) if (p + d) % 2 == 0)
+    assert bench.restrobes == data_cases
+
+
+@cocotb.test()
+async def check_bit_singles(dut):
+    """Check-bit singles alone are counted with no re-strobe, and any data
+    single or double beside them still re-strobes."""
+    bench = ShadowBench(dut)
+    await bench.start()
+    rng = random.Random(37)
+    await bench.fill(rng)
+    slices = len(bench.layout.slices)
+
+    def check_single(slice_index):
+        code = bench.layout.slices[slice_index][2]
+        return [bench.layout.check_bit(slice_index, rng.randrange(code.check_w))]
+
+    cases = ("every slice", "one slice", "with a data single", "with a double")
+    for case in cases:
+        for distance in range(1, bench.window + 1):
+            slot = bench.model.target_slot(distance)
+            clean_state = bench.layout.raw(bench.model.ring[slot])
+            chosen = range(slices) if case == "every slice" else [rng.randrange(slices)]
+            for slice_index in chosen:
+                bench.flip(slot, check_single(slice_index))
+            other = (chosen[0] + 1) % slices
+            if case == "with a data single":
+                bench.flip(slot, bench.data_positions(rng, other, 1))
+            if case == "with a double":
+                bench.flip(slot, bench.data_positions(rng, other, 2))
+            first = await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+            if case in ("every slice", "one slice"):
+                assert first.state == clean_state, "check-bit flips reached the raw restore"
+            second = await bench.cycle(rng.getrandbits(bench.state_w))
+            assert second.corrected
+            if case in ("every slice", "one slice"):
+                assert not second.restrobe and not second.valid and not second.double
+            else:
+                assert second.restrobe
+                assert second.double == (case == "with a double")
+            if case == "with a data single":
+                assert second.state == clean_state
+            await bench.fill(rng)
+        dut._log.info("check-bit singles %s checked at distances 1 to %d", case, bench.window)
 
 
 @cocotb.test()
