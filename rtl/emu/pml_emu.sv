@@ -21,6 +21,7 @@ module pml_emu
     input logic                   i_tcm_double,
     input logic [ TCM_ADDR_W-1:0] i_tcm_addr,
     input logic [TCM_CHECK_W-1:0] i_tcm_syndrome,
+    input logic                   i_tcm_check_single,
     input logic                   i_link_valid,
     input logic                   i_tree_fault,
 
@@ -282,7 +283,8 @@ module pml_emu
 
   assign count_step[COUNT_CMP_STATE] = EVENT_W'(i_cmp_state_valid);
   assign count_step[COUNT_CMP_OUTPUT] = EVENT_W'(i_cmp_output_valid);
-  assign count_step[COUNT_TCM_SINGLE] = EVENT_W'(i_tcm_valid && !i_tcm_double);
+  assign count_step[COUNT_TCM_SINGLE] = EVENT_W'(i_tcm_valid && !i_tcm_double)
+      + EVENT_W'(i_tcm_check_single);
   assign count_step[COUNT_TCM_DOUBLE] = EVENT_W'(i_tcm_valid & i_tcm_double);
   assign count_step[COUNT_LINK] = EVENT_W'(i_link_valid);
   assign count_step[COUNT_ROLLBACK] = EVENT_W'(i_rollback_valid);

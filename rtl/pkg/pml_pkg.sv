@@ -21,6 +21,7 @@ package pml_pkg;
   localparam int TCM_CHECK_W = 8;
   localparam int TCM_CODE_W = TCM_DATA_W + TCM_CHECK_W;
   localparam int TCM_ADDR_W = 16;
+  localparam int TCM_POISON_W = 3;
 
   // AXI4 fields other than data
   localparam int AXI_ADDR_W = 32;
@@ -314,9 +315,10 @@ package pml_pkg;
 
   // Primary inputs that the skew line repeats to the checker
   // Presented entries travel as stored codewords, which the checker decodes.
+  // The TCM word goes as its codeword, a held flag and the poison copies.
   function automatic int skew_w(input int data_w, input int ports);
-    return 1 + 3 + (1 + B_WORD_W) + (1 + r_word_w(data_w)) + (TCM_DATA_W + 1) + (1 + IRQ_WORD_W) +
-        ports * (2 + COP_RSP_CODE_W);
+    return 1 + 3 + (1 + B_WORD_W) + (1 + r_word_w(data_w)) + (TCM_CODE_W + 1 + TCM_POISON_W) +
+        (1 + IRQ_WORD_W) + ports * (2 + COP_RSP_CODE_W);
   endfunction
 
 endpackage

@@ -16,6 +16,7 @@ module pml_secded_dec
   logic [TCM_CHECK_W-1:0] syndrome;
   logic [ TCM_DATA_W-1:0] data_flip;
   logic [TCM_CHECK_W-1:0] check_flip;
+  logic [ TCM_DATA_W-1:0] correction;
 
   assign code_data  = i_code[TCM_DATA_W-1:0];
   assign code_check = i_code[TCM_CODE_W-1:TCM_DATA_W];
@@ -36,10 +37,12 @@ module pml_secded_dec
   end
 
   // Classify and correct
+  // The correction term is a net of its own so that a testbench can force it.
+  assign correction = data_flip;
   assign o_syndrome = syndrome;
   assign o_single   = (|data_flip) | (|check_flip);
   assign o_double   = (|syndrome) & ~o_single;
-  assign o_data     = code_data ^ data_flip;
+  assign o_data     = code_data ^ correction;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -25,6 +25,16 @@ module pml_tcm
     output logic [TCM_DATA_W-1:0] o_pri_data,
     output logic                  o_pri_poison,
 
+    // Word for the skew line
+    output logic [  TCM_CODE_W-1:0] o_skew_code,
+    output logic                    o_skew_held,
+    output logic [TCM_POISON_W-1:0] o_skew_poison,
+
+    // Held-word events and check-bit singles of live reads
+    output logic o_held_corrected,
+    output logic o_held_fault,
+    output logic o_check_single,
+
     // Error report
     output logic                   o_report_valid,
     output logic [      AGE_W-1:0] o_report_age,
@@ -42,86 +52,99 @@ module pml_tcm
   localparam int LIFE_W = $clog2(WINDOW + 1);
   localparam int SLOT_W = (WINDOW > 1) ? $clog2(WINDOW) : 1;
   localparam int SUM_W = SLOT_W + 2;
-  localparam int POISON_BIT = TCM_DATA_W;
-  localparam int WORD_W = TCM_DATA_W + 1;
+  localparam int WORD_W = TCM_POISON_W + TCM_CODE_W;
   localparam int DECODERS = 2;
   localparam int GROUP_W = 8;
   localparam int GROUPS = TCM_DATA_W / GROUP_W;
 
   // Request stage
-  logic                                    fetch_valid_r;
-  logic                                    fetch_valid_nxt;
-  logic [ TCM_ADDR_W-1:0]                  fetch_addr_r;
-  logic [    ENTRIES-1:0]                  hit_sel_r;
-  logic [    ENTRIES-1:0]                  hit_sel_nxt;
-  logic                                    hit_any_r;
-  logic [    ENTRIES-1:0]                  entry_match;
-  logic [    ENTRIES-1:0]                  entry_first;
+  logic                                     fetch_valid_r;
+  logic                                     fetch_valid_nxt;
+  logic [  TCM_ADDR_W-1:0]                  fetch_addr_r;
+  logic [     ENTRIES-1:0]                  hit_sel_r;
+  logic [     ENTRIES-1:0]                  hit_sel_nxt;
+  logic                                     hit_any_r;
+  logic [     ENTRIES-1:0]                  entry_match;
+  logic [     ENTRIES-1:0]                  entry_first;
 
   // Data stage
-  logic [ TCM_DATA_W-1:0]                  entry_word;
-  logic                                    entry_poison;
-  logic [ TCM_DATA_W-1:0]                  live_data;
-  logic                                    live_poison;
-  logic [     WORD_W-1:0]                  delivered_r;
-  logic                                    replay_r;
-  logic [     SLOT_W-1:0]                  replay_slot_r;
-  logic [     SLOT_W-1:0]                  replay_slot_nxt;
-  logic [      SUM_W-1:0]                  replay_sum;
-  logic [     WORD_W-1:0]                  replay_word;
+  logic [  TCM_CODE_W-1:0]                  entry_code;
+  logic [TCM_POISON_W-1:0]                  entry_poison;
+  logic                                     held;
+  logic [  TCM_CODE_W-1:0]                  held_code;
+  logic [TCM_POISON_W-1:0]                  held_poison;
+  logic [ TCM_CHECK_W-1:0]                  held_syndrome;
+  logic                                     held_single;
+  logic                                     held_double;
+  logic [  TCM_DATA_W-1:0]                  held_data;
+  logic                                     held_vote;
+  logic                                     held_fault_r;
+  logic                                     present;
+  logic                                     carried_r;
+  logic [TCM_POISON_W-1:0]                  delivered_poison;
+  logic [      WORD_W-1:0]                  delivered_r;
+  logic                                     replay_r;
+  logic [      SLOT_W-1:0]                  replay_slot_r;
+  logic [      SLOT_W-1:0]                  replay_slot_nxt;
+  logic [       SUM_W-1:0]                  replay_sum;
+  logic [      WORD_W-1:0]                  replay_word;
 
   // Decode stage
-  logic [   DECODERS-1:0][ TCM_CODE_W-1:0] code_r;
-  logic [   DECODERS-1:0][ TCM_CODE_W-1:0] code_nxt;
-  logic [   DECODERS-1:0][TCM_CHECK_W-1:0] dec_syndrome;
-  logic [   DECODERS-1:0]                  dec_single;
-  logic [   DECODERS-1:0]                  dec_double;
-  logic [   DECODERS-1:0][ TCM_DATA_W-1:0] dec_data;
-  logic                                    code_valid_r;
-  logic                                    code_valid_nxt;
-  logic                                    code_hit_r;
-  logic [ TCM_ADDR_W-1:0]                  code_addr_r;
-  logic [TCM_CHECK_W-1:0]                  syndrome;
-  logic                                    double_error;
-  logic [ TCM_DATA_W-1:0]                  corrected;
-  logic                                    squash_late;
-  logic                                    report;
+  logic [    DECODERS-1:0][ TCM_CODE_W-1:0] code_r;
+  logic [    DECODERS-1:0][ TCM_CODE_W-1:0] code_nxt;
+  logic [    DECODERS-1:0][TCM_CHECK_W-1:0] dec_syndrome;
+  logic [    DECODERS-1:0]                  dec_single;
+  logic [    DECODERS-1:0]                  dec_double;
+  logic [    DECODERS-1:0][ TCM_DATA_W-1:0] dec_data;
+  logic                                     code_valid_r;
+  logic                                     code_valid_nxt;
+  logic                                     code_hit_r;
+  logic [  TCM_ADDR_W-1:0]                  code_addr_r;
+  logic [ TCM_CHECK_W-1:0]                  syndrome;
+  logic                                     double_error;
+  logic                                     check_error;
+  logic [  TCM_DATA_W-1:0]                  corrected;
+  logic [ TCM_CHECK_W-1:0]                  corrected_check;
+  logic [  TCM_CODE_W-1:0]                  decoded_code;
+  logic                                     squash_late;
+  logic                                     live_read;
+  logic                                     report;
 
   // Word history
-  logic [     SLOT_W-1:0]                  wptr_r;
-  logic [     SLOT_W-1:0]                  wptr_nxt;
-  logic                                    record_fix;
-  logic [     WORD_W-1:0]                  record_word;
+  logic [      SLOT_W-1:0]                  wptr_r;
+  logic [      SLOT_W-1:0]                  wptr_nxt;
+  logic                                     record_fix;
+  logic [      WORD_W-1:0]                  record_word;
 
   // Correction entries
-  logic [    ENTRIES-1:0][ TCM_ADDR_W-1:0] entry_addr_r;
-  logic [    ENTRIES-1:0][ TCM_DATA_W-1:0] entry_data_r;
-  logic [    ENTRIES-1:0]                  entry_poison_r;
-  logic [    ENTRIES-1:0][     LIFE_W-1:0] entry_life_r;
-  logic [    ENTRIES-1:0][     LIFE_W-1:0] entry_life_nxt;
-  logic [    ENTRIES-1:0]                  entry_live;
-  logic [    ENTRIES-1:0]                  alloc_ptr_r;
-  logic [    ENTRIES-1:0]                  alloc_ptr_nxt;
-  logic [    ENTRIES-1:0]                  alloc_ptr_rotated;
-  logic [    ENTRIES-1:0]                  alloc_sel;
+  logic [     ENTRIES-1:0][ TCM_ADDR_W-1:0] entry_addr_r;
+  logic [  TCM_CODE_W-1:0]                  entry_code_r      [ENTRIES];
+  logic [TCM_POISON_W-1:0]                  entry_poison_r    [ENTRIES];
+  logic [     ENTRIES-1:0][     LIFE_W-1:0] entry_life_r;
+  logic [     ENTRIES-1:0][     LIFE_W-1:0] entry_life_nxt;
+  logic [     ENTRIES-1:0]                  entry_live;
+  logic [     ENTRIES-1:0]                  alloc_ptr_r;
+  logic [     ENTRIES-1:0]                  alloc_ptr_nxt;
+  logic [     ENTRIES-1:0]                  alloc_ptr_rotated;
+  logic [     ENTRIES-1:0]                  alloc_sel;
 
   // Self-test
-  logic                                    serve_r;
-  logic                                    serve_nxt;
-  logic                                    test_r;
-  logic                                    test_odd_r;
-  logic [ TCM_DATA_W-1:0]                  test_base_r;
-  logic [ TCM_CODE_W-1:0]                  test_base;
-  logic [ TCM_CODE_W-1:0]                  test_word;
-  logic [     GROUPS-1:0]                  test_mismatch;
-  logic                                    check_valid_r;
-  logic                                    check_odd_r;
-  logic                                    check_single_r;
-  logic                                    check_double_r;
-  logic [     GROUPS-1:0]                  check_mismatch_r;
-  logic                                    check_pass;
-  logic                                    done_r;
-  logic                                    pass_r;
+  logic                                     serve_r;
+  logic                                     serve_nxt;
+  logic                                     test_r;
+  logic                                     test_odd_r;
+  logic [  TCM_DATA_W-1:0]                  test_base_r;
+  logic [  TCM_CODE_W-1:0]                  test_base;
+  logic [  TCM_CODE_W-1:0]                  test_word;
+  logic [      GROUPS-1:0]                  test_mismatch;
+  logic                                     check_valid_r;
+  logic                                     check_odd_r;
+  logic                                     check_single_r;
+  logic                                     check_double_r;
+  logic [      GROUPS-1:0]                  check_mismatch_r;
+  logic                                     check_pass;
+  logic                                     done_r;
+  logic                                     pass_r;
 
   // Pass the request through
   assign o_tcm_req = i_pri_req & i_rst_n;
@@ -157,23 +180,66 @@ module pml_tcm
 
   // Select the hit entry
   always_comb begin
-    entry_word   = '0;
-    entry_poison = 1'b0;
+    entry_code   = '0;
+    entry_poison = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      entry_word   = entry_word | (entry_data_r[e] & {TCM_DATA_W{hit_sel_r[e]}});
-      entry_poison = entry_poison | (entry_poison_r[e] & hit_sel_r[e]);
+      entry_code   = entry_code | (entry_code_r[e] & {TCM_CODE_W{hit_sel_r[e]}});
+      entry_poison = entry_poison | (entry_poison_r[e] & {TCM_POISON_W{hit_sel_r[e]}});
     end
   end
 
-  // Deliver the raw word, the entry word or the replayed word
-  assign live_data = hit_any_r ? entry_word : i_tcm_rdata[TCM_DATA_W-1:0];
-  assign live_poison = hit_any_r & entry_poison;
-  assign o_pri_data = replay_r ? replay_word[TCM_DATA_W-1:0] : live_data;
-  assign o_pri_poison = i_rst_n & ~i_restrobe & (replay_r ? replay_word[POISON_BIT] : live_poison);
+  // Pick the held word, the replayed one ahead of a hit
+  assign held = replay_r | hit_any_r;
+  assign held_code = replay_r ? replay_word[TCM_CODE_W-1:0] : entry_code;
+  assign held_poison = replay_r ? replay_word[WORD_W-1:TCM_CODE_W] : entry_poison;
+
+  // Decode the held word from registered sources
+  pml_secded_dec u_held_dec (
+      .i_code    (held_code),
+      .o_syndrome(held_syndrome),
+      .o_single  (held_single),
+      .o_double  (held_double),
+      .o_data    (held_data)
+  );
+
+  logic unused_held_syndrome;
+  assign unused_held_syndrome = ^held_syndrome;
+
+  assign held_vote = (held_poison[0] & held_poison[1]) | (held_poison[0] & held_poison[2])
+      | (held_poison[1] & held_poison[2]);
+
+  // Deliver the raw word or the decoded held word
+  // The live word bypasses every decoder, so its path is one mux long.
+  assign present = i_rst_n & ~i_restrobe;
+  assign o_pri_data = held ? held_data : i_tcm_rdata[TCM_DATA_W-1:0];
+  assign o_pri_poison = present & held & (held_vote | held_double);
+
+  // Send the codeword and poison copies along the skew line
+  assign delivered_poison = (present & held) ? held_poison : '0;
+  assign o_skew_code = held ? held_code : i_tcm_rdata;
+  assign o_skew_held = held;
+  assign o_skew_poison = delivered_poison;
+
+  // Flag a corrected held single and an upset clean held word
+  assign o_held_corrected = present & held & held_single;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_fault_r <= 1'b0;
+    else held_fault_r <= present & held & held_double & ~held_vote;
+  end
+
+  assign o_held_fault = held_fault_r;
 
   // Keep what the primary received for the history record
+  // A cycle that carried no word is kept as the zero codeword, because idle
+  // bus noise replayed in k + 1 would decode as an uncorrectable held word.
   always_ff @(posedge i_clk) begin
-    delivered_r <= {o_pri_poison, o_pri_data};
+    if (!i_rst_n) carried_r <= 1'b0;
+    else carried_r <= i_pri_req;
+  end
+
+  always_ff @(posedge i_clk) begin
+    delivered_r <= (held | carried_r) ? {delivered_poison, o_skew_code} : '0;
   end
 
   // Find the slot of cycle k - C, as seen from cycle k + 1. For C = N that slot
@@ -236,14 +302,21 @@ module pml_tcm
   end
 
   // Take the serving decoder's result
+  // A weight-one syndrome names a check bit, which is corrected here.
   assign syndrome = dec_syndrome[serve_r];
   assign double_error = dec_double[serve_r];
   assign corrected = dec_data[serve_r];
+  assign check_error = (|syndrome) & ~(|(syndrome & (syndrome - TCM_CHECK_W'(1))));
+  assign corrected_check = code_r[serve_r][TCM_CODE_W-1:TCM_DATA_W] ^ (check_error ? syndrome : '0);
+  assign decoded_code = {corrected_check, corrected};
 
   // Report unless the request was discarded or served from an entry. A hit
   // delivered a good word, so the bad TCM word behind it needs no rollback.
+  // A check-bit single delivered good data too, so it is only counted.
   assign squash_late = i_rollback_valid && (i_rollback_distance >= DIST_W'(TCM_AGE));
-  assign report = code_valid_r & ~code_hit_r & ~squash_late & (|syndrome);
+  assign live_read = code_valid_r & ~code_hit_r & ~squash_late;
+  assign report = live_read & (|syndrome) & ~check_error;
+  assign o_check_single = live_read & check_error & i_rst_n;
 
   assign o_report_valid = report & i_rst_n;
   assign o_report_age = AGE_W'(TCM_AGE);
@@ -251,12 +324,12 @@ module pml_tcm
   assign o_report_addr = code_addr_r;
   assign o_report_syndrome = syndrome;
 
-  // Record the word of the previous cycle, corrected when it came raw. Records
-  // of discarded cycles may stay uncorrected, since no rollback targets them.
+  // Record the word of the previous cycle, as decoded when it came raw. Records
+  // of discarded cycles may stay undecoded, since no rollback targets them.
   // A re-strobe skips its write, which belongs to the broadcast cycle, so that
   // the slot of k - C for C = N lasts until the word is delivered in k + 2.
   assign record_fix = code_valid_r & ~code_hit_r;
-  assign record_word = record_fix ? {double_error, corrected} : delivered_r;
+  assign record_word = record_fix ? {{TCM_POISON_W{double_error}}, decoded_code} : delivered_r;
   assign wptr_nxt = (wptr_r == SLOT_W'(WINDOW - 1)) ? '0 : wptr_r + SLOT_W'(1);
 
   always_ff @(posedge i_clk) begin
@@ -296,8 +369,8 @@ module pml_tcm
     always_ff @(posedge i_clk) begin
       if (alloc_sel[e]) begin
         entry_addr_r[e]   <= code_addr_r;
-        entry_data_r[e]   <= corrected;
-        entry_poison_r[e] <= double_error;
+        entry_code_r[e]   <= decoded_code;
+        entry_poison_r[e] <= {TCM_POISON_W{double_error}};
       end
     end
   end
@@ -430,6 +503,15 @@ module pml_tcm
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) 32'(entry_life_r[e]) <= WINDOW)
     else $error("entry %0d life %0d beyond the window", e, entry_life_r[e]);
   end
+
+  a_check_single_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !(o_check_single && o_report_valid))
+  else $error("check-bit single raised a report");
+
+  a_held_poison_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !held |-> !o_pri_poison && o_skew_poison == '0)
+  else $error("poison with a live word");
 
   a_selftest_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_selftest_done |-> past_selftest_r[2])

@@ -315,6 +315,8 @@ module pml_top
   // Covered-state checks of each channel
   logic                                                 pri_store_report;
   logic                                                 chk_store_report;
+  logic                                                 pri_store_tag_report;
+  logic                                                 chk_store_tag_report;
   logic                                                 pri_store_corrected;
   logic                                                 chk_store_corrected;
   logic                                                 pri_store_double;
@@ -378,6 +380,12 @@ module pml_top
   logic      [       IRQ_WORD_W-1:0]                    replay_irq_word;
   logic      [       TCM_DATA_W-1:0]                    tcm_pri_data;
   logic                                                 tcm_pri_poison;
+  logic      [       TCM_CODE_W-1:0]                    tcm_skew_code;
+  logic                                                 tcm_skew_held;
+  logic      [     TCM_POISON_W-1:0]                    tcm_skew_poison;
+  logic                                                 tcm_held_corrected;
+  logic                                                 tcm_held_fault;
+  logic                                                 tcm_check_single;
 
   // Skew line
   logic      [           SKEW_W-1:0]                    pri_inputs;
@@ -489,8 +497,9 @@ module pml_top
     replay_b_word,
     o_pri_axi_rvalid,
     replay_r_word,
-    o_pri_tcm_data,
-    o_pri_tcm_poison,
+    tcm_skew_code,
+    tcm_skew_held,
+    tcm_skew_poison,
     o_pri_irq_valid,
     replay_irq_word,
     o_pri_cop_req_ready,
@@ -506,7 +515,8 @@ module pml_top
     {B_WORD_W{1'b1}},
     1'b0,
     {R_WORD_W{1'b1}},
-    {(TCM_DATA_W + 2) {1'b0}},
+    {(TCM_CODE_W + 1 + TCM_POISON_W) {1'b1}},
+    1'b0,
     {IRQ_WORD_W{1'b1}},
     {(2 * COP_PORTS) {1'b0}},
     {(COP_PORTS * COP_RSP_CODE_W) {1'b1}}
@@ -516,6 +526,9 @@ module pml_top
   logic [  B_WORD_W-1:0]                     chk_b_word;
   logic [IRQ_WORD_W-1:0]                     chk_irq_word;
   logic [ COP_PORTS-1:0][COP_RSP_CODE_W-1:0] chk_cop_rsp_word;
+  logic [  TCM_CODE_W-1:0]                     chk_tcm_code;
+  logic                                        chk_tcm_held;
+  logic [TCM_POISON_W-1:0]                     chk_tcm_poison;
 
   assign {
     o_chk_csr_wr_ready,
@@ -526,8 +539,9 @@ module pml_top
     chk_b_word,
     o_chk_axi_rvalid,
     chk_r_word,
-    o_chk_tcm_data,
-    o_chk_tcm_poison,
+    chk_tcm_code,
+    chk_tcm_held,
+    chk_tcm_poison,
     o_chk_irq_valid,
     chk_irq_word,
     o_chk_cop_req_ready,
@@ -544,6 +558,9 @@ module pml_top
       .i_b_word      (chk_b_word),
       .i_irq_word    (chk_irq_word),
       .i_cop_rsp_word(chk_cop_rsp_word),
+      .i_tcm_code    (chk_tcm_code),
+      .i_tcm_held    (chk_tcm_held),
+      .i_tcm_poison  (chk_tcm_poison),
       .o_axi_rid     (o_chk_axi_rid),
       .o_axi_rdata   (o_chk_axi_rdata),
       .o_axi_rresp   (o_chk_axi_rresp),
@@ -551,6 +568,8 @@ module pml_top
       .o_axi_bid     (o_chk_axi_bid),
       .o_axi_bresp   (o_chk_axi_bresp),
       .o_irq_id      (o_chk_irq_id),
+      .o_tcm_data    (o_chk_tcm_data),
+      .o_tcm_poison  (o_chk_tcm_poison),
       .o_cop_rsp_data(o_chk_cop_rsp_data)
   );
 
@@ -603,6 +622,7 @@ module pml_top
       .o_scrub_index      (scrub_index),
       .o_scrub_sweeps     (scrub_sweeps),
       .o_store_report     (pri_store_report),
+      .o_store_tag_report (pri_store_tag_report),
       .o_store_corrected  (pri_store_corrected),
       .o_store_double     (pri_store_double),
       .o_store_where      (pri_store_where),
@@ -649,6 +669,7 @@ module pml_top
       .o_scrub_index      (chk_scrub_index_unused),
       .o_scrub_sweeps     (chk_scrub_sweeps_unused),
       .o_store_report     (chk_store_report),
+      .o_store_tag_report (chk_store_tag_report),
       .o_store_corrected  (chk_store_corrected),
       .o_store_double     (chk_store_double),
       .o_store_where      (chk_store_where),
@@ -833,6 +854,12 @@ module pml_top
       .i_tcm_rdata        (i_tcm_rdata),
       .o_pri_data         (tcm_pri_data),
       .o_pri_poison       (tcm_pri_poison),
+      .o_skew_code        (tcm_skew_code),
+      .o_skew_held        (tcm_skew_held),
+      .o_skew_poison      (tcm_skew_poison),
+      .o_held_corrected   (tcm_held_corrected),
+      .o_held_fault       (tcm_held_fault),
+      .o_check_single     (tcm_check_single),
       .o_report_valid     (tcm_report_valid),
       .o_report_age       (tcm_report_age),
       .o_report_double    (tcm_report_double),
@@ -860,9 +887,11 @@ module pml_top
       .i_link_valid(link_valid),
       .i_link_age(link_age),
       .i_overflow(pri_overflow | chk_overflow),
-      .i_data_fault(commit_uncorrectable | replay_uncorrectable | |link_data_fault),
+      .i_data_fault(commit_uncorrectable | replay_uncorrectable | tcm_held_fault | |link_data_fault),
       .i_pri_store_valid(pri_store_report),
+      .i_pri_store_tag(pri_store_tag_report),
       .i_chk_store_valid(chk_store_report),
+      .i_chk_store_tag(chk_store_tag_report),
       .i_store_fault(pri_store_double | chk_store_double),
       .i_restrobe(pri_restrobe),
       .i_link_wait(|link_cut_wait),
@@ -1058,6 +1087,7 @@ module pml_top
       .i_tcm_double         (tcm_report_double),
       .i_tcm_addr           (tcm_report_addr),
       .i_tcm_syndrome       (tcm_report_syndrome),
+      .i_tcm_check_single   (tcm_check_single),
       .i_link_valid         (|link_valid),
       .i_tree_fault         (tree_fault),
       .i_pri_store_valid    (pri_store_report),
@@ -1067,7 +1097,7 @@ module pml_top
       .i_store_where        (pri_store_double ? pri_store_where : chk_store_where),
       .i_pri_store_corrected(pri_store_corrected),
       .i_chk_store_corrected(chk_store_corrected),
-      .i_held_corrected     (commit_corrected | replay_corrected),
+      .i_held_corrected     (commit_corrected | replay_corrected | tcm_held_corrected),
       .i_link_corrected     (|link_rsp_corrected),
       .i_selftest_period    (selftest_period),
       .o_cmp_selftest_valid (cmp_selftest_valid),

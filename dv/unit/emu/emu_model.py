@@ -69,6 +69,7 @@ class Inputs:
     double: bool = False
     tcm_addr: int = 0
     syndrome: int = 0
+    check_single: bool = False
     link: bool = False
     tree_fault: bool = False
     pri_store: bool = False
@@ -177,7 +178,7 @@ class EmuModel:
         step = [0] * len(CLEAR_NAMES)
         step[CMP_STATE] = int(inputs.cmp_state)
         step[CMP_OUTPUT] = int(inputs.cmp_output)
-        step[TCM_SINGLE] = int(inputs.tcm and not inputs.double)
+        step[TCM_SINGLE] = int(inputs.tcm and not inputs.double) + int(inputs.check_single)
         step[TCM_DOUBLE] = int(inputs.tcm and inputs.double)
         step[LINK] = int(inputs.link)
         step[ROLLBACK] = int(inputs.rollback)

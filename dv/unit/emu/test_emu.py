@@ -66,6 +66,7 @@ class Harness:
         dut.i_tcm_double.value = int(inputs.double)
         dut.i_tcm_addr.value = inputs.tcm_addr
         dut.i_tcm_syndrome.value = inputs.syndrome
+        dut.i_tcm_check_single.value = int(inputs.check_single)
         dut.i_link_valid.value = int(inputs.link)
         dut.i_tree_fault.value = int(inputs.tree_fault)
         dut.i_pri_store_valid.value = int(inputs.pri_store)
@@ -223,6 +224,7 @@ class Harness:
             inputs.double = rng.random() < 0.5
             inputs.tcm_addr = rng.getrandbits(16)
             inputs.syndrome = rng.randint(1, 255)
+        inputs.check_single = rng.random() < rate
         inputs.link = rng.random() < rate
         inputs.pri_store = rng.random() < rate
         inputs.chk_store = rng.random() < rate
@@ -399,7 +401,7 @@ async def counters_saturate(dut):
                    link=True, tree_fault=True, period=6, cmp_done=True, cmp_pass=True,
                    tcm_done=True, tcm_pass=False, pri_store=True, chk_store=True, store_double=True,
                    store_where=5, pri_corrected=True, chk_corrected=True, held_corrected=True,
-                   link_corrected=True)
+                   link_corrected=True, check_single=True)
     h.read_rate = 0.0
     for inputs in (every, replace(every, double=True)):
         await preload(h, lambda index: COUNT_MAX - 30 - h.rng.randrange(8))
@@ -558,6 +560,16 @@ async def covered_state_log(dut):
     steps = [after - start for after, start in zip(h.model.counts[PRI_STORE:LOST], before)]
     dut._log.info("cycle %d: single-error counters stepped by %s", h.model.cycle, steps)
     assert steps == [2 * 37] * 4, f"single-error counters stepped by {steps}"
+
+    # Check-bit singles of live TCM reads count with the TCM singles and log nothing
+    single = COUNT_NAMES.index("tcm single")
+    before = h.model.counts[single]
+    fill = h.model.fill
+    await h.hold(Inputs(check_single=True), 23)
+    await h.run(0, 3)
+    assert h.model.counts[single] - before == 23, "check-bit singles not counted once each"
+    assert h.model.fill == fill, "a check-bit single wrote the log"
+    dut._log.info("cycle %d: 23 check-bit singles counted in COUNT[2], nothing logged", h.model.cycle)
 
     # Random traffic with reads and clears
     h.clear_rate = 0.05

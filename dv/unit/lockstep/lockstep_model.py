@@ -11,6 +11,14 @@ CSR_ADDR_W = 6
 AXI_ADDR_CH_W = 4 + 32 + 8 + 3 + 2 + 1 + 4 + 3 + 4
 TCM_ADDR_W = 16
 TCM_DATA_W = 64
+TCM_CODE_W = 72
+TCM_POISON_W = 3
+R_FIELDS_W = 7
+R_FIELDS_CHECK_W = 5
+B_FIELDS_W = 6
+B_CHECK_W = 5
+IRQ_CHECK_W = 5
+COP_RSP_CHECK_W = 8
 IRQ_ID_W = 8
 COP_REQ_W = 64
 COP_RSP_W = 64
@@ -35,10 +43,38 @@ def group_widths(b):
     }
 
 
+def skew_fields(b):
+    """Skew-line fields from bit 0 up, as (name, low bit, width)."""
+    ports = b["COP_PORTS"]
+    r_word = (b["AXI_DATA_W"] // TCM_DATA_W) * TCM_CODE_W + R_FIELDS_W + R_FIELDS_CHECK_W
+    widths = [
+        ("cop_rsp_word", ports * (COP_RSP_W + COP_RSP_CHECK_W)),
+        ("cop_rsp_valid", ports),
+        ("cop_req_ready", ports),
+        ("irq_word", IRQ_ID_W + IRQ_CHECK_W),
+        ("irq_valid", 1),
+        ("tcm_poison", TCM_POISON_W),
+        ("tcm_held", 1),
+        ("tcm_code", TCM_CODE_W),
+        ("r_word", r_word),
+        ("rvalid", 1),
+        ("b_word", B_FIELDS_W + B_CHECK_W),
+        ("bvalid", 1),
+        ("arready", 1),
+        ("wready", 1),
+        ("awready", 1),
+        ("csr_wr_ready", 1),
+    ]
+    fields = {}
+    low = 0
+    for name, width in widths:
+        fields[name] = (low, width)
+        low += width
+    return fields
+
+
 def skew_width(b):
-    d = b["AXI_DATA_W"]
-    return (1 + 3 + (1 + 4 + 2) + (1 + 4 + d + 2 + 1) + (TCM_DATA_W + 1) + (1 + IRQ_ID_W)
-            + b["COP_PORTS"] * (2 + COP_RSP_W))
+    return sum(width for _, width in skew_fields(b).values())
 
 
 @dataclass

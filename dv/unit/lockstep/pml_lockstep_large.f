@@ -3,7 +3,7 @@
 ../../../rtl/lockstep/pml_cmp_tree.sv
 ../../../rtl/lockstep/pml_lockstep.sv
 -GSTATE_W=1024
--GSKEW_W=353
+-GSKEW_W=411
 -GRFW_W=140
 -GCSRW_W=71
 -GAXI_W=272

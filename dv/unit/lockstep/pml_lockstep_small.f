@@ -3,7 +3,7 @@
 ../../../rtl/lockstep/pml_cmp_tree.sv
 ../../../rtl/lockstep/pml_lockstep.sv
 -GSTATE_W=512
--GSKEW_W=223
+-GSKEW_W=265
 -GRFW_W=38
 -GCSRW_W=39
 -GAXI_W=200

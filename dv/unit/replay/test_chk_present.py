@@ -7,6 +7,7 @@ from cocotb.handle import Force, Release
 from cocotb.triggers import Timer
 
 from unit.commit.held_code import B, IRQ, Layout, ecc_check, r_layout
+from unit.tcm.secded_model import CODE_W, DATA_MASK, DATA_W, decode, encode
 
 COP = Layout(0, [("data", 64)])
 
@@ -35,8 +36,9 @@ class PresentBench:
             return {"id": rng.randrange(16), "resp": rng.randrange(4)}
         return {"id": rng.randrange(256)}
 
-    async def present(self, words, cop):
+    async def present(self, words, cop, tcm=(0, 0, 0)):
         dut = self.dut
+        dut.i_tcm_code.value, dut.i_tcm_held.value, dut.i_tcm_poison.value = tcm
         dut.i_r_word.value = words["r"]
         dut.i_b_word.value = words["b"]
         dut.i_irq_word.value = words["irq"]
@@ -181,3 +183,77 @@ async def test_forced_correction(dut):
         await bench.present(words, [cop_word(data) for data in payloads])
         bench.check(values, payloads, f"response {port} correction released")
         dut._log.info("response %d: correction forced to %#x and released", port, term)
+
+
+def tcm_expected(code, held, copies):
+    """TCM word the checker should see: decoded and voted when held, raw when live."""
+    vote = bin(copies & 0b111).count("1") >= 2
+    if not held:
+        return code & DATA_MASK, int(vote)
+    result = decode(code)
+    return result.data, int(vote or result.double)
+
+
+async def check_tcm(bench, code, held, copies, what):
+    values = {name: bench.random_values(name) for name in bench.layouts}
+    words = {name: bench.layouts[name].pack(values[name]) for name in bench.layouts}
+    await bench.present(words, [0] * bench.ports, (code, held, copies))
+    seen = (int(bench.dut.o_tcm_data.value), int(bench.dut.o_tcm_poison.value))
+    expected = tcm_expected(code, held, copies)
+    assert seen == expected, f"{what}: TCM ({seen[0]:016x}, {seen[1]}), expected ({expected[0]:016x}, {expected[1]})"
+    bench.checked += 1
+    return seen
+
+
+@cocotb.test()
+async def test_tcm_held_word(dut):
+    """A held TCM word is decoded and its poison copies voted, and a live word is taken raw."""
+    bench = PresentBench(dut, 205)
+    rng = bench.rng
+    for bit in range(CODE_W):
+        data = rng.getrandbits(DATA_W)
+        seen = await check_tcm(bench, encode(data) ^ (1 << bit), 1, 0, f"held word, bit {bit} flipped")
+        assert seen == (data, 0)
+    dut._log.info("held word: every single flip corrected")
+    for _ in range(60):
+        first, second = rng.sample(range(CODE_W), 2)
+        code = encode(rng.getrandbits(DATA_W)) ^ (1 << first) ^ (1 << second)
+        for copies in (0b000, 0b111):
+            seen = await check_tcm(bench, code, 1, copies, f"held double, bits {first} and {second}")
+            assert seen == (code & DATA_MASK, 1)
+    dut._log.info("held word: doubles presented as read and poisoned, clean or poisoned copies")
+    for copies in range(8):
+        data = rng.getrandbits(DATA_W)
+        await check_tcm(bench, encode(data), 1, copies, f"clean held word, copies {copies:03b}")
+        await check_tcm(bench, encode(data) ^ (1 << 5), 1, copies, f"held single, copies {copies:03b}")
+    dut._log.info("held word: one upset poison copy outvoted both ways")
+    for bit in range(CODE_W):
+        data = rng.getrandbits(DATA_W)
+        code = encode(data) ^ (1 << bit)
+        seen = await check_tcm(bench, code, 0, 0, f"live word, bit {bit} flipped")
+        assert seen == (code & DATA_MASK, 0)
+    dut._log.info("live word: taken raw with every single flip, poison low")
+
+
+# Verilator does not apply a force from the testbench, so the coverage run skips this test
+@cocotb.test(skip=cocotb.SIM_NAME.lower().startswith("verilator"))
+async def test_tcm_forced_correction(dut):
+    """A forced correction net of the TCM decoder changes a held word only."""
+    bench = PresentBench(dut, 206)
+    data = bench.rng.getrandbits(DATA_W)
+    term = 1 << 33
+    dut.u_tcm_dec.correction.value = Force(term)
+    seen = await check_tcm_forced(bench, encode(data), 1)
+    assert seen == (data ^ term, 0), f"held word with a forced correction: {seen}"
+    seen = await check_tcm_forced(bench, encode(data), 0)
+    assert seen == (data, 0), f"live word with a forced correction: {seen}"
+    dut.u_tcm_dec.correction.value = Release()
+    await check_tcm(bench, encode(data), 1, 0, "held word, correction released")
+    dut._log.info("TCM correction forced to %#x and released", term)
+
+
+async def check_tcm_forced(bench, code, held):
+    values = {name: bench.random_values(name) for name in bench.layouts}
+    words = {name: bench.layouts[name].pack(values[name]) for name in bench.layouts}
+    await bench.present(words, [0] * bench.ports, (code, held, 0))
+    return int(bench.dut.o_tcm_data.value), int(bench.dut.o_tcm_poison.value)

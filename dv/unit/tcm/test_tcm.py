@@ -43,6 +43,7 @@ class TcmBench:
         self.commits_checked = 0
         self.selftests_seen = 0
         self.restrobes_seen = 0
+        self.held_checked = 0
         self.epoch_start()
         dut._log.info("build: WINDOW %d, ENTRIES %d", self.window, self.model.entry_count)
 
@@ -67,6 +68,10 @@ class TcmBench:
         self.reports = []
         self.selftests = []
         self.writes = {}
+        self.wptr = {}
+        self.check_singles = []
+        self.held_corrected = []
+        self.held_faults = []
 
     # TCM contents
     def set_word(self, addr, data, flip=0):
@@ -83,6 +88,35 @@ class TcmBench:
         """Flip one bit of a decoder's codeword register for the current cycle."""
         code = int(self.dut.code_r.value)
         self.dut.code_r.value = code ^ (1 << (decoder * CODE_W + bit))
+
+    # Upsets of the stored history records and entries, mirrored in the model
+    def flip_history(self, cycle, bits):
+        """Flip bits of the record of a cycle: [71:0] codeword, [74:72] poison copies."""
+        slot = self.wptr[cycle + 1]
+        handle = self.dut.u_history.mem_r[slot]
+        flip = sum(1 << bit for bit in bits)
+        handle.value = int(handle.value) ^ flip
+        self.model.upset_history(cycle, flip)
+        self.dut._log.info("cycle %d: record of cycle %d (slot %d) bits %s flipped", self.t, cycle, slot, bits)
+
+    def flip_entry(self, addr, bits):
+        """Flip bits of the live entry of an address: [71:0] codeword, [74:72] poison copies."""
+        dut = self.dut
+        entries = self.model.entry_count
+        addrs = int(dut.entry_addr_r.value)
+        lives = int(dut.entry_life_r.value)
+        life_w = len(dut.entry_life_r) // entries
+        found = [e for e in range(entries)
+                 if (addrs >> (ADDR_W * e)) & ((1 << ADDR_W) - 1) == addr
+                 and (lives >> (life_w * e)) & ((1 << life_w) - 1)]
+        assert len(found) == 1, f"address {addr:#x} is in entries {found}"
+        flip = sum(1 << bit for bit in bits)
+        code = dut.entry_code_r[found[0]]
+        copies = dut.entry_poison_r[found[0]]
+        code.value = int(code.value) ^ (flip & ((1 << CODE_W) - 1))
+        copies.value = int(copies.value) ^ (flip >> CODE_W)
+        self.model.upset_entry(addr, flip & ((1 << CODE_W) - 1), flip >> CODE_W)
+        dut._log.info("cycle %d: entry %d of address %#x bits %s flipped", self.t, found[0], addr, bits)
 
     def at(self, cycle, action):
         self.tcm_events.setdefault(cycle, []).append(action)
@@ -223,6 +257,7 @@ class TcmBench:
         dut.i_tcm_rdata.value = rdata
         dut.i_selftest_valid.value = int(flip is not None)
         dut.i_selftest_flip.value = flip or 0
+        self.wptr[t] = int(dut.wptr_r.value)
         hook = self.hooks.pop(t, None)
         if hook is not None:
             hook()
@@ -296,6 +331,26 @@ class TcmBench:
                     f"cycle {t}: report {self.reports[-1][1:]} expected {expect.report}"
                 )
 
+        # Skew-line word, held-word events and check-bit singles
+        seen_skew = (int(dut.o_skew_code.value), int(dut.o_skew_held.value), int(dut.o_skew_poison.value))
+        if expect.skew is not FREE:
+            assert seen_skew == expect.skew, (
+                f"cycle {t}: skew word {seen_skew[0]:018x} held {seen_skew[1]} poison {seen_skew[2]:03b}, "
+                f"expected {expect.skew[0]:018x} held {expect.skew[1]} poison {expect.skew[2]:03b}"
+            )
+        for name, wanted, log in (
+            ("o_check_single", expect.check_single, self.check_singles),
+            ("o_held_corrected", expect.corrected, self.held_corrected),
+            ("o_held_fault", expect.fault, self.held_faults),
+        ):
+            seen = int(getattr(dut, name).value)
+            if seen:
+                log.append(t)
+            if wanted is not FREE:
+                assert seen == int(wanted), f"cycle {t}: {name} {seen}, expected {int(wanted)}"
+        if expect.skew is not FREE and expect.skew[1]:
+            self.held_checked += 1
+
         done = int(dut.o_selftest_done.value)
         if expect.selftest is None:
             assert not done, f"cycle {t}: unexpected self-test result"
@@ -348,9 +403,11 @@ class TcmBench:
     def summary(self):
         self.check_commits()
         self.dut._log.info(
-            "checked %d words, %d reports, %d kept reads, %d self-tests",
+            "checked %d words (%d held), %d reports, %d check-bit singles, %d kept reads, %d self-tests",
             self.words_checked,
+            self.held_checked,
             self.reports_seen,
+            len(self.check_singles),
             self.commits_checked,
             self.selftests_seen,
         )
@@ -368,17 +425,17 @@ async def setup(dut, seed):
 
 @cocotb.test()
 async def test_single_flips(dut):
-    """Every single flip reports with age 2 and the replayed read gets the corrected word."""
+    """Every single flip of a data bit reports with age 2 and the replayed read gets the corrected word."""
     bench = await setup(dut, 101)
     spacing = bench.window + 8
     cases = []
-    for bit in range(CODE_W):
+    for bit in range(DATA_W):
         addr = 0x1000 + bit
         bench.set_word(addr, bench.rng.getrandbits(DATA_W), 1 << bit)
         pc = 10 + bit * spacing
         bench.program[pc] = read(addr)
         cases.append((bit, addr, pc))
-    await bench.run(10 + CODE_W * (spacing + 5) + 20)
+    await bench.run(10 + DATA_W * (spacing + 5) + 20)
     await bench.drain()
 
     for bit, addr, pc in cases:
@@ -394,7 +451,37 @@ async def test_single_flips(dut):
         assert bench.requests.get(replayed) == addr, f"bit {bit}: no replayed read in {replayed}"
         corrected = (bench.golden[addr], 0)
         assert bench.actual[replayed + 1] == corrected, f"bit {bit}: replayed read not corrected"
-    dut._log.info("72 single flips reported and corrected on replay")
+    assert not bench.check_singles, f"check-bit singles counted in {bench.check_singles}"
+    dut._log.info("64 data-bit single flips reported and corrected on replay")
+    bench.summary()
+
+
+@cocotb.test()
+async def test_check_bit_singles(dut):
+    """A single in a check bit is counted, with no report and no entry, and its record replays clean."""
+    bench = await setup(dut, 111)
+    window = bench.window
+    for bit in range(DATA_W, CODE_W):
+        addr = 0x1100 + bit
+        word = bench.rng.getrandbits(DATA_W)
+        bench.set_word(addr, word, 1 << bit)
+        q = bench.t + 4
+        for cycle in range(bench.t, q + window + 8):
+            bench.override[cycle] = IDLE
+        bench.override[q] = read(addr)
+        bench.override[q + 2] = read(addr)
+        k = q + 6
+        bench.inject[k] = k - q - 1
+        await bench.run(k + 3 - bench.t)
+        assert not bench.reports_for(addr), f"bit {bit}: reported {bench.reports_for(addr)}"
+        assert q + 2 in bench.check_singles and q + 4 in bench.check_singles, (
+            f"bit {bit}: check-bit singles counted in {bench.check_singles}"
+        )
+        assert bench.actual[q + 1] == (word, 0) and bench.actual[q + 3] == (word, 0)
+        assert bench.actual[k + 1] == (word, 0), f"bit {bit}: replay of cycle {q + 1} got {bench.actual[k + 1]}"
+        assert k + 1 not in bench.held_corrected, f"bit {bit}: the record was not kept corrected"
+        await bench.drain()
+    dut._log.info("8 check-bit singles counted, never reported, and their records replayed clean")
     bench.summary()
 
 
@@ -632,7 +719,7 @@ async def test_entry_expiry(dut):
 
     # Unchanged bad word: the last live cycle hits, the next one corrects again
     addr = 0x5555
-    bench.set_word(addr, 0xCAFE_F00D_0000_0002, 1 << 66)
+    bench.set_word(addr, 0xCAFE_F00D_0000_0002, 1 << 46)
     q = bench.t + 4
     k = q + 3
     bench.override[q] = read(addr)
@@ -661,7 +748,7 @@ async def test_squashed_requests(dut):
 
     for index, (offset, distance) in enumerate(cases):
         addr = 0x6000 + index
-        bench.set_word(addr, bench.rng.getrandbits(DATA_W), 1 << bench.rng.randrange(CODE_W))
+        bench.set_word(addr, bench.rng.getrandbits(DATA_W), 1 << bench.rng.randrange(DATA_W))
         q = bench.t + window + 4
         for cycle in range(bench.t, q + 12):
             bench.override[cycle] = IDLE
@@ -841,3 +928,95 @@ async def test_random_restrobe(dut):
     await random_run_on(bench, 3, 4000)
     dut._log.info("%d re-strobes", bench.restrobes_seen)
     assert bench.restrobes_seen > 20
+
+
+@cocotb.test()
+async def test_entry_upsets(dut):
+    """Upsets in a live entry's codeword and poison copies end corrected, outvoted or poisoned."""
+    bench = await setup(dut, 121)
+    bench.coordinate = False
+    cases = [
+        ("correction", [7], "corrected"),
+        ("correction", [68], "corrected"),
+        ("correction", [CODE_W + 1], "clean"),
+        ("correction", [3, 50], "upset"),
+        ("poison", [20], "poisoned"),
+        ("poison", [CODE_W + 2], "poisoned"),
+    ]
+    for index, (kind, bits, outcome) in enumerate(cases):
+        addr = 0x2200 + index
+        word = bench.rng.getrandbits(DATA_W)
+        flip = (1 << 9) if kind == "correction" else (1 << 9) | (1 << 40)
+        bench.set_word(addr, word, flip)
+        q = bench.t + 4
+        for cycle in range(bench.t, q + 12):
+            bench.override[cycle] = IDLE
+        bench.override[q] = read(addr)
+        bench.override[q + 4] = read(addr)
+        bench.override[q + 6] = read(addr)
+        bench.inject[q + 3] = 3
+        bench.hooks[q + 6] = lambda a=addr, b=bits: bench.flip_entry(a, b)
+        await bench.run(q + 10 - bench.t)
+        assert [r[0] for r in bench.reports_for(addr)] == [q + 2], f"{kind}: reports {bench.reports_for(addr)}"
+        data, poison = bench.actual[q + 7]
+        what = f"{kind} entry, bits {bits}"
+        if outcome in ("corrected", "clean"):
+            assert (data, poison) == (word, 0), f"{what}: got ({data:016x}, {poison})"
+        else:
+            assert poison == 1, f"{what}: not poisoned"
+        # A third flip in a poisoned double can decode as a single, which the model predicts
+        if outcome != "poisoned":
+            assert (q + 7 in bench.held_corrected) == (outcome == "corrected"), (
+                f"{what}: held corrections {bench.held_corrected}"
+            )
+        assert (q + 8 in bench.held_faults) == (outcome == "upset"), f"{what}: held faults {bench.held_faults}"
+        dut._log.info("%s: %s", what, outcome)
+        await bench.drain()
+    bench.summary()
+
+
+@cocotb.test()
+async def test_history_upsets(dut):
+    """Upsets in the record of cycle k - C end corrected, outvoted or poisoned in k + 1."""
+    bench = await setup(dut, 131)
+    bench.coordinate = False
+    window = bench.window
+    cases = [
+        ("clean", [11], "corrected"),
+        ("clean", [70], "corrected"),
+        ("clean", [CODE_W], "clean"),
+        ("clean", [0, 63], "upset"),
+        ("double", [5], "poisoned"),
+        ("double", [CODE_W + 1], "poisoned"),
+    ]
+    base = 0x2400
+    for index, (kind, bits, outcome) in enumerate(cases):
+        distance = 1 + index % window
+        start = bench.t + 4
+        k = start + window + 2
+        for cycle in range(bench.t, k + 4):
+            bench.override[cycle] = read(base + cycle % 97)
+            bench.set_word(base + cycle % 97, bench.rng.getrandbits(DATA_W))
+        source = k - distance - 1
+        addr = base + source % 97
+        if kind == "double":
+            bench.flips[addr] = (1 << 2) | (1 << 44)
+        bench.inject[k] = distance
+        bench.hooks[k + 1] = lambda c=k - distance, b=bits: bench.flip_history(c, b)
+        await bench.run(k + 3 - bench.t)
+        data, poison = bench.actual[k + 1]
+        what = f"C = {distance}, {kind} record, bits {bits}"
+        if outcome in ("corrected", "clean"):
+            assert (data, poison) == (bench.golden[addr], 0), f"{what}: got ({data:016x}, {poison})"
+        else:
+            assert poison == 1, f"{what}: not poisoned"
+        # A third flip in a poisoned double can decode as a single, which the model predicts
+        if outcome != "poisoned":
+            assert (k + 1 in bench.held_corrected) == (outcome == "corrected"), (
+                f"{what}: held corrections {bench.held_corrected}"
+            )
+        assert (k + 2 in bench.held_faults) == (outcome == "upset"), f"{what}: held faults {bench.held_faults}"
+        dut._log.info("%s: %s", what, outcome)
+        bench.flips.pop(addr, None)
+        await bench.drain()
+    bench.summary()
