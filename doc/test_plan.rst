@@ -57,7 +57,8 @@ all 32 registers and 64 control registers through the read ports.
    * - Stored-state upset
      - One or two bits flip in a flop of one channel's covered state (a
        snapshot slice, a delayed-write or sparse-buffer entry with its tag
-       and valid, a write copy, or a register-file or control-file word). The
+       and valid, or a register-file or control-file word), in data or check
+       bits. The
        test deposits the flip from outside right after a clock edge, so it is
        present for the whole cycle, and tells the reference model where it
        lies.
@@ -117,11 +118,15 @@ The model also keeps each channel's stored covered state as the block holds it:
 the delayed-write entries by write cycle and port, the sparse-buffer entries,
 the file words and the flipped snapshot slices. For every entry and word it
 keeps the raw bits and the bits that its check bits encode, so it knows what a
-read returns and what each decoder finds. From the flips that a test deposits
-it predicts the read, tag and restore checks and the write compare with their
-report cycles and ages, the repairs, the re-strobes, the escalations with cause
-7 and the cycles that ``COUNT[9]`` and ``COUNT[10]`` count. A write of cycle s
-is taken to retire at the end of cycle s + N. The scrubber is not modelled, so
+read returns and what each decoder finds. An entry's check bits are those of
+its write, so an entry is checked from the cycle after its write. From the
+flips that a test deposits the model predicts the read, tag and restore checks
+with their report cycles and ages, the repairs, the re-strobes, the
+escalations with cause 7 and the cycles that ``COUNT[9]`` and ``COUNT[10]``
+count. A single in a check bit is repaired or corrected and counted with no
+report and no re-strobe. A tag report whose named cycle is discarded names the
+next cycle, and is dropped only when that cycle is discarded too. A write of
+cycle s is taken to retire at the end of cycle s + N. The scrubber is not modelled, so
 the scrub tests check its outcome instead. Set ``store_strict`` on the model to
 compare its stored state with its covered registers in every read of a run
 without flips. For each rollback the model counts the registers that are read back
@@ -284,17 +289,40 @@ Top-level tests
        and the structure.
    * - ``test_store``
      - ``test_write_compare``
-     - A flip in a new delayed-write or sparse-buffer entry, or in its write
-       copy, in the cycle after the write gives a report naming the write
-       cycle, and the write is executed again. The sparse-buffer copy's valid
-       bit set in a cycle after no write was taken is reported too.
+     - A data bit flipped in a delayed-write and a sparse-buffer entry in the
+       cycle after its write, with a read of the entry in that cycle, and a
+       tag bit flipped in such an entry, in each channel. Each gives one
+       report with C = 2 (checker C = 4) and no retry or escalation, and the
+       read word is repaired.
+   * - ``test_store``
+     - ``test_check_bits``
+     - One check bit flipped in a delayed-write entry, a sparse-buffer entry,
+       a register-file word and a control-file word, each read in that cycle,
+       in the tag codeword of a delayed-write and a sparse-buffer entry, and
+       in a snapshot slice that a rollback of C = 4 restores, in each
+       channel. No broadcast, re-strobe or escalation follows, the stored
+       codeword reads back corrected, and ``COUNT[9]`` or ``COUNT[10]`` steps
+       as the model counts.
    * - ``test_store``
      - ``test_check_bit_after_read``
      - A check bit flipped in the cycle after a register-file word or a
-       delayed-write entry was read is found by that read's check (C = 2,
-       checker C = 4). The same flip in a control-file word after its read
-       is left to a later read or the scrubber, because the control read
-       port registers its whole codeword.
+       delayed-write entry was read is found by that read's check, repaired
+       and counted with no rollback. The same flip in a control-file word
+       after its read is left to a later read or the scrubber, because the
+       control read port registers its whole codeword.
+   * - ``test_store``
+     - ``test_stuck_check_bit``
+     - A check bit of register x6 is flipped again whenever the model has seen
+       it repaired, while the program reads x6 on every port in 60 cycles in
+       a row, in each channel. No rollback or escalation follows, and the
+       single count grows with the reads as the model counts.
+   * - ``test_store``
+     - ``test_tag_after_broadcast``
+     - A tag bit of a delayed-write entry flipped in the first cycle that a
+       channel executes after a rollback of C = 4, and after one whose
+       restored snapshot was upset (a re-strobe), gives exactly one further
+       rollback, C = 1 for the primary and C = 3 for the checker, and both
+       channels end equal to the golden run with the model's egress.
    * - ``test_store``
      - ``test_restored_snapshot``
      - A single in the snapshot that a rollback of C = 2, 3, 4 and N restores
@@ -422,8 +450,15 @@ Cover points
    * - Double upset escalated with cause 7 in every covered structure of each
        channel
      - ``test_double_upsets``
-   * - Flip in a new entry and in its write copy, in each channel
+   * - Flip in an entry read in the cycle after its write, in each channel
      - ``test_write_compare``
+   * - Check-bit single in every covered structure of each channel, no
+       rollback
+     - ``test_check_bits``
+   * - Check bit stuck in a register-file word read many times
+     - ``test_stuck_check_bit``
+   * - Tag single after a broadcast and after a re-strobe, in each channel
+     - ``test_tag_after_broadcast``
    * - Single restored snapshot at C = 2, 3, 4 and N, re-strobed
      - ``test_restored_snapshot``
    * - Two singles read in one cycle, two rollbacks
@@ -435,8 +470,9 @@ Cover points
 
 A rollback of C = 2, with the checker's distance of 0, follows every primary
 covered-state report, so the tests of ``test_store`` reach it. A rollback of
-C = 1 comes only from the coprocessor links, and no top-level test reaches it
-yet.
+C = 1 comes from the coprocessor links and from a primary tag report in the
+first cycle after a broadcast or a re-strobe, which ``test_tag_after_broadcast``
+reaches.
 
 Random error stress
 -------------------
@@ -500,8 +536,9 @@ ways:
    * - Covered state
      - One flipped bit, deposited at the start of a cycle and reported to the
        reference model, in a register-file or control-file word, a ring or
-       sparse-buffer entry's data or tag, a snapshot, or a write copy of
-       either channel. A codeword is flipped at most once in a program, and
+       sparse-buffer entry's data or tag (the entry of the cycle before
+       included), or a snapshot slice of either channel. Four flips in ten
+       hit a check bit. A codeword is flipped at most once in a program, and
        the scrubber is stopped, because the model does not follow it.
    * - Resets
      - Core resets as above, and port resets of 4 to 40 cycles with requests
@@ -577,6 +614,9 @@ The counters are read with these allowances:
 - An output report registered in the cycle before an escalation, and the
   reports of TCM reads from two cycles before it on, fall in the safe
   state, where the model stops. They are accepted counted or not.
+- ``COUNT[2]`` also counts a flipped check bit of a live TCM read, which
+  raises no report. One whose request is discarded or stalled, or hits a
+  correction entry, is accepted counted or not.
 - The retry count of a broadcast may be registered at the end of the report
   cycle or of the broadcast cycle, so both are accepted for a read set up in
   the broadcast cycle. The count must clear as the retry window states, with
@@ -628,6 +668,8 @@ The counters are read with these allowances:
    * - A single upset in a link entry, corrected
      - Large, Small
    * - A single upset in covered state
+     - Large, Small
+   * - A check-bit upset in covered state
      - Large, Small
    * - Escalation by an uncorrectable held entry
      - Large, Small
@@ -685,10 +727,11 @@ end state instead.
 control-register writes with random reads on every port (set
 ``COVERED_STEPS`` for more), runs the scrubber at an interval of 5, and
 flips one bit every 40 to 160 cycles in a random codeword of a random
-channel: file words, ring data, check bits and tags, sparse-buffer data,
-check bits and tags, and the write copies. A codeword is not flipped again
-within 1,500 cycles. The run must end with no escalation, every rollback
-must have C = 2 or C = 4, ``COUNT[0]`` to ``COUNT[4]`` must stay at zero,
+channel: file words, ring data, check bits and tags, and sparse-buffer data,
+check bits and tags. A codeword is not flipped again within 1,500 cycles. The
+run must end with no escalation, every rollback must have C = 1 to 4 (1 and 3
+for a tag flip seen first after a broadcast), ``COUNT[0]`` to ``COUNT[4]``
+must stay at zero,
 ``COUNT[5]`` must equal the broadcasts, and a final read of every register
 and control register must return its last write.
 ``test_stress_covered_doubles``, on its own seed, flips two bits of one tag
@@ -849,8 +892,9 @@ cases:
 - The checker's sparse-buffer copy valid bit set in a cycle after no write
   (Large seeds 36,002 and 39,002). The block compares such a copy with the
   slot the write would have used and reports the disagreement. The model
-  expected nothing. The specification now states the case, the model follows
-  it, and ``test_write_compare`` sets that bit in each channel.
+  expected nothing. The specification then stated the case and the model
+  followed it. The write copies have since been removed from the
+  specification.
 - A single and a double upset placed in one link request entry in the same
   cycle (Small seed 37,002). The three flipped bits were miscorrected, so no
   escalation followed within 80 cycles. The double upset now leaves an entry

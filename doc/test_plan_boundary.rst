@@ -136,11 +136,14 @@ Tests
      - Random R, B and interrupt traffic with seeded core readiness and random
        rollbacks. The responses and interrupts consumed in the committed
        execution must equal the SoC's, in order.
-   * - ``tcm_single_flip``, ``tcm_double_flip``, ``tcm_check_bit_flip``
-     - Flip a data bit, two bits or a check bit on one read, with another
-       address requested in the broadcast cycle. The replayed read gets the
-       corrected or poisoned word in both channels, and a read after the word
-       is rewritten through the egress gets the new word.
+   * - ``tcm_single_flip``, ``tcm_double_flip``
+     - Flip a data bit or two bits on one read, with another address
+       requested in the broadcast cycle. The replayed read gets the corrected
+       or poisoned word in both channels, and a read after the word is
+       rewritten through the egress gets the new word.
+   * - ``tcm_check_bit_flip``
+     - Flips a check bit on one read. The primary gets the word as read, with
+       no report, no rollback and no entry, and ``COUNT[2]`` reads 1.
    * - ``tcm_rollback_between_request_and_data``
      - Rolls back to the data cycle of a read after the word has changed in
        the TCM, and checks that the replayed cycle gets the original word.
@@ -174,9 +177,13 @@ Tests
        egress.
    * - ``test_burst_length_upsets``
      - Lets two AWs leave and holds the first W beat, then flips the held
-       length of the first burst in a length bit and in check bits. The
-       uncorrectable cases flip only check bits, so that the length read for
-       the safe state's zero beats is still the burst's own.
+       length of the first burst: one length bit (two cases) or one check
+       bit, which must leave the egress unchanged, and two check bits or two
+       length bits, which escalate. Two flipped check bits leave the length
+       read for the safe state's zero beats as the burst's own. Two flipped
+       length bits (0 and 2) make it read 6 instead of 3, so the first burst
+       must end with WLAST on its seventh beat, as the specification's
+       limitation for an uncorrectable length says.
    * - ``test_replay_upsets``
      - Holds two R bursts of two beats, two B responses and three interrupts
        in their logs with the core not ready, flips one or two bits of the
@@ -321,6 +328,63 @@ delivery of cycle t.
 The single flips of ``test_held_data`` check that a correctable entry is still
 corrected on both sides with no report.
 
+Held TCM words
+~~~~~~~~~~~~~~
+
+The TCM checker keeps a history of the words it delivered and two correction
+entries, all as (72,64) codewords with three poison copies, and a held word is
+decoded once for each channel. The tests in ``test_tcm`` whose names begin
+with ``test_tcm_`` run the pseudo-core of the lockstep tests, which folds every
+TCM word it takes into its state, so a word that differs between the channels
+reaches the comparator and a wrong word in both reaches the egress. The
+boundary model follows each stored codeword and its poison copies, mirrors
+every flip the test makes, and predicts the word and poison flag of each
+delivery, the ``COUNT[11]`` steps and any held-data finding.
+
+An entry is flipped in the broadcast cycle k of its report, after it is
+written and before the replayed read hits it in k + 1, and found by its
+stored codeword in ``u_tcm.entry_code_r``. A history word is flipped in the
+broadcast cycle of a rollback of C = 4 that an output fault in the data cycle
+d of a read causes, in the slot that ``u_tcm.wptr_r`` gives for cycle d, and
+the slot must hold the codeword the model expects before the flip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Test
+     - Stimulus
+     - Rule checked
+   * - ``test_tcm_held_upsets``
+     - One flip each in a correction entry's codeword (a data bit, then a
+       check bit), in a poison entry's codeword, in one poison copy of a
+       poison entry and of a clean entry, and in a clean history word (a data
+       bit, then a check bit).
+     - Each word is delivered corrected, or poisoned where the copies vote
+       high, in both channels, with no report beyond the rollback that made
+       the entry and no escalation. ``COUNT[11]`` steps as the model counts
+       the corrected singles the primary receives, and the egress and final
+       state are those of the golden run.
+   * - ``test_tcm_history_double``
+     - Two data bits of a clean history word.
+     - The replayed cycle k + 1 gets poison in both channels, and the safe
+       state begins in k + 3 with ``STATUS`` giving cause 6.
+   * - ``test_tcm_held_one_side``
+     - Bit 6 of the ``correction`` net of ``u_tcm.u_held_dec`` forced in the
+       cycle d = k + 2 in which the primary takes an entry's word, then that
+       of ``u_chk_present.u_tcm_dec`` in d + 2, when the checker takes it.
+     - A broadcast in d + 4 with C = 4 and no escalation, then the egress
+       traffic and final state of the golden run.
+   * - ``test_tcm_skew_line``
+     - In the cycle the checker takes an entry's word, a data bit, a check
+       bit and then two data bits of the TCM codeword are flipped in
+       ``u_lockstep.skew_d2_r``.
+     - A single flip is corrected with no report. Two flips give the checker
+       the data as read with poison, which the comparator reports with a
+       broadcast in d + 4, C = 4, and the log raises no held-data finding.
+
+Forces run under the simulator only, as in ``test_presented``.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -346,8 +410,10 @@ point is not reached.
      - ``replay_full_log_rollback_n``
    * - R, B and interrupt deliveries presented again after a rollback
      - ``replay_exactly_once``
-   * - Single, double and check-bit TCM errors, each with C = 3
-     - ``tcm_single_flip``, ``tcm_double_flip``, ``tcm_check_bit_flip``
+   * - Single and double TCM errors, each with C = 3
+     - ``tcm_single_flip``, ``tcm_double_flip``
+   * - Check-bit single in a live TCM read counted with no report
+     - ``tcm_check_bit_flip``
    * - Word of cycle k - C presented in k + 1
      - ``tcm_rollback_between_request_and_data``
    * - Correction entry expired without a replayed read
@@ -399,6 +465,18 @@ point is not reached.
        that name no position)
      - ``test_cop_response_double``, ``test_cop_response_three_flips``,
        ``test_cop_request_three_flips``
+   * - Held TCM word upset in an entry's codeword or poison copies, or in a
+       history word, corrected or poisoned
+     - ``test_tcm_held_upsets``
+   * - Uncorrectable history word with its poison voted low delivered
+       poisoned and escalated
+     - ``test_tcm_history_double``
+   * - Held TCM word decoder with a stuck correction term on one side,
+       rolled back
+     - ``test_tcm_held_one_side``
+   * - Skew-line upset of a held TCM codeword: single corrected, double
+       reported
+     - ``test_tcm_skew_line``
 
 Running and debugging
 ~~~~~~~~~~~~~~~~~~~~~

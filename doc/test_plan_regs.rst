@@ -43,6 +43,10 @@ given here.
      - Every detector report counts, also one that the coordinator drops
        because it names a discarded cycle. A state-list upset that is still
        present in the broadcast cycle therefore counts two state reports.
+   * - TCM check-bit singles
+     - A live TCM read whose only error is in a check bit counts in
+       ``COUNT[2]`` with no report. One whose request is discarded or
+       stalled, or hits a correction entry, is accepted counted or not.
    * - Log report bits
      - Bit 21 is set for every TCM report and bit 22 as well for a double
        error. A report cycle without a TCM report sets neither, whatever
@@ -142,10 +146,12 @@ register traffic left the channels' work unchanged.
        k + 1 and k + 2 around a rollback, and checks the bit, ``o_irq`` and
        the cycle in which ``o_irq`` rises.
    * - ``test_tcm_flip``
-     - Flips data bit 17, check bit 66, data bits 3 and 40, data bit 0, and
-       check bits 70 and 71 on the next TCM read. Each must roll back with
-       C = 3, step the single or the double counter, and log the word address
-       and the syndrome.
+     - Flips data bit 17, data bits 3 and 40, data bit 0, and check bits 70
+       and 71 on the next TCM read. Each must roll back with C = 3, step the
+       single or the double counter, and log the word address and the
+       syndrome. Check bit 66 and check bit 71 flipped alone must step
+       ``COUNT[2]`` by one, with no rollback, no log entry and no other
+       counter moving.
    * - ``test_escalation``
      - A wrong ALU result at one program point escalates after three
        rollbacks at the default retry limit, and after one with ``CONTROL``
@@ -231,15 +237,16 @@ in Small and 131,072 in Large at a period of 4) runs in one or two minutes.
        the next index as software would, clears ``LOG_LOST`` through bit 9
        and checks what a reset clears.
    * - ``test_store_singles``
-     - Deposits one flipped bit, in data or check bits, into register-file
-       and control-file words of both channels that the core then reads
-       once. Each must roll back with C = 2 (primary) or C = 4 (checker),
-       return the raw word in the read cycle and the right one in the
-       replay, leave the stored word repaired, step ``COUNT[9]`` or
-       ``COUNT[10]`` by one and log bit 18 or 17. A tag bit of an idle ring
-       and sparse-buffer entry of each channel must do the same, and an
-       unread word that the scrubber repairs must count with no rollback
-       and no log entry.
+     - Deposits one flipped data bit into register-file and control-file
+       words of both channels that the core then reads once. Each must roll
+       back with C = 2 (primary) or C = 4 (checker), return the raw word in
+       the read cycle and the right one in the replay, leave the stored word
+       repaired, step ``COUNT[9]`` or ``COUNT[10]`` by one and log bit 18 or
+       17. A tag bit of an idle ring and sparse-buffer entry of each channel
+       must do the same. A flipped check bit of a word that is read, or of a
+       tag codeword, must leave the word repaired or the tag corrected and
+       step the count, with no rollback and no log entry, and so must an
+       unread word that the scrubber repairs.
    * - ``test_held_singles``
      - A single in a held AW, W and AR entry waiting at a stalled egress,
        and in a logged R beat, must step ``COUNT[11]`` by one when the
@@ -264,11 +271,12 @@ in Small and 131,072 in Large at a period of 4) runs in one or two minutes.
    * - ``test_selftest_under_faults``
      - Periods of 2 (acting as 4) and 5 under traffic, backpressure and SoC
        interrupts, with eleven faults each: state and output groups of both
-       channels and TCM single errors. Every fault must roll back alone with its distance
-       (4, or 3 for the TCM), the counters must step by the reference
-       model's reports, the self-test count must follow the period, and no
-       latent fault may appear other than the ones the reading above allows. After ``SELFTEST_PERIOD`` is cleared the count
-       may step for four more cycles and then not at all.
+       channels and TCM data-bit single errors. Every fault must roll back
+       alone with its distance (4, or 3 for the TCM), the counters must step
+       by the reference model's reports, the self-test count must follow the
+       period, and no latent fault may appear other than the ones the reading
+       above allows. After ``SELFTEST_PERIOD`` is cleared the count may step
+       for four more cycles and then not at all.
 
 Cover points
 ~~~~~~~~~~~~
@@ -293,7 +301,8 @@ reached.
      - ``test_comparator_rollback``
    * - Clearing write in the broadcast cycle
      - ``test_irq_clear_same_cycle``
-   * - TCM data-bit, check-bit and double errors logged with C = 3
+   * - TCM data-bit and double errors logged with C = 3, check-bit singles
+       counted with no rollback
      - ``test_tcm_flip``
    * - Escalations by the retry limit at 2 and at 0
      - ``test_escalation``

@@ -27,6 +27,7 @@ PAYLOAD = {
     "r": ("id", "data", "resp", "last"),
     "b": ("id", "resp"),
     "irq": ("id",),
+    "burst": ("len",),
 }
 
 # Storage of each structure below u_top, and the pointer that names its oldest entry

@@ -138,7 +138,6 @@ class FileStore:
         self.slots = slots
         self.entries = []
         self.file = {}
-        self.copy = None
 
     def held(self, cycle):
         """Entries that a read in the given cycle can return, oldest first."""
@@ -164,13 +163,12 @@ class FileStore:
             return None if target.word is None else target.word.raw
         return target.raw
 
-    def write(self, cycle, writes, copies):
-        """Store the writes of one cycle raw, with the registered copy of each port."""
+    def write(self, cycle, writes):
+        """Store the writes of one cycle, encoded from the write ports in the same cycle."""
         for port, (valid, address, data) in enumerate(writes):
             if self.fifo and not valid:
                 continue
             self.entries.append(Entry(cycle, port, valid, address if valid else 0, data if valid else 0))
-        self.copy = (cycle, [list(copy) for copy in copies])
 
     def clear(self, first):
         """Drop every entry written in cycle first or later."""
@@ -445,9 +443,9 @@ class RefModel:
             if restrobe:
                 self._check_restrobe(t, restrobe, pri, chk)
 
-        # A broadcast in k + 1 takes the place of the re-strobe
-        if self.restrobes.pop(t, None) is not None and seen is not None:
-            self.findings[t] = [f for f in self.findings.get(t, []) if f.kind != "restore"]
+        # Drop the re-strobe that a broadcast in k + 1 replaces. Its singles still count and a double
+        # still escalates.
+        self.restrobes.pop(t, None)
         for name, target in self.restrobe_loaded.pop(t, {}).items():
             view = pri if name == "pri" else chk
             expected = self.tracks[name].states.get(target)
@@ -653,6 +651,10 @@ class RefModel:
                 if earlier in self.broadcasts:
                     escalate = escalate or "state after a restore names a broadcast cycle"
                 kept.append((source, earlier, groups))
+            elif source.startswith("stored_") and groups == ("tag",) and self.discarded(named, r):
+                # The reads of the next cycle used the flipped tag too
+                if not self.discarded(named + 1, r):
+                    kept.append((source, named + 1, groups))
             elif self.discarded(named, r):
                 continue
             else:
@@ -745,6 +747,12 @@ class RefModel:
             if r >= first and source in index:
                 low[index[source]] += 1
         high = list(low)
+
+        # Add the check-bit singles of live TCM reads, which count with no report
+        if self.boundary is not None:
+            quiet, every = self.boundary.check_single_count(first)
+            low[2] += quiet
+            high[2] += every
         if self.safe_from is not None:
             for r, reports in self.output_reports.items():
                 if r >= max(first, self.safe_from):
@@ -865,9 +873,8 @@ class RefModel:
 
         structure and location: "snapshot" and the snapshot's cycle; "ring" or "ring_tag" and
         (write cycle, port); "sparse" or "sparse_tag" and the write cycle; "rf_word" or
-        "csr_word" and the address; "rf_copy" and the port, "csr_copy" and None. Data bits come
-        first, then check bits. A tag codeword is {check, valid, tag} from bit 0 up, and a copy
-        {valid, tag, data} likewise.
+        "csr_word" and the address. Data bits come first, then check bits. A tag codeword is
+        {check, valid, tag} from bit 0 up.
         """
         store = self.stores[channel]
         store.upsets += 1
@@ -878,18 +885,6 @@ class RefModel:
             store.snapshots.setdefault(location, []).extend(bits)
             return True
         files = store.rf if structure.startswith(("ring", "rf")) else store.csr
-        if structure in ("rf_copy", "csr_copy"):
-            if files.copy is None or files.copy[0] != cycle - 1:
-                return False
-            copy = files.copy[1][location or 0]
-            for bit in bits:
-                if bit < xlen:
-                    copy[2] ^= 1 << bit
-                elif bit < xlen + files.tag_width:
-                    copy[1] ^= 1 << (bit - xlen)
-                else:
-                    copy[0] ^= 1
-            return True
         if structure in ("rf_word", "csr_word"):
             word = files.file.get(location)
             target = None
@@ -952,7 +947,13 @@ class RefModel:
         counts = [_ones(value) for value in slices.values() if value]
         if not counts:
             return None
-        return "double" if max(counts) > 1 else "single"
+        if max(counts) > 1:
+            return "double"
+
+        # Singles in check bits alone leave the loaded state right
+        if all(value >> 64 for value in slices.values() if value):
+            return "check"
+        return "single"
 
     def _restore_checks(self, k, distance):
         # Syndromes of the restored snapshots, acted on in k + 1
@@ -964,8 +965,9 @@ class RefModel:
             status = self._snapshot_status(name, target)
             if status is None:
                 continue
-            restrobe[name] = (status, target)
             self.findings.setdefault(k + 1, []).append(Finding(k + 1, name, "restore", "snapshot", status, None))
+            if status != "check":
+                restrobe[name] = (status, target)
         if restrobe:
             self.restrobes[k + 1] = restrobe
 
@@ -988,7 +990,7 @@ class RefModel:
             self.chk_extra_stall.add(t + 2)
 
     def _store_checks(self, t, pri, chk, broadcast):
-        """Write compares and tag checks of cycle t, and the read checks of t decoded in t + 1."""
+        """Tag checks of cycle t, and the read checks of t - 1 decoded in t."""
         for name, view in (("pri", pri), ("chk", chk)):
             store = self.stores[name]
             age = 1 if name == "pri" else 3
@@ -996,77 +998,58 @@ class RefModel:
 
             # Decode last cycle's reads. A register read port fetches the check bits in this cycle, so an
             # upset check bit deposited at its start counts; the control read port registered its whole
-            # codeword. The lowest port's single of each structure is repaired.
+            # codeword. The lowest port's single of each structure is repaired, check-bit singles included.
             for structure, reads in self.read_checks.pop((name, t - 1), []):
+                files = store.rf if structure == "rf" else store.csr
                 repair = None
-                for port, target, data_errors in reads:
-                    errors = 2 if data_errors is None else data_errors
-                    if data_errors is not None and structure == "rf":
-                        errors += _ones(target.check_err)
+                for port, target, data_errors, check_errors, from_file in reads:
+                    if from_file and not files.live(target):
+                        continue
+                    if check_errors is None:
+                        check_errors = _ones(target.check_err)
+                    errors = 2 if data_errors is None else data_errors + check_errors
                     if errors == 1:
-                        now.append(Finding(t, name, "read", structure, "single", t - age, target, port))
+                        status = "single" if data_errors else "check"
+                        now.append(Finding(t, name, "read", structure, status, t - age, target, port))
                         repair = repair or target
                     elif errors:
                         now.append(Finding(t, name, "read", structure, "double", t - age, target, port))
                 if repair is not None:
                     store.repairs.setdefault(t + 1, []).append(repair)
 
+            # Check every tag codeword, the entries written last cycle included
             for files, structure in ((store.rf, "ring"), (store.csr, "sparse")):
-                # Compare last cycle's entries with their copies, then encode from the copies
-                if files.copy is not None and files.copy[0] == t - 1:
-                    for entry in [e for e in files.entries if e.cycle == t - 1]:
-                        valid, tag, data = files.copy[1][entry.port if structure == "ring" else 0]
-                        raw = entry.word.raw if entry.word is not None else None
-                        differs = entry.valid != valid or entry.tag != tag or (valid and raw != data)
-                        if differs and broadcast is None:
-                            now.append(Finding(t, name, "compare", structure, "report", t - age))
-                        entry.ref_valid, entry.ref_tag, entry.tag_check_err = valid, tag, 0
-                        if entry.word is not None:
-                            entry.word.ref = data if valid else None
-                            entry.word.check_err = 0
-
-                    # The sparse buffer stores only writes, so a copy whose valid bit is set with no
-                    # write taken is compared with the slot that a write would have used
-                    pushed = any(e.cycle == t - 1 for e in files.entries)
-                    valid, tag, data = files.copy[1][0]
-                    if files.fifo and valid and not pushed and broadcast is None:
-                        full = len(files.entries) >= files.slots
-                        oldest = files.entries[0] if full else None
-                        same = (oldest is not None and oldest.valid and oldest.tag == tag and
-                                oldest.word is not None and oldest.word.raw == data)
-                        if not same:
-                            now.append(Finding(t, name, "compare", structure, "report", t - age))
-
-                # Check every tag codeword not written last cycle
                 for entry in files.entries:
-                    if entry.cycle >= t - 1:
-                        continue
                     errors = entry.tag_errors()
                     if errors == 1:
-                        now.append(Finding(t, name, "tag", structure + "_tag", "single", t - age, entry))
+                        status = "check" if entry.tag_check_err else "single"
+                        now.append(Finding(t, name, "tag", structure + "_tag", status, t - age, entry))
                         store.corrections.setdefault(t, []).append(entry)
                     elif errors:
                         now.append(Finding(t, name, "tag", structure + "_tag", "double", t - age, entry))
 
-            # Note this cycle's reads with the errors known now, to decode in the next one
+            # Note this cycle's reads with the errors known now, to decode in the next one. A read of an
+            # entry whose tag codeword is in error is left to the tag check.
             noted = []
             for files, structure, addresses in ((store.rf, "rf", view.rf_rd_addr),
                                                 (store.csr, "csr", [view.csr_rd_addr])):
                 reads = []
                 for port, address in enumerate(addresses):
                     target = files.lookup(address, t)
-                    if isinstance(target, Entry):
-                        if target.cycle == t - 1:
+                    from_file = not isinstance(target, Entry)
+                    if not from_file:
+                        if target.tag_errors():
                             continue
                         target = target.word
                     if target is None:
                         continue
                     if target.ref is None:
-                        reads.append((port, target, None))
+                        reads.append((port, target, None, 0, from_file))
                     elif structure == "csr":
-                        reads.append((port, target, _ones(target.raw ^ target.ref) + _ones(target.check_err)))
+                        reads.append((port, target, _ones(target.raw ^ target.ref), _ones(target.check_err),
+                                      from_file))
                     else:
-                        reads.append((port, target, _ones(target.raw ^ target.ref)))
+                        reads.append((port, target, _ones(target.raw ^ target.ref), None, from_file))
                 noted.append((structure, reads))
             self.read_checks[(name, t)] = noted
             self.read_checks.pop((name, t - 2), None)
@@ -1081,13 +1064,14 @@ class RefModel:
         for finding in findings:
             self.stored_findings.append(("finding", r, finding.channel, finding.kind, finding.structure,
                                          finding.status, finding.named))
-            if finding.status == "single":
+            # A check-bit single is counted and repaired with no report
+            if finding.status in ("single", "check"):
                 self.single_cycles[finding.channel].add(r)
             if finding.status == "double":
                 doubles.append(finding)
-            elif finding.kind != "restore":
+            elif finding.status == "single" and finding.kind != "restore":
                 reporters.add(finding.channel)
-                self._report(r, "stored_" + finding.channel, finding.named)
+                self._report(r, "stored_" + finding.channel, finding.named, ("tag",) if finding.kind == "tag" else ())
         doubles.sort(key=lambda f: f.channel != "pri")
         if reporters or doubles:
             self.covered_log[r] = (reporters, doubles[0] if doubles else None)
@@ -1121,10 +1105,10 @@ class RefModel:
         store.rf.retire(t)
         store.csr.retire(t)
         writes = [(1, addr, data) if valid and not ignored else (0, 0, 0) for valid, addr, data in view.rf_writes]
-        store.rf.write(t, writes, writes)
+        store.rf.write(t, writes)
         valid, addr, data = view.csr_write
         write = (1, addr, data) if valid and view.csr_wr_ready and not ignored else (0, 0, 0)
-        store.csr.write(t, [write], [write])
+        store.csr.write(t, [write])
         for old in [c for c in store.snapshots if c < t - 3 * self.window]:
             del store.snapshots[old]
 

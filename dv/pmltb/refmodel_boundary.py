@@ -57,6 +57,24 @@ def secded_decode(codeword):
     return "double", data
 
 
+def secded_kind(codeword):
+    """Return (kind, data) with kind "ok", "data" or "check" for a single in that part, or "double"."""
+    status, data = secded_decode(codeword)
+    if status == "single":
+        return ("check" if data == codeword & DATA_MASK else "data"), data
+    return status, data
+
+
+def poison_vote(copies):
+    return int(bin(copies & 7).count("1") >= 2)
+
+
+def held_delivery(code, copies):
+    """Word, poison flag and decode status of a held TCM codeword with its three poison copies."""
+    status, data = secded_decode(code)
+    return (data, int(poison_vote(copies) or status == "double")), status
+
+
 def fields(sample, prefix, names):
     return tuple(sample[prefix + name] for name in names)
 
@@ -98,6 +116,8 @@ class TcmEntry:
     poison: bool
     allocated: int
     broadcast: int = -1
+    code: int = 0
+    copies: int = 0
 
 
 class EgressQueue:
@@ -205,7 +225,10 @@ class BoundaryModel:
         self.tcm_decode = {}
         self.tcm_entries = []
         self.tcm_hits = {}
-        self.tcm_live = {}
+        self.tcm_held = {}
+        self.tcm_check_singles = []
+        self.tcm_held_singles = []
+        self.held_lengths = {}
         self.held_window = None
         self.held_findings = []
         self.forced = {}
@@ -501,7 +524,8 @@ class BoundaryModel:
         for burst, aw in enumerate(history):
             if aw.presented < 0 or burst < self.w_bursts_done:
                 continue
-            beats = aw.payload[2] + 1
+            # The zero beats are framed by the held length as read, corrupt or not
+            beats = self.held_lengths.get(burst, aw.payload[2]) + 1
             sent = self.w_beats_in_burst if burst == self.w_bursts_done else 0
             presented = [w for w in w_history if w.burst == burst and w.accepted < 0 and w.presented >= 0]
             for index in range(sent, beats):
@@ -672,15 +696,15 @@ class BoundaryModel:
         # Decode the codeword of last cycle's request
         codeword = s["i_tcm_rdata"]
         previous_request = self.tcm_requests.get(cycle - 1, (False, 0))
-        status = None
         if previous_request[0]:
-            status, corrected = secded_decode(codeword)
-            self.tcm_decode[cycle] = (status, corrected, previous_request[1])
+            kind, corrected = secded_kind(codeword)
+            self.tcm_decode[cycle] = (kind, corrected, previous_request[1], codeword)
 
-        # Predict the word presented to the primary
-        seen = (s["o_pri_tcm_data"], int(s["o_pri_tcm_poison"]))
-        raw = codeword & DATA_MASK
-        choices = None
+        # Predict the word presented to the primary, as a list of live or held sources
+        forced = self.forced.get(("pri", cycle), {})
+        seen = (s["o_pri_tcm_data"] ^ forced.get("o_pri_tcm_data", 0),
+                int(s["o_pri_tcm_poison"]) ^ forced.get("o_pri_tcm_poison", 0))
+        sources = None
         k = cycle - 1
 
         # A re-strobe moves the word of the first replayed cycle on by one cycle
@@ -690,50 +714,102 @@ class BoundaryModel:
             pass
         elif k in self.broadcasts:
             source = k - self.broadcasts[k]
-            if self.tcm_requests.get(source - 1, (False, 0))[0] and source in self.tcm_received:
-                data, poison = self.tcm_received[source]
-                # Correct only a live word, not a copy after a broadcast or the word of a live entry
-                decode = self.tcm_decode.get(source)
-                if decode is not None and decode[0] == "single" and self.tcm_live.get(source):
-                    data = decode[1]
-                choices = [(data, poison)]
+            if self.tcm_requests.get(source - 1, (False, 0))[0] and source in self.tcm_held:
+                sources = [("held",) + option for option in self._history_options(source)]
         elif previous_request[0] and not stalled:
-            choices = self._tcm_choices(cycle - 1, previous_request[1], raw)
-            self.tcm_live[cycle] = not self.tcm_hits.get(cycle - 1)
-        if choices is not None:
-            if seen not in choices:
-                self.fail(cycle, f"o_pri_tcm_data/poison for the request of cycle {cycle - 1}",
-                          " or ".join(f"({hex(d)}, {p})" for d, p in choices), f"({hex(seen[0])}, {seen[1]})")
-                self.tcm_received[cycle] = choices[0]
-            else:
-                self.tcm_received[cycle] = seen
-        else:
-            self.tcm_received[cycle] = seen
+            sources = self._tcm_choices(cycle - 1, previous_request[1], codeword)
+        if sources is not None:
+            self._tcm_delivery(cycle, seen, sources)
 
         # Report the decode of the request two cycles back
         decoded = self.tcm_decode.get(cycle - 1)
         named = cycle - 2
-        if decoded is not None and decoded[0] != "ok" and not stalled and not self.discarded(named) \
-                and not self.tcm_hits.get(named):
-            status, corrected, tcm_address = decoded
-
-            # Two entries: a new error replaces the oldest live one
-            n = self.window
-            live = [e for e in self.tcm_entries if e.broadcast < 0 or e.broadcast + n > cycle]
-            if len(live) >= 2:
-                oldest = min(live, key=lambda e: e.allocated)
-                self.tcm_entries = [e for e in self.tcm_entries if e is not oldest]
-            entry = TcmEntry(tcm_address, corrected, status == "double", cycle)
-            self.tcm_entries.append(entry)
-            self.tcm_reports.append((cycle, named, status, tcm_address))
-            self.expected_broadcasts[cycle + 1] = 3
+        if decoded is not None and decoded[0] != "ok":
+            kind, corrected, tcm_address, raw = decoded
+            quiet = stalled or self.discarded(named) or self.tcm_hits.get(named)
+            if kind == "check":
+                # Counted with no report, and left open where no report could be made
+                self.tcm_check_singles.append((cycle, not quiet))
+            elif not quiet:
+                # Two entries: a new error replaces the oldest live one
+                n = self.window
+                live = [e for e in self.tcm_entries if e.broadcast < 0 or e.broadcast + n > cycle]
+                if len(live) >= 2:
+                    oldest = min(live, key=lambda e: e.allocated)
+                    self.tcm_entries = [e for e in self.tcm_entries if e is not oldest]
+                if kind == "data":
+                    entry = TcmEntry(tcm_address, corrected, False, cycle, code=secded_encode(corrected), copies=0)
+                else:
+                    entry = TcmEntry(tcm_address, raw & DATA_MASK, True, cycle, code=raw, copies=7)
+                self.tcm_entries.append(entry)
+                status = "single" if kind == "data" else "double"
+                self.tcm_reports.append((cycle, named, status, tcm_address))
+                self.expected_broadcasts[cycle + 1] = 3
 
         # Forget cycles beyond any rollback's reach
         old = cycle - 4 * self.window - 8
-        for table in (self.tcm_requests, self.tcm_received, self.tcm_decode, self.tcm_hits, self.tcm_live):
+        for table in (self.tcm_requests, self.tcm_received, self.tcm_decode, self.tcm_hits, self.tcm_held):
             table.pop(old, None)
 
-    def _tcm_choices(self, request_cycle, address, raw):
+    def _history_options(self, source):
+        """Codewords and poison copies that the history may hold for the word delivered in cycle source."""
+        record = self.tcm_held[source]
+        if record["kind"] == "held":
+            options = [(record["code"], record["copies"])]
+        else:
+            # A decoded word is stored as the decoder gives it, and one of a discarded request as delivered
+            raw = record["code"]
+            decode = self.tcm_decode.get(source)
+            options = []
+            if decode is not None:
+                kind, corrected = decode[0], decode[1]
+                if kind in ("data", "check"):
+                    options.append((secded_encode(corrected), 0))
+                else:
+                    options.append((raw, 7 if kind == "double" else 0))
+            if decode is None or self.discarded(source - 1):
+                options.append((raw, 0))
+        code_mask = record["upset"] & ((1 << 72) - 1)
+        copies_mask = record["upset"] >> 72
+        return [(code ^ code_mask, copies ^ copies_mask) for code, copies in dict.fromkeys(options)]
+
+    def _tcm_delivery(self, cycle, seen, sources):
+        """Check the primary's word against its possible sources and note what the history keeps."""
+        outcomes = []
+        for source in sources:
+            if source[0] == "live":
+                outcomes.append(((source[1] & DATA_MASK, 0), "live"))
+            else:
+                outcomes.append(held_delivery(source[1], source[2]))
+        matching = [index for index, (word, _) in enumerate(outcomes) if word == seen]
+        if not matching:
+            self.fail(cycle, f"o_pri_tcm_data/poison for the request of cycle {cycle - 1}",
+                      " or ".join(f"({hex(d)}, {p})" for (d, p), _ in outcomes), f"({hex(seen[0])}, {seen[1]})")
+            matching = [0]
+        chosen = sources[matching[0]]
+        certain = len(matching) == len(sources)
+        self.tcm_received[cycle] = outcomes[matching[0]][0]
+        if chosen[0] == "live":
+            self.tcm_held[cycle] = {"kind": "live", "code": chosen[1], "upset": 0}
+            return
+        self.tcm_held[cycle] = {"kind": "held", "code": chosen[1], "copies": chosen[2], "upset": 0}
+
+        # Count a corrected single, and find a codeword that went bad with its poison voted low
+        statuses = {outcomes[index][1] for index in matching}
+        if statuses == {"single"}:
+            self.tcm_held_singles.append((cycle, certain and not seen[1]))
+        elif "single" in statuses:
+            self.tcm_held_singles.append((cycle, False))
+        bad = [index for index in matching if outcomes[index][1] == "double" and not poison_vote(sources[index][2])]
+        if bad:
+            sure = certain and len(bad) == len(matching)
+            self.held_findings.append((cycle, "tcm", None, sure))
+            if self.held_window is None:
+                self.held_window = [cycle, None]
+            if sure and self.held_window[1] is None:
+                self.held_window[1] = cycle
+
+    def _tcm_choices(self, request_cycle, address, codeword):
         n = self.window
         hit = []
         maybe = []
@@ -747,17 +823,32 @@ class BoundaryModel:
         self.tcm_entries = [e for e in self.tcm_entries
                             if e.broadcast < 0 or e.broadcast + n + 1 >= request_cycle]
 
-        # A poison hit may carry this read's raw word or the one the entry was made from
-        def outcomes(entry):
-            return [(raw, 1), (entry.word, 1)] if entry.poison else [(entry.word, 0)]
-
-        # A request that hits a live entry gets a good word and makes no report
+        # A request that hits a live entry gets the entry's codeword and makes no report
         self.tcm_hits[request_cycle] = bool(hit)
         if hit:
-            return outcomes(hit[-1])
+            return [("held", hit[-1].code, hit[-1].copies)]
         if maybe:
-            return outcomes(maybe[-1]) + [(raw, 0)]
-        return [(raw, 0)]
+            return [("held", maybe[-1].code, maybe[-1].copies), ("live", codeword)]
+        return [("live", codeword)]
+
+    # Upsets that a test deposits into the TCM checker's storage
+    def upset_tcm_history(self, cycle, mask):
+        """Mirror a flip of the history slot that holds the word delivered in cycle, [74:72] the poison copies."""
+        self.tcm_held[cycle]["upset"] ^= mask
+
+    def upset_tcm_entry(self, entry, code_mask=0, copies_mask=0):
+        entry.code ^= code_mask
+        entry.copies ^= copies_mask
+
+    def held_single_count(self, first=0):
+        """Lowest and highest COUNT[11] steps from TCM held words delivered from cycle first on."""
+        counted = [certain for cycle, certain in self.tcm_held_singles if cycle >= first]
+        return sum(counted), len(counted)
+
+    def check_single_count(self, first=0):
+        """Lowest and highest COUNT[2] steps from check-bit singles of live reads from cycle first on."""
+        counted = [certain for cycle, certain in self.tcm_check_singles if cycle >= first]
+        return sum(counted), len(counted)
 
     # End-of-test checks
     def finish(self, drained=True):

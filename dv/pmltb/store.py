@@ -33,8 +33,6 @@ def codeword_bit(structure, params, field, index=0):
     width = TAG_WIDTH["rf" if structure.startswith(("ring", "rf")) else "csr"]
     if structure.endswith("_tag"):
         return {"tag": index, "valid": width, "check": width + 1 + index}[field]
-    if structure.endswith("_copy"):
-        return {"data": index, "tag": xlen + index, "valid": xlen + width}[field]
     return {"data": index, "check": xlen + index}[field]
 
 
@@ -116,13 +114,6 @@ class Store:
                 return [(f"{base}.u_csr.u_file.mem_r[{location}]", None, xlen, 0, xlen),
                         (f"{base}.u_csr.u_file_check.mem_r[{location}]", None, checks, xlen, checks)]
             return [(f"{base}.{unit}.u_file.mem_r[{location}]", None, xlen + checks, 0, xlen + checks)]
-        if structure in ("rf_copy", "csr_copy"):
-            unit = "u_irf" if structure == "rf_copy" else "u_csr"
-            tag = TAG_WIDTH["rf" if structure == "rf_copy" else "csr"]
-            port = location if structure == "rf_copy" else None
-            return [(f"{base}.{unit}.copy_data_r", port, xlen, 0, xlen),
-                    (f"{base}.{unit}.copy_tag_r", port, tag, xlen, tag),
-                    (f"{base}.{unit}.copy_valid_r", port, 1, xlen + tag, 1)]
         raise ValueError(f"no structure {structure}")
 
     def read(self, channel, structure, location, cycle):

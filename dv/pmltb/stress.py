@@ -65,6 +65,7 @@ COVER = (
     ("a single upset in a held entry, corrected", ("large", "small")),
     ("a single upset in a link entry, corrected", ("large", "small")),
     ("a single upset in covered state", ("large", "small")),
+    ("a check-bit upset in covered state", ("large", "small")),
     ("escalation by an uncorrectable held entry", ("large", "small")),
     ("escalation by an uncorrectable link entry", ("large", "small")),
     ("counters cleared in mid-traffic", ("large", "small")),
@@ -229,6 +230,7 @@ class StressBench:
         self.store = Store(env) if Store is not None and hasattr(env.ref, "upset") else None
         self.store_deposits = []
         self.store_flipped = set()
+        self.check_bit_share = 0.4
         env.ref.link_check = self.links.check
         env.ref.link_wait = self.links.wait
         self.errors = []
@@ -520,31 +522,33 @@ class StressBench:
         xlen = p["XLEN"]
         checks = 8 if xlen == 64 else 7
         channel = rng.choice(("pri", "chk"))
-        structure = rng.choice(("rf_word", "csr_word", "ring", "ring_tag", "sparse", "sparse_tag", "snapshot",
-                                "rf_copy", "csr_copy"))
+        structure = rng.choice(("rf_word", "csr_word", "ring", "ring_tag", "sparse", "sparse_tag", "snapshot"))
+
+        # Pick the data and check-bit ranges of the codeword, as (first, count) pairs
         if structure in ("rf_word", "csr_word"):
             location = rng.randrange(1, 32 if structure == "rf_word" else 64)
-            width = xlen + checks
+            fields = ((0, xlen), (xlen, checks))
         elif structure in ("ring", "ring_tag", "sparse", "sparse_tag"):
             kind = "rf" if structure.startswith("ring") else "csr"
-            held = [e for e in ref.held_entries(channel, kind) if cycle - n < e.cycle < cycle - 1]
+            held = [e for e in ref.held_entries(channel, kind) if cycle - n < e.cycle < cycle]
             if not held:
                 return None
             entry = rng.choice(held)
             location = (entry.cycle, entry.port) if kind == "rf" else entry.cycle
-            width = (xlen + checks) if structure in ("ring", "sparse") else (12 if kind == "rf" else 13) - 1
-        elif structure == "snapshot":
-            location = cycle - rng.randint(1, n)
-            width = p["STATE_W"] // 64 * 72
+            tag = 5 if kind == "rf" else 6
+            fields = ((0, xlen), (xlen, checks)) if structure in ("ring", "sparse") else ((0, tag + 1), (tag + 1, 5))
         else:
-            location = rng.randrange(p["ISSUE"]) if structure == "rf_copy" else None
-            width = xlen + (5 if structure == "rf_copy" else 6) + 1
+            location = cycle - rng.randint(1, n)
+            slices = p["STATE_W"] // 64
+            part = rng.randrange(slices) * 72
+            fields = ((part, 64), (part + 64, 8))
 
         # One upset a codeword in each program, so that no two singles make a double
         key = (channel, structure, location)
         if key in self.store_flipped:
             return None
-        bit = rng.randrange(width)
+        first, count = fields[1] if rng.random() < self.check_bit_share else fields[0]
+        bit = first + rng.randrange(count)
         try:
             self.store.deposit(channel, structure, location, (bit,))
         except Exception as failure:
@@ -552,6 +556,8 @@ class StressBench:
             return None
         self.store_flipped.add(key)
         self.cover.hit("a single upset in covered state")
+        if first != fields[0][0]:
+            self.cover.hit("a check-bit upset in covered state")
         return f"{channel} {structure} {location} bit {bit}"
 
     def _deposit_failed(self, failure):

@@ -307,17 +307,28 @@ async def read_single(bench, expected, channel, register, bit, port=0, control=F
     word = "control register" if control else "register"
     where = f"{channel} {word} {register} bit {bit}" + ("" if control else f" read on port {port}")
     stored = bench.stored(channel, tail)
+    fill = await bench.read(LOG_STATUS)
     await bench.flip(channel, tail, (bit,))
     read = await bench.read_once(register, port, control)
     await bench.run(2 * bench.window + 8)
-
-    # Expect C = 2 for the primary, and C = 4 for the checker, which reads two cycles later
-    k, distance = (read + 2, 2) if channel == "pri" else (read + 4, 4)
-    bench.check(f"{where}: broadcasts", [(k, distance)], bench.broadcasts(read))
     value = stored & ((1 << xlen) - 1)
     if channel == "pri":
         raw = value ^ (1 << bit) if bit < xlen else value
         bench.check(f"{where}: raw read data in cycle {read}", hex(raw), hex(bench.read_data(read, port, control)))
+
+    # Expect a check-bit single to be repaired and counted with no rollback
+    if bit >= xlen:
+        bench.check(f"{where}: broadcasts", [], bench.broadcasts(read))
+        bench.check(f"{where}: stored word after the repair", hex(stored), hex(bench.stored(channel, tail)))
+        expected[PRI_STORE if channel == "pri" else CHK_STORE] += 1
+        await bench.check_counts(expected, where)
+        bench.check(f"{where}: LOG_STATUS", fill, await bench.read(LOG_STATUS))
+        bench.log.info("%s: read in cycle %d, repaired and counted, no rollback", where, read)
+        return
+
+    # Expect C = 2 for the primary, and C = 4 for the checker, which reads two cycles later
+    k, distance = (read + 2, 2) if channel == "pri" else (read + 4, 4)
+    bench.check(f"{where}: broadcasts", [(k, distance)], bench.broadcasts(read))
     replays = bench.reads_of(register, k + 1, bench.cycle, port, control)
     bench.check(f"{where}: reads replayed after the broadcast", True, len(replays) >= 1)
     for cycle, data in replays:
@@ -331,20 +342,34 @@ async def read_single(bench, expected, channel, register, bit, port=0, control=F
     bench.check_entry(entry, where, distance=distance, store=STORE_PRI if channel == "pri" else STORE_CHK, stamp=k)
 
 
-async def tag_single(bench, expected, channel, structure):
-    """Flip one tag bit of an idle delayed-write or sparse-buffer entry."""
+async def tag_single(bench, expected, channel, structure, bit=2):
+    """Flip one bit of the tag codeword of an idle delayed-write or sparse-buffer entry."""
     n = bench.window
+    fill = await bench.read(LOG_STATUS)
     await bench.mid_cycle()
     if structure == "ring":
         slot = (bench.stored(channel, "u_irf.slot_r") + n // 2) % n
         tail = f"u_irf.tag_code_r[{slot}][{bench.params['ISSUE'] - 1}]"
+        data_bits = 6
     else:
         tail = "u_csr.tag_code_r[0]"
+        data_bits = 7
     stored = bench.stored(channel, tail)
     flipped = bench.cycle + 1
-    flip(bench.dut, bench.path(channel, tail), (2,))
-    where = f"{channel} {tail} tag bit 2, flipped in cycle {flipped}"
+    flip(bench.dut, bench.path(channel, tail), (bit,))
+    part = "check" if bit >= data_bits else "tag"
+    where = f"{channel} {tail} {part} bit {bit}, flipped in cycle {flipped}"
     await bench.run(2 * n + 8)
+
+    # Expect a check-bit single to be corrected and counted with no rollback
+    if bit >= data_bits:
+        bench.check(f"{where}: broadcasts", [], bench.broadcasts(flipped))
+        bench.check(f"{where}: entry after the correction", hex(stored), hex(bench.stored(channel, tail)))
+        expected[PRI_STORE if channel == "pri" else CHK_STORE] += 1
+        await bench.check_counts(expected, where)
+        bench.check(f"{where}: LOG_STATUS", fill, await bench.read(LOG_STATUS))
+        bench.log.info("%s: corrected and counted, no rollback", where)
+        return
     distance = 2 if channel == "pri" else 4
     bench.check(f"{where}: broadcasts", [(flipped + 1, distance)], bench.broadcasts(flipped))
     bench.check(f"{where}: entry after the correction", hex(stored), hex(bench.stored(channel, tail)))
@@ -377,7 +402,7 @@ async def scrub_single(bench, expected, channel, register, bit, control=False):
 
 @cocotb.test(timeout_time=800, timeout_unit="us")
 async def test_store_singles(dut):
-    """COUNT[9] and COUNT[10] step once for a single found by a read, a tag check or the scrubber, with its log entry."""
+    """COUNT[9] and COUNT[10] step once for a single found by a read, a tag check or the scrubber."""
     bench = StoreBench(dut, seed=74)
     await bench.start()
     xlen = bench.params["XLEN"]
@@ -387,17 +412,22 @@ async def test_store_singles(dut):
     expected = {index: 0 for index in range(13)}
     before = len(bench.problems)
 
-    # Read singles in data and check bits
+    # Read singles in data bits roll back, those in check bits do not
     await read_single(bench, expected, "pri", 5, bench.rng.randrange(xlen))
     await read_single(bench, expected, "chk", 7, bench.rng.randrange(xlen), port=last)
+    await read_single(bench, expected, "pri", 7, bench.rng.randrange(xlen), port=last)
     await read_single(bench, expected, "pri", 7, xlen + bench.rng.randrange(check_bits(bench.params)), port=last)
     await read_single(bench, expected, "chk", 5, xlen + 1)
     await read_single(bench, expected, "pri", 11, bench.rng.randrange(xlen), control=True)
     await read_single(bench, expected, "chk", 12, bench.rng.randrange(xlen), control=True)
+    await read_single(bench, expected, "pri", 12, xlen + bench.rng.randrange(check_bits(bench.params)),
+                      control=True)
 
     # Tag singles, corrected in place
     for channel, structure in (("pri", "ring"), ("chk", "ring"), ("pri", "sparse"), ("chk", "sparse")):
         await tag_single(bench, expected, channel, structure)
+    await tag_single(bench, expected, "chk", "ring", bit=8)
+    await tag_single(bench, expected, "pri", "sparse", bit=11)
 
     # Scrubbed singles raise no report
     await scrub_single(bench, expected, "pri", 5, bench.rng.randrange(xlen))

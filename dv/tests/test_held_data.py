@@ -91,6 +91,10 @@ async def held_round(bench, case, prepare, release, target, found, settled):
         entry.payload = (data, 0, entry.payload[2])
     elif bad and structure in ("r", "b", "irq"):
         entry.tainted = as_read(structure, build, entry.payload, bits)
+    elif bad and structure == "burst":
+        # The safe state frames its zero beats with the length as read
+        burst = model.queues["aw"].history.index(entry)
+        model.held_lengths[burst] = as_read("burst", build, (entry.payload[2],), bits)[0]
     await bench.run(2)
     release()
 
@@ -205,13 +209,27 @@ async def test_burst_length_upsets(dut):
     def settled():
         return model.b_received == 2
 
+    # The subordinate asserts on a burst whose WLAST disagrees with its AWLEN, so stop its write process before
+    # the zero beats of a corrupt length leave. The boundary model still checks every beat at the ports.
+    def release():
+        history = model.queues["aw"].history
+        if any(length != history[burst].payload[2] for burst, length in model.held_lengths.items()):
+            write = bench.soc.egress.write_if
+            if write._process_write_cr is not None:
+                write._process_write_cr.kill()
+                write._process_write_cr = None
+            bench.log.info("  subordinate's write process stopped for the mis-framed burst")
+        bench.soc.stall_egress(False)
+
     problems = []
     outcomes = {}
-    for case in (("burst", 0, (1,), False), ("burst", 0, (10,), False), ("burst", 0, (8, 9), True),
-                 ("burst", 0, (9, 12), True)):
+    # Data and check-bit singles, two check bits, then two length bits that lengthen the burst from 4 to 7 beats
+    for case in (("burst", 0, (1,), False), ("burst", 0, (6,), False), ("burst", 0, (10,), False),
+                 ("burst", 0, (8, 9), True), ("burst", 0, (9, 12), True), ("burst", 0, (0, 2), True)):
         before = len(problems)
-        problems += await held_round(bench, case, prepare, lambda: bench.soc.stall_egress(False), target, found,
-                                     settled)
+        problems += await held_round(bench, case, prepare, release, target, found, settled)
+        if case[3] and model.safe_open_bursts:
+            problems.append(f"burst length bits {list(case[2])}: {len(model.safe_open_bursts)} zero beats never left")
         outcomes.setdefault(case[3], []).append(len(problems) == before)
     cover(bench.log, CORRECT_POINT + " (burst length)", all(outcomes.get(False, [False])))
     cover(bench.log, ESCALATE_POINT + " (burst length)", all(outcomes.get(True, [False])))

@@ -467,7 +467,7 @@ async def test_r_uncorrectable(dut):
 
 # First bit of the R codeword and of the port 0 response codeword in the skew line
 SKEW = "u_lockstep.skew_d2_r"
-SKEW_R = {"large": 227, "small": 153}
+SKEW_R = {"large": 238, "small": 164}
 SKEW_COP = {"large": 0, "small": 0}
 
 

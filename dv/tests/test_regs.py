@@ -988,14 +988,15 @@ async def test_irq_clear_same_cycle(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_tcm_flip(dut):
-    """TCM single and double flips: counters and log entries with C = 3, the address and the syndrome."""
+    """TCM data-bit singles and doubles roll back with C = 3 and are logged, and check-bit singles only count."""
     env, regs = await start(dut, seed=65, program_ops=700, budget=5000)
     env.soc.set_backpressure(0.1)
     await env.reset()
     written = 0
     logged = set()
+    counted = 0
 
-    for bits in ((17,), (66,), (3, 40), (0,), (70, 71)):
+    for bits in ((17,), (66,), (3, 40), (0,), (70, 71), (71,)):
         kind = "single" if len(bits) == 1 else "double"
         where = f"TCM {kind} flip of bits {list(bits)}"
         await env.quiet()
@@ -1003,6 +1004,30 @@ async def test_tcm_flip(dut):
         start_cycle = env.cycle
         env.soc.inject_flip(bits=bits)
         regs.log.info("%s armed in cycle %d", where, start_cycle)
+
+        # Expect a check-bit single to step COUNT[2] alone, with no rollback and no log entry
+        if kind == "single" and bits[0] >= TCM_DATA_W:
+            fill = await regs.log_status()
+            await env.run_until(lambda: not env.soc.tcm.flips, 400, f"{where}: a TCM read")
+            await env.run(2 * env.params["WINDOW"] + 8)
+            await env.quiet()
+            regs.check(f"{where}: broadcasts", [], [b for b in env.broadcasts if b[0] > start_cycle])
+            low, high = env.ref.boundary.check_single_count(start_cycle)
+            step = counts_of(reports_between(env, start_cycle, env.cycle))
+            after = await regs.counters()
+            for index, name in enumerate(COUNTERS):
+                if index == TCM_SINGLE:
+                    regs.within(f"{where}: COUNT[{index}] ({name})", before[index] + low, before[index] + high,
+                                after[index])
+                else:
+                    regs.check(f"{where}: COUNT[{index}] ({name})", before[index] + step[index], after[index])
+            regs.check(f"{where}: LOG_STATUS", fill, await regs.log_status())
+            await regs.expect(IRQ_STATUS, 0, f"{where}: IRQ_STATUS")
+            regs.log.info("%s: COUNT[2] %d -> %d (model %d..%d), no rollback", where, before[TCM_SINGLE],
+                          after[TCM_SINGLE], low, high)
+            if low == 1 and after[TCM_SINGLE] == before[TCM_SINGLE] + 1:
+                counted += 1
+            continue
         await env.run_until(lambda: any(b[0] > start_cycle for b in env.broadcasts), 400, f"{where} rollback")
         await env.quiet()
         seen = [b for b in env.broadcasts if b[0] > start_cycle]
@@ -1029,8 +1054,8 @@ async def test_tcm_flip(dut):
         await regs.write(IRQ_STATUS, 7)
         if tcm is not None and entry.distance == 3:
             logged.add((kind, bits[0] >= TCM_DATA_W))
-    regs.cover("TCM data-bit, check-bit and double errors logged with C = 3",
-               {("single", False), ("single", True), ("double", False), ("double", True)} <= logged)
+    regs.cover("TCM data-bit and double errors logged with C = 3, check-bit singles counted with no rollback",
+               {("single", False), ("double", False), ("double", True)} <= logged and counted == 2)
     running(env)
     await env.finish()
     regs.finish()
@@ -1184,7 +1209,7 @@ async def test_log_wrap(dut):
     await env.reset()
     faults = [("pri", "output", "rf_write"), ("chk", "state", None), ("tcm", (5,), None),
               ("pri", "output", "csr_write"), ("chk", "output", "axi"), ("pri", "state", None),
-              ("tcm", (67,), None), ("chk", "output", "tcm"), ("pri", "output", "irq"),
+              ("tcm", (58,), None), ("chk", "output", "tcm"), ("pri", "output", "irq"),
               ("chk", "output", "read_addr")]
     records = []
     heads = []

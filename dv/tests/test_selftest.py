@@ -19,7 +19,7 @@ FAULT_POINT = "Rollbacks of every fault kind while self-tests run at a short per
 
 FAULTS = [("pri", "state", None), ("chk", "output", "rf_write"), ("tcm", (12,), None),
           ("pri", "output", "axi"), ("chk", "state", None), ("pri", "output", "csr_write"),
-          ("tcm", (68,), None), ("chk", "output", "tcm"), ("pri", "output", "irq"),
+          ("tcm", (45,), None), ("chk", "output", "tcm"), ("pri", "output", "irq"),
           ("chk", "output", "read_addr"), ("pri", "output", "cop")]
 
 

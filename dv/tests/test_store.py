@@ -22,7 +22,7 @@ def csr_script(ops):
     for pc in range(12, ops, 10):
         address = 8 + (pc // 10) % 6
         script[pc] = {"kind": "csr_cfg", "csr_addr": address}
-        for step in (2, 3, 4, 6):
+        for step in (1, 2, 3, 4, 6):
             script[pc + step] = {"kind": "alu", "csr_src": address}
     return script
 
@@ -48,8 +48,12 @@ def calm(env, cycle):
         and not env.pri.done and not env.chk.done and env.pri.mode == 0
 
 
-async def find_read(env, store, channel, kind, structure, limit=400):
-    """Start of a cycle in which the channel reads a word of the structure, with the location read."""
+async def find_read(env, store, channel, kind, structure, limit=400, fresh=False):
+    """Start of a cycle in which the channel reads a word of the structure, with the location read.
+
+    A fresh read is one of an entry written in the cycle before, any other read of an entry is of
+    one written earlier.
+    """
     core = env.pri if channel == "pri" else env.chk
     for _ in range(limit):
         cycle = await store.next_cycle()
@@ -62,10 +66,12 @@ async def find_read(env, store, channel, kind, structure, limit=400):
                 continue
             if structure in ("ring", "sparse"):
                 written = where[1][0] if structure == "ring" else where[1]
-                if written >= cycle - 1:
+                if (written == cycle - 1) != fresh:
                     continue
+            elif fresh:
+                continue
             return cycle, where[1], address
-    raise AssertionError(f"no {channel} read of a {structure} word within {limit} cycles")
+    raise AssertionError(f"no {channel} {'fresh ' if fresh else ''}read of a {structure} word within {limit} cycles")
 
 
 async def find_entry(env, store, channel, kind, written_last, limit=400):
@@ -84,16 +90,6 @@ async def find_entry(env, store, channel, kind, written_last, limit=400):
             entry = entries[-1]
             return cycle, ((entry.cycle, entry.port) if kind == "rf" else entry.cycle)
     raise AssertionError(f"no {channel} {kind} entry within {limit} cycles")
-
-
-async def find_idle_copy(env, store, channel, limit=400):
-    """Start of a calm cycle after one in which the sparse buffer took no write, with a free slot."""
-    for _ in range(limit):
-        cycle = await store.next_cycle()
-        entries = env.ref.held_entries(channel, "csr")
-        if calm(env, cycle) and all(e.cycle != cycle - 1 for e in entries) and len(entries) < env.params["CSR_SLOTS"]:
-            return cycle
-    raise AssertionError(f"no {channel} cycle after an idle sparse buffer within {limit} cycles")
 
 
 def data_bits(env, structure, count, seed):
@@ -162,9 +158,10 @@ def finish_problems(env, problems):
     assert not problems and not failures, f"{len(problems)} problems and {len(failures)} model mismatches"
 
 
-async def read_single(env, store, channel, kind, structure, seed, problems):
+async def read_single(env, store, channel, kind, structure, seed, problems, fresh=False):
     """One flipped bit in a word that the channel reads: a report with C = 2 or 4 and a repair."""
-    cycle, location, address = await find_read(env, store, channel, kind, structure)
+    cycle, location, address = await find_read(env, store, channel, kind, structure, limit=1200 if fresh else 400,
+                                                fresh=fresh)
     before = store.read(channel, structure, location, cycle)
     files = env.ref.stores[channel].rf if kind == "rf" else env.ref.stores[channel].csr
     word = files.lookup(address, cycle)
@@ -254,42 +251,134 @@ async def test_double_upsets(dut):
 
 @cocotb.test()
 async def test_write_compare(dut):
-    """A flip in a new entry or in its write copy, in the encode cycle, re-executes the write."""
-    env, store = await start(dut, seed=73, ops=300)
+    """An entry is a codeword from the end of its write cycle: a flip in the next cycle is found by a read
+    or by the tag check of that cycle."""
+    env, store = await start(dut, seed=73, ops=600, budget=12000)
     problems = []
     for channel in ("pri", "chk"):
-        for kind in ("rf", "csr"):
-            for target in ("entry", "copy"):
-                cycle, location = await find_entry(env, store, channel, kind, written_last=True)
-                if target == "entry":
-                    structure = "ring" if kind == "rf" else "sparse"
-                    place = location
-                else:
-                    structure = f"{kind}_copy"
-                    place = location[1] if kind == "rf" else None
-                store.deposit(channel, structure, place, [codeword_bit(structure, env.params, "data", 3)])
-                await expect_rollback(env, f"{channel} {kind} {target} flipped in the encode cycle",
-                                      cycle + 1, DISTANCE[channel], problems)
+        # Flip a data bit of an entry read in the cycle after its write
+        for index, (kind, structure) in enumerate((("rf", "ring"), ("csr", "sparse"))):
+            await read_single(env, store, channel, kind, structure, 3 + 5 * index, problems, fresh=True)
 
-        # Set the sparse buffer copy's valid bit in a cycle after no write was taken
-        cycle = await find_idle_copy(env, store, channel)
-        store.deposit(channel, "csr_copy", None, [codeword_bit("csr_copy", env.params, "valid")])
-        await expect_rollback(env, f"{channel} csr copy valid bit set with no write taken", cycle + 1,
-                              DISTANCE[channel], problems)
+        # Flip a tag bit of an entry in the cycle after its write
+        for kind in ("rf", "csr"):
+            structure = "ring_tag" if kind == "rf" else "sparse_tag"
+            cycle, location = await find_entry(env, store, channel, kind, written_last=True)
+            store.deposit(channel, structure, location, [codeword_bit(structure, env.params, "tag", 2)])
+            await expect_rollback(env, f"{channel} {structure} {location} tag bit flipped in the cycle after the write",
+                                  cycle + 1, DISTANCE[channel], problems)
+    if env.ref.retry_history and max(max(c) for c in env.ref.retry_history.values()) > 0:
+        problems.append("a single upset was retried")
     await env.finish(check=False)
-    cover(env.log, "Flip in a new entry and in its write copy, in each channel", not problems)
+    cover(env.log, "Flip in an entry read in the cycle after its write, in each channel", not problems)
+    finish_problems(env, problems)
+
+
+async def expect_quiet(env, what, cycle, before, channel, problems):
+    """No broadcast and no escalation after a check-bit single, and its counter stepped as the model says."""
+    await env.wait_cycle(cycle + 2 * env.params["WINDOW"] + 6)
+    after = await counters(env)
+    index = 0 if channel == "pri" else 1
+    step = [b - a for a, b in zip(before[0], after)]
+    model = [len(env.ref.single_cycles[name]) - count for name, count in zip(("pri", "chk"), before[1])]
+    seen = [b for b in env.broadcasts if b[0] >= cycle]
+    env.log.info("%s: broadcasts since %d %s, COUNT[9], COUNT[10] stepped by %s, model %s", what, cycle, seen,
+                 step, model)
+    if seen:
+        problems.append(f"{what}: broadcasts {seen}, expected none")
+    if env.ref.safe_from is not None:
+        problems.append(f"{what}: escalation from cycle {env.ref.safe_from}")
+    if step != model:
+        problems.append(f"{what}: COUNT[9], COUNT[10] stepped by {step}, expected {model}")
+    if model[index] < 1:
+        problems.append(f"{what}: the model counted no single for the {channel} channel")
+
+
+async def count_mark(env):
+    return await counters(env), [len(env.ref.single_cycles[name]) for name in ("pri", "chk")]
+
+
+def check_bit(env, structure, seed):
+    """One check bit of a word or of a tag codeword."""
+    count = 5 if structure.endswith("_tag") else (8 if env.params["XLEN"] == 64 else 7)
+    return codeword_bit(structure, env.params, "check", seed % count)
+
+
+@cocotb.test()
+async def test_check_bits(dut):
+    """A flipped check bit in any covered codeword of either channel is repaired and counted with no rollback."""
+    env, store = await start(dut, seed=78, ops=700, budget=14000)
+    problems = []
+    for channel in ("pri", "chk"):
+        # Words that the channel reads
+        for index, (kind, structure) in enumerate((("rf", "ring"), ("csr", "sparse"), ("rf", "rf_word"),
+                                                   ("csr", "csr_word"))):
+            mark = await count_mark(env)
+            cycle, location, address = await find_read(env, store, channel, kind, structure)
+            before = store.read(channel, structure, location, cycle)
+            files = env.ref.stores[channel].rf if kind == "rf" else env.ref.stores[channel].csr
+            word = files.lookup(address, cycle)
+            word = getattr(word, "word", word)
+            store.deposit(channel, structure, location, [check_bit(env, structure, index + 1)])
+            what = f"{channel} {structure} {location} check bit, read in {cycle}"
+            await env.wait_cycle(cycle + 1)
+            await store.next_cycle()
+            if files.live(word) and (structure.endswith("_word") or location_young(env, structure, location, cycle)):
+                after = store.read(channel, structure, location, env.cycle + 1)
+                env.log.info("%s: stored codeword %s", what, "repaired" if after == before else "NOT repaired")
+                if after != before:
+                    problems.append(f"{what}: stored 0x{after:x} after the repair, expected 0x{before:x}")
+            await expect_quiet(env, what, cycle, mark, channel, problems)
+
+        # Tag codewords of held entries
+        for index, kind in enumerate(("rf", "csr")):
+            structure = "ring_tag" if kind == "rf" else "sparse_tag"
+            mark = await count_mark(env)
+            cycle, location = await find_entry(env, store, channel, kind, written_last=False)
+            before = store.read(channel, structure, location, cycle)
+            store.deposit(channel, structure, location, [check_bit(env, structure, 2 + index)])
+            what = f"{channel} {structure} {location} check bit"
+            await store.next_cycle()
+            if location_young(env, structure.split("_")[0], location, cycle):
+                after = store.read(channel, structure, location, env.cycle + 1)
+                env.log.info("%s: tag codeword %s", what, "corrected" if after == before else "NOT corrected")
+                if after != before:
+                    problems.append(f"{what}: tag codeword 0x{after:x} after the correction, expected 0x{before:x}")
+            await expect_quiet(env, what, cycle, mark, channel, problems)
+
+        # A restored snapshot slice
+        mark = await count_mark(env)
+        broadcast = await snapshot_case(env, store, channel, 4, 1, problems, field="check")
+        if broadcast is not None:
+            what = f"{channel} restored snapshot check bit"
+            if (broadcast, 4) not in env.broadcasts:
+                problems.append(f"{what}: no broadcast ({broadcast}, 4) to restore it, seen "
+                                f"{[b for b in env.broadcasts if b[0] >= broadcast - 8]}")
+            await expect_quiet(env, what, broadcast + 1, mark, channel, problems)
+
+    # Count the cycles with a single found, per channel
+    await env.run(4)
+    pri, chk = await counters(env)
+    expected = (len(env.ref.single_cycles["pri"]), len(env.ref.single_cycles["chk"]))
+    env.log.info("COUNT[9] %d and COUNT[10] %d, model %s", pri, chk, expected)
+    if (pri, chk) != expected:
+        problems.append(f"COUNT[9], COUNT[10] = {pri}, {chk}, expected {expected}")
+    await env.finish(check=False)
+    cover(env.log, "Check-bit single in every covered structure of each channel, no rollback", not problems)
     finish_problems(env, problems)
 
 
 @cocotb.test()
 async def test_check_bit_after_read(dut):
     """A check bit flipped in the cycle after a register read is found by that read's check, which fetches the
-    check bits then. The control read port registers its whole codeword, so there the flip waits for a later
-    read or the scrubber, as the model follows."""
+    check bits then, and is repaired with no rollback. The control read port registers its whole codeword, so
+    there the flip waits for a later read or the scrubber, as the model follows."""
     env, store = await start(dut, seed=77, ops=300)
     problems = []
     for channel in ("pri", "chk"):
         for kind, structure in (("rf", "rf_word"), ("rf", "ring"), ("csr", "csr_word")):
+            mark = await count_mark(env)
+
             # A ring entry must still be held in the cycle after its read
             while True:
                 cycle, location, _ = await find_read(env, store, channel, kind, structure)
@@ -299,7 +388,7 @@ async def test_check_bit_after_read(dut):
             store.deposit(channel, structure, location, [codeword_bit(structure, env.params, "check", 2)])
             what = f"{channel} {structure} {location} check bit flipped after its read in {cycle}"
             if kind == "rf":
-                await expect_rollback(env, what, cycle + 2, DISTANCE[channel], problems)
+                await expect_quiet(env, what, cycle, mark, channel, problems)
             else:
                 await env.wait_cycle(cycle + 2 * env.params["WINDOW"] + 6)
                 env.log.info("%s: broadcasts since %d %s", what, cycle, [b for b in env.broadcasts if b[0] > cycle])
@@ -307,8 +396,129 @@ async def test_check_bit_after_read(dut):
     finish_problems(env, problems)
 
 
-async def snapshot_case(env, store, channel, distance, count, problems):
-    """Flip the snapshot that a rollback of the given C will restore, and check the re-strobe."""
+@cocotb.test()
+async def test_stuck_check_bit(dut):
+    """A check bit stuck in a register-file word that is read again and again is repaired on every read,
+    counted, and never rolls back."""
+    reads = 60
+    script = {}
+    for channel_index in range(2):
+        first = 120 + 200 * channel_index
+        script[first - 30] = {"kind": "alu", "dest0": 6, "dest1": None}
+        for pc in range(first - 29, first + reads + 10):
+            script[pc] = {"kind": "alu", "dest0": 9, "dest1": None}
+            if pc >= first:
+                script[pc]["srcs"] = [6, 6, 6, 6]
+    env = await make_env(dut, seed=79, program_ops=600, budget=9000, profile="noaxi", script=script)
+    env.ref.store_strict = True
+    store = Store(env)
+    await stop_scrubbers(env)
+    problems = []
+    for channel_index, channel in enumerate(("pri", "chk")):
+        core = env.pri if channel == "pri" else env.chk
+        first = 120 + 200 * channel_index
+        await env.wait_pc(core, first - 26)
+        mark = await count_mark(env)
+        start_cycle = env.cycle + 1
+        bit = codeword_bit("rf_word", env.params, "check", 3 + channel_index)
+        deposits = 0
+
+        # Put the bit back whenever the model has seen it repaired
+        while core.pc < first + reads:
+            cycle = await store.next_cycle()
+            word = env.ref.stores[channel].rf.file.get(6)
+            if word is None:
+                if core.pc >= first:
+                    problems.append(f"{channel}: x6 is not a file word in cycle {cycle}")
+                    break
+                continue
+            if not word.check_err:
+                store.deposit(channel, "rf_word", 6, [bit])
+                deposits += 1
+
+        # Let the last flip be found and repaired before the counters are read
+        await env.run(2 * env.params["WINDOW"] + 20)
+        await expect_quiet(env, f"{channel} x6 with check bit {bit} stuck", start_cycle, mark, channel, problems)
+        counted = len([c for c in env.ref.single_cycles[channel] if c >= start_cycle])
+        env.log.info("%s x6: %d deposits, %d cycles with a single counted by the model", channel, deposits, counted)
+        if counted < reads // 2:
+            problems.append(f"{channel} x6: {counted} singles counted over {reads} reads")
+    await env.finish(check=False)
+    cover(env.log, "Check bit stuck in a register-file word read many times", not problems)
+    finish_problems(env, problems)
+
+
+def tag_after_target(env, channel, cycle):
+    """A ring entry held in cycle, valid if one is, as (write cycle, port), with the bit to flip.
+
+    Small holds no valid entry right after a rollback of C = 4, so there the valid bit of a cleared
+    entry is set, which points reads of x0 at it.
+    """
+    n = env.params["WINDOW"]
+    entries = [e for e in env.ref.held_entries(channel, "rf") if cycle - n < e.cycle < cycle]
+    if not entries:
+        return None, None
+    entries.sort(key=lambda e: (e.valid, e.cycle))
+    entry = entries[-1]
+    field = "tag" if entry.valid else "valid"
+    return (entry.cycle, entry.port), codeword_bit("ring_tag", env.params, field, 1)
+
+
+@cocotb.test()
+async def test_tag_after_broadcast(dut):
+    """A tag single first seen in the first cycle after a broadcast or a re-strobe names the cycle that its
+    channel executes, for one further rollback of C = 1 (primary) or C = 3 (checker)."""
+    env = await make_env(dut, seed=80, program_ops=900, budget=14000, profile="traffic", script=csr_script(900))
+    env.ref.store_strict = True
+    store = Store(env)
+    await stop_scrubbers(env)
+    problems = []
+    short = {"pri": 1, "chk": 3}
+    for after in ("broadcast", "re-strobe"):
+        for channel in ("pri", "chk"):
+            await store.next_cycle()
+            while not calm(env, env.cycle + 1):
+                await store.next_cycle()
+            injection = env.inject("pri", "output", "rf_write")
+            broadcast = injection.broadcast
+            if after == "re-strobe":
+                # Flip a data bit of the primary's snapshot that the rollback restores
+                target = broadcast - injection.distance
+                await store.next_cycle()
+                while env.cycle + 1 <= target:
+                    await store.next_cycle()
+                store.deposit("pri", "snapshot", target, [SLICE_W + 5])
+
+            # The first cycle that the channel executes after the restore
+            first = broadcast + 1 + (after == "re-strobe") + (2 if channel == "chk" else 0)
+            while env.cycle + 1 < first:
+                await store.next_cycle()
+            location, bit = tag_after_target(env, channel, first)
+            if location is None:
+                problems.append(f"{channel} after a {after}: no ring entry held in {first}")
+                continue
+            store.deposit(channel, "ring_tag", location, [bit])
+            what = f"{channel} tag flip in {first}, the first cycle after the {after} in {broadcast}"
+            await env.wait_cycle(first + 2 * env.params["WINDOW"] + 6)
+            seen = [b for b in env.broadcasts if b[0] >= broadcast]
+            expected = [(broadcast, injection.distance), (first + 1, short[channel])]
+            env.log.info("%s: broadcasts %s, expected %s", what, seen, expected)
+            if seen != expected:
+                problems.append(f"{what}: broadcasts {seen}, expected {expected}")
+            if env.ref.safe_from is not None:
+                problems.append(f"{what}: escalation from cycle {env.ref.safe_from}")
+                break
+    await env.finish(check=False)
+    cover(env.log, "Tag single after a broadcast and after a re-strobe, in each channel", not problems)
+    finish_problems(env, problems)
+
+
+async def snapshot_case(env, store, channel, distance, count, problems, field="data"):
+    """Flip the snapshot that a rollback of the given C will restore, and check the re-strobe.
+
+    A single check bit leaves the loaded state right, so it must give no re-strobe. Returns the
+    broadcast cycle.
+    """
     n = env.params["WINDOW"]
     target = None
     broadcast = None
@@ -319,11 +529,14 @@ async def snapshot_case(env, store, channel, distance, count, problems):
         store.deposit("pri", "rf_word", location, data_bits(env, "rf_word", 1, 9))
         broadcast = cycle + 2
     elif distance == 4 or (distance == n and n == 4):
+        # Inject right after a clock edge, as the expected broadcast cycle assumes
+        await store.next_cycle()
         while not calm(env, env.cycle + 1):
             await store.next_cycle()
         injection = env.inject("pri", "output", "rf_write")
         broadcast = injection.broadcast
     else:
+        await store.next_cycle()
         while not calm(env, env.cycle + 1):
             await store.next_cycle()
         if distance == n:
@@ -347,17 +560,22 @@ async def snapshot_case(env, store, channel, distance, count, problems):
         await store.next_cycle()
     if env.cycle + 1 > broadcast:
         problems.append(f"{channel} C = {distance}: snapshot deposit missed the broadcast in {broadcast}")
-        return
-    bits = [SLICE_W * 2 + 17] if count == 1 else [SLICE_W * 2 + 17, SLICE_W * 2 + 66]
+        return None
+    if count == 2:
+        bits = [SLICE_W * 2 + 17, SLICE_W * 2 + 66]
+    else:
+        bits = [SLICE_W * 2 + (17 if field == "data" else 64 + 3)]
     store.deposit(channel, "snapshot", target, bits)
-    what = f"{channel} snapshot of {target} flipped ({count} bits), restored by C = {distance} in {broadcast}"
+    what = f"{channel} snapshot of {target} flipped ({count} {field} bits), restored by C = {distance} in {broadcast}"
     if count == 1:
         await env.wait_cycle(broadcast + 6)
         restrobe = env.ref.tracks[channel].views.get(broadcast + 1)
-        env.log.info("%s: re-strobe in %d %s", what, broadcast + 1,
-                     "seen" if restrobe is not None and restrobe.restore_valid else "not seen")
-        if restrobe is None or not restrobe.restore_valid:
+        given = restrobe is not None and bool(restrobe.restore_valid)
+        env.log.info("%s: re-strobe in %d %s", what, broadcast + 1, "seen" if given else "not seen")
+        if field == "data" and not given:
             problems.append(f"{what}: no re-strobe in {broadcast + 1}")
+        if field == "check" and given:
+            problems.append(f"{what}: re-strobe in {broadcast + 1} for a check bit")
         if env.ref.safe_from is not None:
             problems.append(f"{what}: escalation from {env.ref.safe_from}")
         await env.quiet()
@@ -365,6 +583,7 @@ async def snapshot_case(env, store, channel, distance, count, problems):
         await expect_escalation(env, what, broadcast + 2, "snapshot", channel, problems)
         await env.reset()
         await stop_scrubbers(env)
+    return broadcast
 
 
 @cocotb.test()

@@ -243,9 +243,6 @@ class CoveredStress:
             out.append(("sparse-buffer data", f"u_csr.u_data.mem_r[{entry}]", xlen))
             out.append(("sparse-buffer check bits", f"u_csr.u_check.mem_r[{entry}]", check))
             out.append(("sparse-buffer valid and tag", f"u_csr.tag_code_r[{entry}]", 12))
-        for port in range(issue):
-            out.append(("write copy data", f"u_irf.copy_data_r[{port}]", xlen))
-        out.append(("sparse-buffer write copy data", "u_csr.copy_data_r", xlen))
         return out
 
     async def _inject(self, singles):
@@ -287,7 +284,7 @@ class CoveredStress:
         bench.check("escalation under single upsets", None, safe)
         broadcasts = list(bench.model.broadcast_list)
         distances = sorted({c for _, c in broadcasts})
-        bench.check("rollback distances of covered-state reports, 2 or 4", True, set(distances) <= {2, 4})
+        bench.check("rollback distances of covered-state reports, 1 to 4", True, set(distances) <= {1, 2, 3, 4})
         if safe is None:
             self._check_dump()
         counts = await bench.counts()
