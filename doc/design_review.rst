@@ -3,10 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
-A second set of cases came from a later reading of the plan, and a third (E)
+A second set of cases came from a later reading of the plan, a third (E)
 from a review of the later work on per-channel decoding and on check bits in
-covered state. Each fault below was fixed in the plan, and the
-last column names the test or run that covers it. The rules themselves are in
+covered state, and a fourth (S) from a review of split mode, write-time
+encoding and the TCM history codewords. Each fault below was fixed in the
+plan, and the last column names the test or run that covers it. S1 and S4
+belong to split mode, which is not built yet, so nothing covers them yet. The rules themselves are in
 the interface specification.
 
 .. list-table::
@@ -237,13 +239,15 @@ the interface specification.
        so no check ever sees it and the comparator's rollbacks repeat to the
        retry limit.
      - Needless escalation
-     - Each write port keeps a registered copy of its write. In the next
-       cycle the stored entry is compared with the copy, the check bits come
-       from the copy, and a disagreement is a report naming the write cycle.
-     - ``test_store`` (``test_write_compare``: a flip in the entry and one in
-       the copy in the encode cycle, in each file, and the sparse-buffer
-       copy's valid bit set after no write), register-file and
-       control-register unit tests
+     - Closed by construction: data, tag and valid are encoded in the cycle
+       of the write and stored with their check bits at the same edge, so no
+       entry is ever held without them. The registered write copies and their
+       compare, first used as the fix, were removed because they kept the
+       sparse buffer over its area target.
+     - ``test_store`` (``test_write_compare``: a data flip in a ring entry and
+       a sparse-buffer entry in the cycle after its write, read in that
+       cycle, and a tag flip there, in each channel, each corrected with no
+       escalation), register-file and control-register unit tests
    * - E5
      - A single found in a ring entry read in its retire cycle is repaired
        into the ring after the entry has left it, and a repair registered in
@@ -257,3 +261,67 @@ the interface specification.
        and a file word read before another rollback's broadcast),
        register-file unit test (``ring_word_single``), the repair property
        of ``make formal``
+   * - S1
+     - One bit of the checker's restore path is stuck. Every restore loads
+       the checker's state wrong, the state compare retargets past the
+       window and the block escalates after every reset. A stuck checker flop
+       escalates with cause 4 and a stuck syndrome bit with cause 7, and
+       nothing tells the system controller that the fault is permanent.
+     - Needless escalation after every reset
+     - Planned with split mode: a restore check per channel, and an
+       escalation record (cause, signature, suspect channel, permanent mark)
+       on outputs beside the safe-state request.
+     - Not built yet
+   * - S2
+     - In split mode a tag flipped early in the first cycle after a broadcast
+       is reported naming the discarded broadcast cycle and dropped, and the
+       replayed read takes an older word with no comparator to catch it.
+     - Silent data corruption in split mode
+     - A tag or valid report whose named cycle is discarded names its own
+       cycle (C = 1 in the primary, C = 3 in the checker) and is kept. It is
+       dropped only when its channel was stalled in that cycle too.
+     - ``test_store`` (``test_tag_after_broadcast``: a tag flip in the first
+       cycle after a broadcast and after a re-strobe, in each channel, with
+       one rollback and the model's egress), coordinator unit tests
+       (``store_tag_reports``, ``store_tag_after_restrobe``) and the report
+       filter properties of ``make formal``
+   * - S3
+     - Check bit 2 of a register word sticks. Every read returns the right
+       data, but each read check reports, the replays repeat and the retry
+       limit escalates, which in split mode would fence a healthy channel.
+     - Needless rollbacks and escalation
+     - A single whose syndrome names a check bit is repaired or corrected and
+       counted with no report and no re-strobe, in every covered structure,
+       tag codewords and snapshots included, and in a live TCM read.
+     - ``test_store`` (``test_check_bits``: a check-bit flip in each structure
+       of each channel; ``test_stuck_check_bit``: 60 reads of a word with a
+       stuck check bit; ``test_check_bit_after_read``), ``test_tcm``
+       (``tcm_check_bit_flip``), register-file, control-register, shadow and
+       TCM unit tests
+   * - S4
+     - When a stuck register bit and a comparator mismatch report in one
+       cycle, keeping only the report that set C names no channel, and a
+       transient TCM report in one broadcast of a stuck-word run makes the
+       run look transient.
+     - Needless escalation, or no suspect channel
+     - Planned with split mode: every kept report's signature is kept per
+       broadcast, and one present in every broadcast of the run and in the
+       escalating cycle marks it permanent.
+     - Not built yet
+   * - S5
+     - A poison entry holds the double it was read with. One more upset makes
+       three wrong bits, which decode as a single, poison falls and both
+       channels take the same wrong word. A correction entry hit by one
+       upset poisons a word that the TCM can still correct.
+     - Silent data corruption, needless poison
+     - The history and the entries hold the decoder's corrected codeword,
+       never encoded again, with poison as three voted copies. A held word is
+       decoded on the primary's presentation path, and the skew line carries
+       the codeword so that the checker decodes its own copy. A held word
+       that is uncorrectable with its poison voted low is delivered poisoned
+       and escalates with cause 6.
+     - ``test_tcm`` (``test_tcm_held_upsets``: one flip in a correction
+       entry, a poison entry, a poison copy and a history word;
+       ``test_tcm_history_double``; ``test_tcm_held_one_side``: a forced
+       correction term on either side; ``test_tcm_skew_line``), TCM,
+       skew-line and checker-presentation unit tests

@@ -440,10 +440,11 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   When x is discarded, a read report is dropped like an output report. A tag
   report (see Tag checks) names x + 1 instead, the cycle that its channel was
   executing, because the reads of that cycle used the flipped tag. It is
-  dropped only when x + 1 is discarded too, which happens only in the
-  checker's two stalled cycles after a broadcast, when the checker does no
-  work. A primary tag report in the first cycle after a broadcast or a
-  re-strobe therefore gives C = 1.
+  dropped only when x + 1 is discarded too, which happens only in a cycle in
+  which the reporting channel is stalled and does no work (the primary's
+  re-strobe cycle, the checker's stalled cycles after a broadcast). A primary
+  tag report in the first cycle after a broadcast or a re-strobe therefore
+  gives C = 1.
 - The kept report that names the oldest cycle sets C = r + 1 - x.
 - A state report in the first cycle after a restore of C' therefore gives
   C = C' + 5. That is within N only after a TCM rollback in the Large build, so
@@ -619,15 +620,18 @@ cycle, with no decode and no check bits on the way. Each register-file read
 port registers, at the end of read cycle t, the word it returned with its
 source (a file word by address, or a buffer entry by slot and port), and in
 t + 1 it fetches that word's check bits through a read of its own. An entry's
-check bits change only in the cycle after its write and by a repair of the
-same word, so they still belong to the word returned. A file word that a
+check bits change only at its write and by a repair of the same word, so
+they still belong to the word returned. The one exception is an entry that
+retires at the end of t while its ring slot is written again: its check bits
+are fetched in t + 1 from the file word it retired into. A file word that a
 retire replaces at the end of t is not checked, because its check bits are
 gone. The control-register read port, which is not on a critical path,
 registers the whole codeword in t. A read of a file word that
 was never written returns zero and is not checked,
 and neither is a read that returns no word, or a read of an entry whose tag
-check finds an error in t (its data may never have been written, and the tag
-check covers the read). In t + 1 a decoder per read port checks the codeword:
+check finds an error in its valid bit or tag in t (its data may never have
+been written, and the tag report covers the read). A read of an entry whose
+tag check finds only a check-bit single is checked as usual. In t + 1 a decoder per read port checks the codeword:
 
 - a single error in a data bit is a report in cycle t + 1 with age 1 (C = 2
   for the primary; the checker's report is aged in the primary's timeline,
@@ -1273,8 +1277,9 @@ counted in ``COUNT[11]``. An upset in one poison copy is outvoted. A held
 codeword that the primary's decoder finds uncorrectable while its poison
 copies vote low was a good word hit by two upsets. It is delivered with poison
 high, so no wrong word reaches either channel, and it escalates with cause 6
-(held data). An upset on one side's decode path reaches one channel only and
-is found by the comparator.
+(held data) as an uncorrectable held entry does: the finding is in the cycle
+of the delivery and the safe state begins two cycles later. An upset on one
+side's decode path reaches one channel only and is found by the comparator.
 
 .. list-table:: TCM storage for fault injection
    :header-rows: 1
