@@ -623,12 +623,13 @@ t + 1 it fetches that word's check bits through a read of its own. An entry's
 check bits change only at its write and by a repair of the same word, so
 they still belong to the word returned. The one exception is an entry that
 retires at the end of t while its ring slot is written again: its check bits
-are fetched in t + 1 from the file word it retired into. A file word that a
-retire replaces at the end of t is not checked, because its check bits are
-gone. The control-register read port, which is not on a critical path,
-registers the whole codeword in t. A read of a file word that
-was never written returns zero and is not checked,
-and neither is a read that returns no word, or a read of an entry whose tag
+are fetched in t + 1 from the file word it retired into. A register-file
+word that a retire replaces at the end of t is not checked, because its check
+bits are gone. The control-register read port, which is not on a critical
+path, registers the whole codeword in t, so it checks such a word too, and
+only its repair is dropped (see Repairs). A read of a file word that was never
+written returns zero and is not checked, and neither is a read that returns
+no word, or a read of an entry whose tag
 check finds an error in its valid bit or tag in t (its data may never have
 been written, and the tag report covers the read). A read of an entry whose
 tag check finds only a check-bit single is checked as usual. In t + 1 a decoder per read port checks the codeword:
