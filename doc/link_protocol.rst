@@ -329,10 +329,14 @@ after a broadcast of C = 1 or 2.
 Reset of one side
 -----------------
 
-Each side's link logic is reset by its own domain reset or by the other
-domain's, so that a reset of either side takes the link down in both domains
-at once. The link reset is asserted asynchronously and released through each
-domain's reset synchronizer.
+Each side's link logic is reset by its own domain reset. The other side sees
+the reset through a two-flop synchronizer, of the resetting side's link-ready
+level or, on the hub side, of the port's reset pin, and goes down when the
+synchronized level falls. The side still up can therefore deliver and apply
+cuts for up to three of its own cycles after the other side went down. It is
+always down before it sees the other side's pointers clear, which takes two
+edges of the resetting side after its ready falls, because its own link-up
+level follows the synchronized ready with no register between them.
 
 On link down, each side voids its link state. Stream and cut FIFOs are
 emptied, the monitors, replay logs and pending cuts are cleared, and sequence
@@ -354,9 +358,10 @@ Models
 
 You run both rumur models with ``make model`` at the top, or ``make`` in
 ``model/``. The message model covers the protocol above without time. The
-pipeline model covers the cycle-by-cycle behaviour of both transducers. They
-run outside CI. A run that stops, times out (300 s) or finds an error fails
-the target.
+pipeline model covers the cycle-by-cycle behaviour of both transducers,
+including the two presentation registers of each side and the link going
+down. They run outside CI. A run that stops, times out (300 s) or finds an
+error fails the target.
 
 .. list-table:: What the models check
    :header-rows: 1
@@ -380,12 +385,32 @@ the target.
        completes within 32 ns. A forced rollback never comes back to the side
        that started it. A cut never names a surviving entry, and a commanded
        rollback never finds a response that the answer did not name. The cut
-       FIFOs never overflow.
+       FIFOs never overflow. In every cycle in which a side offers an entry,
+       the presentation register of the entry's source holds it, whether the
+       source is the stream head or a re-delivery from the replay log.
+   * - pipeline with the link going down (``link_pipe_small_down``)
+     - As the Small pipeline model. In addition, a side is down by the time
+       it sees the other side's pointer clear, so it never offers an entry
+       past the cleared pointer.
+
+The pipeline model tracks which entry each presentation register holds, not
+its payload. At the end of every cycle the stream register loads the head of
+the FIFO, or the entry behind it after a pop, and the log register loads the
+log head, rewound by the cycle's own broadcast, or the entry behind it after
+a re-delivery. A side whose enable falls (a domain reset or the safe state)
+is down from the next cycle, clears its pointers two of its own cycles later,
+and the other side goes down once it sees the falling ready through its
+two-flop synchronizer. Until then that side still delivers and applies what it
+sees. Each synchronizer can resolve one edge late. The new checks were seen to
+fail on changed copies of the model: with either presentation register loaded
+a cycle late, and with the pointers cleared one cycle after the ready instead
+of two.
 
 The sizes are the smallest at which requests collide: two entries in each
 FIFO, so that a cut can void one entry and keep another, two window actions
 per side, so that a rollback can meet a crossing cut, and, in the pipeline
-model, one tracked entry per stream with one local rollback per side.
+model, one tracked entry per stream with one local rollback per side and at
+most one link-down.
 
 .. list-table:: Model sizes and results
    :header-rows: 1
@@ -401,17 +426,22 @@ model, one tracked entry per stream with one local rollback per side.
        at the core, 2 requests pending in the coprocessor, any number of
        local rollbacks and resets
      - 467,004
-     - 67 s
+     - 28 s
    * - pipeline, Small
      - N = 4, reach 2, guard 3, port monitor 8, hub broadcasts of 1 to N,
        one request and one response, one local rollback per side, crossing
-       allowed, any clock phase
-     - 2,252,149
-     - 186 s
+       allowed, any clock phase, link always up
+     - 2,443,073
+     - 88 s
    * - pipeline, Large
      - N = 8, reach 4, guard 2, as Small but without crossing rollbacks
-     - 1,346,241
-     - 159 s
+     - 1,466,254
+     - 77 s
+   * - pipeline, Small with link down
+     - as Small, without crossing rollbacks, with one link-down started by
+       either side at any edge
+     - 715,959
+     - 94 s
 
 The table gives the results of ``make model``. Times are wall clock on 2
 threads of a machine shared with other jobs, and they vary with its load.
@@ -420,10 +450,30 @@ The message model's sequence numbers keep the rule above at its sizes
 sizes never come near the wrap-around.
 
 Larger runs were made once and are not part of ``make model``, because they
-take far longer than five minutes. The Large pipeline model with crossing
-rollbacks found no error (10,550,754 states, 876 s). You run it in ``model/``
-with ``make run MODELS=link_pipe_large_crossing TIME_LIMIT=2400``. When only
-the head cut was decoded, it failed with ``answer_behind_crossing_cut``
+take longer than five minutes. All found no error:
+
+.. list-table:: Runs outside ``make model``
+   :header-rows: 1
+   :widths: 40 20 15
+
+   * - Run
+     - States
+     - Time
+   * - pipeline, Large with crossing rollbacks
+     - 11,719,193
+     - 619 s
+   * - pipeline, Large with link down, without crossing rollbacks
+     - 1,786,113
+     - 366 s
+   * - pipeline, Small with crossing rollbacks and link down
+     - 2,793,016
+     - 376 s
+
+You run the first in ``model/`` with
+``make run MODELS=link_pipe_large_crossing TIME_LIMIT=2400``. The other two
+are ``link_pipe.m`` with the Large constants and ``CROSSING`` false, and
+``link_pipe.m`` as it stands. Before the cut behind the head was decoded, the
+Large run with crossing rollbacks failed with ``answer_behind_crossing_cut``
 (5,094,562 states, 517 s). The message model with a window of 3 actions per
 side and 3 outstanding requests explored about 15.7 million states in 1,345 s
 with no safety error, but its liveness check did not finish and was stopped.
@@ -431,8 +481,12 @@ with no safety error, but its liveness check did not finish and was stopped.
 The models leave out the following:
 
 * Payload values and check bits. The message model tracks identity and order
-  only. A corrected upset in an entry's header can delay that entry by one
+  only, and the pipeline model tracks which entry each presentation register
+  holds. A corrected upset in an entry's header can delay that entry by one
   cycle, which the models do not cover.
+* The entry behind the head in the pipeline model. Each stream carries one
+  tracked transaction, so a pop never loads a tracked entry into the stream
+  register, and the register's load from behind the head is not checked.
 * The coordinator's retry-window pause while a hub cut waits for its answer.
   It delays nothing in the link.
 * Time in the message model. It assumes that every cut reaches the consumer
@@ -448,11 +502,17 @@ The models leave out the following:
 * In the pipeline model, a local rollback in a cycle that applies a cut or
   follows a report, where the coordinator or the port takes the larger
   distance and merges the cuts.
-* Crossing rollbacks in the Large run of ``make model``, because with them
-  the run takes about 15 minutes. The Small run covers them with the same
-  logic, and the one-off Large run above covers them with no error.
+* Crossing rollbacks in the Large run of ``make model``, and link-down in
+  the Small and Large runs, because with them the runs take longer than five
+  minutes. The runs above cover them once.
+* Bringing the link up again in the pipeline model. It also drops the sends,
+  local rollbacks and cuts of a side whose peer is already down, which reach
+  nothing. The message model covers the link coming back up.
+* The hub's synchronizer of the port's reset pin, which can only take the hub
+  down sooner than the port's falling ready.
 * The read pointers' synchronizers. They decide when a FIFO is full, not when
-  an entry or a cut is seen.
+  an entry or a cut is seen. The clear of a read pointer is left out for the
+  same reason.
 
 Decisions
 ---------

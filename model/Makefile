@@ -8,13 +8,15 @@ TIME_LIMIT ?= 300
 THREADS ?= 2
 RUMUR_FLAGS ?= --deadlock-detection off --pack-state off --set-capacity 268435456
 
-MODELS := link_msg link_pipe_small link_pipe_large
+MODELS := link_msg link_pipe_small link_pipe_large link_pipe_small_down
 
 # Large build constants for the pipeline model
 LARGE_SIZE := -e 's/^  WINDOW : .*;/  WINDOW : 8;/' \
               -e 's/^  REACH : .*;/  REACH : 4;/' \
               -e 's/^  GUARD : .*;/  GUARD : 2;/'
-LARGE := $(LARGE_SIZE) -e 's/^  CROSSING : .*;/  CROSSING : false;/'
+NO_CROSSING := -e 's/^  CROSSING : .*;/  CROSSING : false;/'
+LINK_UP := -e 's/^  LINK_EVENTS : .*;/  LINK_EVENTS : 0;/'
+LARGE := $(LARGE_SIZE) $(NO_CROSSING)
 
 .PHONY: all run clean
 .SECONDARY:
@@ -28,14 +30,18 @@ $(BUILD)/link_msg.m: link_msg.m | $(BUILD)
 	cp $< $@
 
 $(BUILD)/link_pipe_small.m: link_pipe.m | $(BUILD)
-	cp $< $@
+	sed $(LINK_UP) $< > $@
 
 $(BUILD)/link_pipe_large.m: link_pipe.m | $(BUILD)
-	sed $(LARGE) $< > $@
+	sed $(LARGE) $(LINK_UP) $< > $@
+
+# Small build with the link going down, without crossing rollbacks
+$(BUILD)/link_pipe_small_down.m: link_pipe.m | $(BUILD)
+	sed $(NO_CROSSING) $< > $@
 
 # Large build with crossing rollbacks, run on its own with a longer TIME_LIMIT
 $(BUILD)/link_pipe_large_crossing.m: link_pipe.m | $(BUILD)
-	sed $(LARGE_SIZE) $< > $@
+	sed $(LARGE_SIZE) $(LINK_UP) $< > $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMUR_FLAGS) --threads $(THREADS) --output $@ $<

@@ -12,6 +12,11 @@ const
   LIMIT : 64;
   CROSSING : true;
 
+  -- Link-down choices at an edge: 0 keeps the link up, 4 lets one side's
+  -- enable fall (1) and the peer's ready (2), its pointer clear (3) or both
+  -- (4) resolve late
+  LINK_EVENTS : 4;
+
 type
   side_t : enum { HUB, PORT };
   age_t : 0..PORT_WINDOW;
@@ -23,14 +28,21 @@ type
 
   -- Tracked transaction of one stream. void and gen are observer fields.
   -- waits counts the cuts written ahead of it that the consumer has not
-  -- applied, which its epoch stands for.
+  -- applied, which its epoch stands for. logged marks an entry that a
+  -- rollback of the consumer put back for re-delivery from its replay log.
   item_t : record
     stage : stage_t;
     fresh : boolean;
     guard : 0..GUARD;
     waits : 0..2;
+    logged : boolean;
     void : boolean;
     gen : gen_t;
+  end;
+
+  sync_t : record
+    stage : stage_t;
+    fresh : boolean;
   end;
 
   cut_t : record
@@ -66,6 +78,17 @@ type
     local_used : boolean;
     episode : boolean;
     elapsed : time_t;
+
+    -- Presentation registers, true while they hold the tracked entry
+    -- Each is left undefined while the tracked entry is not at its source.
+    offer_stream : boolean;
+    offer_log : boolean;
+
+    -- Link down
+    up : boolean;
+    clear_wait : 0..2;
+    peer_ready_low : sync_t;
+    peer_clear : sync_t;
   end;
 
 var
@@ -73,6 +96,7 @@ var
   side : array [side_t] of side_r;
   item : array [side_t] of item_t;
   cuts : array [side_t] of cut_fifo_t;
+  fallen : boolean;
 
 function other(x : side_t) : side_t;
 begin
@@ -121,6 +145,7 @@ end;
 procedure write_cut(x : side_t; asks : boolean; answers : count_t; voids : boolean);
 var c : cut_t;
 begin
+  if !side[other(x)].up then return; end;
   assert cuts[x].count < 2 "cut FIFO overflow";
   c.asks := asks;
   c.answers := answers;
@@ -201,9 +226,83 @@ begin
   end;
 end;
 
+procedure sync_flag(var v : sync_t; late : boolean);
+begin
+  if v.stage = SYNC_FLOP then
+    v.stage := SEEN;
+  elsif v.stage = SYNC_WAIT then
+    if !(late & v.fresh) then v.stage := SYNC_FLOP; end;
+  end;
+  v.fresh := false;
+end;
+
+-- Take side x down after its current cycle
+-- Its link state is cleared, and the other stream and its cuts are lost to
+-- it. Entries that x wrote stay visible to the other side until that side
+-- sees the pointer clear.
+procedure go_down(x : side_t);
+var y : side_t;
+begin
+  y := other(x);
+  alias s : side[x] do
+    s.up := false;
+    s.bcast := false;
+    undefine s.bcast_c;
+    s.bcast_local := false;
+    s.bcast_gen := 0;
+    s.report := false;
+    undefine s.report_c;
+    s.report_gen := 0;
+    for i := 0 to PORT_WINDOW-1 do
+      s.sent_mon[i] := false;
+      s.take_mon[i] := false;
+    end;
+    s.pend := false;
+    s.pend_asks := false;
+    s.pend_answers := 0;
+    s.pend_voids := false;
+    s.unanswered := 0;
+    s.void_q := false;
+    s.local_used := true;
+    s.episode := false;
+    s.elapsed := 0;
+    undefine s.offer_stream;
+    undefine s.offer_log;
+    s.peer_ready_low.stage := IDLE;
+    s.peer_ready_low.fresh := false;
+  end;
+  item[y].stage := DONE;
+  item[y].fresh := false;
+  item[y].guard := 0;
+  item[y].waits := 0;
+  item[y].logged := false;
+  undefine cuts[y].slot;
+  cuts[y].count := 0;
+end;
+
+-- Run the edge of a side that is down: its pointer clear and synchronizers
+procedure edge_down(x : side_t; late_clear : boolean);
+var y : side_t;
+begin
+  y := other(x);
+  alias s : side[x] do
+    if s.clear_wait > 0 then
+      s.clear_wait := s.clear_wait - 1;
+      if s.clear_wait = 0 then
+        side[y].peer_clear.stage := SYNC_WAIT;
+        side[y].peer_clear.fresh := true;
+      end;
+    end;
+    sync_flag(s.peer_clear, late_clear);
+    if s.peer_clear.stage = SEEN then
+      s.peer_clear.stage := IDLE;
+    end;
+  end;
+end;
+
 -- Run one clock edge of side x, the end of its current cycle
 procedure edge(x : side_t; send : boolean; take : boolean; local_c : span_t;
-               late_item : boolean; late_cut : boolean);
+               late_item : boolean; late_cut : boolean; link : 0..LINK_EVENTS);
 var y : side_t;
 var was_held : boolean;
 var was_pend : boolean;
@@ -222,8 +321,20 @@ var sent : boolean;
 var taken : boolean;
 var age : age_t;
 var found : boolean;
+var from_log : boolean;
+var undone : boolean;
+var fall : boolean;
+var late_ready : boolean;
+var late_clear : boolean;
 begin
   y := other(x);
+  fall := link = 1;
+  late_ready := link = 2 | link = 4;
+  late_clear := link = 3 | link = 4;
+  if !side[x].up then
+    edge_down(x, late_clear);
+    return;
+  end;
   was_held := held(x);
   was_pend := side[x].pend;
   rollback := side[x].bcast;
@@ -238,8 +349,28 @@ begin
   written := false;
   sent := false;
   taken := false;
+  undone := false;
 
   alias s : side[x] do
+    -- Check the presentation register of the entry offered in this cycle
+    -- A re-delivery from the replay log goes first, and it needs neither
+    -- the guard nor the epoch.
+    from_log := item[y].stage = SEEN & item[y].logged;
+    if !was_held & !cut_ready(x) & item[y].stage = SEEN
+       & (from_log | (item[y].guard >= guard_of(x) & item[y].waits = 0)) then
+      if from_log then
+        if isundefined(s.offer_log) then
+          error "re-delivery offered from a stale log presentation register";
+        end;
+        assert s.offer_log "re-delivery offered that its presentation register does not hold";
+      else
+        if isundefined(s.offer_stream) then
+          error "entry offered from a stale stream presentation register";
+        end;
+        assert s.offer_stream "entry offered that its presentation register does not hold";
+      end;
+    end;
+
     -- Undo own sends and consumptions of the last C cycles
     if s.bcast then
       for i := 0 to PORT_WINDOW-1 do
@@ -254,6 +385,8 @@ begin
             s.take_mon[i] := false;
             item[y].stage := SEEN;
             item[y].guard := GUARD;
+            item[y].logged := true;
+            undone := true;
           end;
         end;
       end;
@@ -295,6 +428,7 @@ begin
             assert item[y].gen = 0 "a rollback caused by this side's own cut came back to it";
             void_any := true;
             item[y].stage := DONE;
+            item[y].logged := false;
             if x = HUB then
               -- Report age + 1 now, broadcast C = age + 2 two cycles on
               assert age + 2 <= WINDOW "hub distance for a void response above N";
@@ -324,6 +458,7 @@ begin
             end;
           elsif item[y].stage != DONE then
             item[y].stage := DONE;
+            item[y].logged := false;
           end;
         end;
       end;
@@ -376,6 +511,7 @@ begin
     -- Take and send outside broadcast cycles
     if take & !rollback & !apply & !was_held & item[y].stage = SEEN & item[y].waits = 0 then
       item[y].stage := TAKEN;
+      item[y].logged := false;
       taken := true;
     end;
     if send & !rollback & !forced_now & !was_pend & !was_held & item[x].stage = IDLE then
@@ -395,10 +531,51 @@ begin
     end;
 
     shift_monitors(x, sent, taken);
+
+    -- Load both presentation registers for the next cycle
+    -- The stream register takes the head, or the entry behind it after a
+    -- pop, which is never the tracked one. An entry written since the last
+    -- edge is not counted as loaded. The log register takes the log head,
+    -- rewound by this cycle's broadcast, or the entry behind it after a
+    -- re-delivery.
+    alias it : item[y] do
+      if (it.stage = SYNC_WAIT | it.stage = SYNC_FLOP | it.stage = SEEN) & !it.logged then
+        s.offer_stream := !(it.stage = SYNC_WAIT & it.fresh);
+      else
+        undefine s.offer_stream;
+      end;
+      if it.stage = SEEN & it.logged then
+        s.offer_log := undone | (!isundefined(s.offer_log) & s.offer_log);
+      else
+        undefine s.offer_log;
+      end;
+    end;
   end;
 
   sync_item(y, late_item);
   sync_cuts(y, late_cut);
+
+  -- Go down with this cycle's enable, or once the peer's ready is seen low
+  -- The pointer clear follows the own ready by two edges.
+  if fall then
+    go_down(x);
+    side[x].clear_wait := 2;
+    side[y].peer_ready_low.stage := SYNC_WAIT;
+    side[y].peer_ready_low.fresh := true;
+    side[y].episode := false;
+    side[y].elapsed := 0;
+    fallen := true;
+  else
+    sync_flag(side[x].peer_ready_low, late_ready);
+    if side[x].peer_ready_low.stage = SEEN then
+      go_down(x);
+    end;
+    sync_flag(side[x].peer_clear, late_clear);
+    if side[x].peer_clear.stage = SEEN then
+      assert !side[x].up "peer's pointer clear seen while the link is up";
+      side[x].peer_clear.stage := IDLE;
+    end;
+  end;
 end;
 
 -- Start the two clocks in any phase
@@ -426,10 +603,19 @@ ruleset core_phase : 1..CORE_PERIOD; port_phase : 1..PORT_PERIOD do
       side[x].local_used := false;
       side[x].episode := false;
       side[x].elapsed := 0;
+      undefine side[x].offer_stream;
+      undefine side[x].offer_log;
+      side[x].up := true;
+      side[x].clear_wait := 0;
+      side[x].peer_ready_low.stage := IDLE;
+      side[x].peer_ready_low.fresh := false;
+      side[x].peer_clear.stage := IDLE;
+      side[x].peer_clear.fresh := false;
       item[x].stage := IDLE;
       item[x].fresh := false;
       item[x].guard := 0;
       item[x].waits := 0;
+      item[x].logged := false;
       item[x].void := false;
       item[x].gen := 0;
       undefine cuts[x].slot;
@@ -437,21 +623,27 @@ ruleset core_phase : 1..CORE_PERIOD; port_phase : 1..PORT_PERIOD do
     end;
     to_edge[HUB] := core_phase;
     to_edge[PORT] := port_phase;
+    fallen := false;
   end;
 end;
 
 -- Advance time to the next edge of either clock
 ruleset x : side_t; send : boolean; take : boolean; local_c : 0..WINDOW;
-        late_item : boolean; late_cut : boolean do
+        late_item : boolean; late_cut : boolean; link : 0..LINK_EVENTS do
   rule "clock edge"
     to_edge[x] <= to_edge[other(x)]
     & local_c <= local_max(x)
-    & (send -> item[x].stage = IDLE)
+    & (send -> item[x].stage = IDLE & side[x].up & side[other(x)].up)
     & (take -> (item[other(x)].stage = SEEN & item[other(x)].guard >= guard_of(x)
-                & item[other(x)].waits = 0))
-    & (local_c > 0 -> !side[x].local_used & (CROSSING | !side[other(x)].local_used))
+                & item[other(x)].waits = 0 & side[x].up))
+    & (local_c > 0 -> !side[x].local_used & (CROSSING | !side[other(x)].local_used)
+                      & side[x].up & side[other(x)].up)
     & (late_item -> item[other(x)].fresh)
     & (late_cut -> cuts[other(x)].count > 0)
+    & (link = 1 -> !fallen & side[x].up)
+    & (link = 2 -> side[x].peer_ready_low.fresh)
+    & (link = 3 -> side[x].peer_clear.fresh)
+    & (link = 4 -> side[x].peer_ready_low.fresh & side[x].peer_clear.fresh)
   ==>
   var step : 0..PORT_PERIOD;
   begin
@@ -466,6 +658,6 @@ ruleset x : side_t; send : boolean; take : boolean; local_c : 0..WINDOW;
         side[z].elapsed := side[z].elapsed + step;
       end;
     end;
-    edge(x, send, take, local_c, late_item, late_cut);
+    edge(x, send, take, local_c, late_item, late_cut, link);
   end;
 end;
