@@ -444,7 +444,10 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   which the reporting channel is stalled and does no work (the primary's
   re-strobe cycle, the checker's stalled cycles after a broadcast). A primary
   tag report in the first cycle after a broadcast or a re-strobe therefore
-  gives C = 1.
+  gives C = 1. For a tag report, a cycle before cycle 0 counts as discarded:
+  a primary tag report in cycle 0 gives C = 1, a checker tag report in cycle 2
+  gives C = 3, and one in cycle 0 or 1, when the checker has not started, is
+  dropped.
 - The kept report that names the oldest cycle sets C = r + 1 - x.
 - A state report in the first cycle after a restore of C' therefore gives
   C = C' + 5. That is within N only after a TCM rollback in the Large build, so
@@ -1258,11 +1261,15 @@ waiting for the write response.
   roles after every test.
 
 The history and the correction entries hold (72,64) codewords, never decoded
-words. A word that the serving decoder has checked is stored as the decoder
-gives it: a single corrected, data or check bit, and a double left as read. A
-history word whose request was not decoded (a request of a discarded cycle) is
-stored as it was delivered. Nothing is encoded again. Poison is a flag of its
-own, kept as three copies beside each codeword (three ones for a double).
+words. A live word that the serving decoder has checked is stored as the
+decoder gives it: a single corrected, data or check bit, and a double left as
+read with its poison set. Its cycle is always discarded by the TCM report, so
+that record is never replayed. Every other delivered word is stored as it was
+delivered: an entry's word and a replayed history word as they were held, with
+their poison copies, and the raw word of a request in a discarded cycle. A
+cycle that delivered no word is stored as the zero codeword. Nothing is
+encoded again. Poison is a flag of its own, kept as three copies beside each
+codeword (three ones for a double).
 
 A word from the history or an entry is a held word. It is decoded on the
 primary's presentation path, and the skew line carries the codeword, a held
@@ -1748,9 +1755,6 @@ Limitations
 - Covered state is protected word by word: three or more flips in one
   codeword can be miscorrected, and two words of one channel with a single
   each, read in the same cycle, take one rollback each.
-- A covered-state report in the first cycles after reset (cycle 0 for the
-  primary, cycles 0 to 2 for the checker) names a cycle before cycle 0 and
-  escalates with cause 4.
 - The per-channel stored-state decoders are not self-tested. Each serves one
   channel, so a decoder that misses or invents an error leaves the comparator
   to find the mismatch, as before check bits, and cannot corrupt data
