@@ -211,8 +211,8 @@ package pml_pkg;
   typedef logic [TCM_CHECK_W-1:0][TCM_DATA_W-1:0] secded_rows_t;
 
   function automatic secded_rows_t secded_rows();
-    secded_rows_t           rows;
-    logic [TCM_CHECK_W-1:0] column;
+    secded_rows_t                   rows;
+    logic         [TCM_CHECK_W-1:0] column;
     rows = '0;
     for (int unsigned i = 0; i < TCM_DATA_W; i++) begin
       column = secded_column(i);
@@ -297,6 +297,52 @@ package pml_pkg;
 
   // Coprocessor response payload with its check bits
   localparam int COP_RSP_CODE_W = COP_RSP_W + ecc_check_w(COP_RSP_W);
+
+  // Operating modes, sampled in core reset
+  typedef enum logic [1:0] {
+    MODE_LOCKSTEP  = 2'd0,
+    MODE_SPLIT_PRI = 2'd1,
+    MODE_SPLIT_CHK = 2'd2
+  } mode_e;
+
+  // Report signatures
+  localparam int SIG_W = 24;
+  localparam int SIG_LOCATION_W = 21;
+
+  typedef enum logic [2:0] {
+    SIG_NONE      = 3'd0,
+    SIG_CMP       = 3'd1,
+    SIG_PRI_STORE = 3'd2,
+    SIG_CHK_STORE = 3'd3,
+    SIG_TCM       = 3'd4,
+    SIG_LINK      = 3'd5
+  } sig_source_e;
+
+  // Covered-state structures of a signature, extending store_e
+  typedef enum logic [3:0] {
+    SIG_RF_WORD  = 4'd0,
+    SIG_RF_TAG   = 4'd1,
+    SIG_CSR_WORD = 4'd2,
+    SIG_CSR_TAG  = 4'd3,
+    SIG_SCRUB    = 4'd4,
+    SIG_SNAPSHOT = 4'd5,
+    SIG_RF_DATA  = 4'd6,
+    SIG_CSR_DATA = 4'd7,
+    SIG_RESTORE  = 4'd8
+  } sig_store_e;
+
+  typedef struct packed {
+    sig_source_e               source;
+    logic [SIG_LOCATION_W-1:0] location;
+  } signature_t;
+
+  // Suspect channel of an escalation
+  typedef enum logic [1:0] {
+    SUSPECT_NONE    = 2'd0,
+    SUSPECT_PRI     = 2'd1,
+    SUSPECT_CHK     = 2'd2,
+    SUSPECT_UNKNOWN = 2'd3
+  } suspect_e;
 
   // Stored replay entries: 64-bit lanes, then the other fields, then check bits
   localparam int R_FIELDS_W = AXI_ID_W + AXI_RESP_W + 1;
