@@ -262,6 +262,13 @@ primary and ``chk`` for the checker. Directions are seen from the block.
    * - ``o_safe_state_req``
      - out
      - Escalation to the safe state, held until core reset
+   * - ``o_escalate_cause``, ``o_escalate_signature``,
+       ``o_escalate_suspect``, ``o_escalate_permanent``
+     - out
+     - Escalation record (see Escalation record), held until core reset
+   * - ``i_split``, ``i_split_lead``
+     - in
+     - Operating mode, sampled in core reset (see Split mode)
 
 Multi-dimensional ports are packed with element 0 in the least significant bits.
 
@@ -413,6 +420,10 @@ Detectors and distances
      - 3, as the checker's cycle x is the primary's x - 2 (2 for a tag
        report whose named cycle is discarded)
      - 4 (3)
+   * - Restore check of either channel, restore in cycle k with distance C
+     - k + 1 (k + 2 after a re-strobe)
+     - C + 1 (C + 2), naming the restore's target k - C
+     - C + 2 (C + 3)
 
 The comparator groups are the state list, register writes, control-register
 writes, AXI4 requests and readies, TCM requests, the interrupt acknowledge,
@@ -448,6 +459,9 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   a primary tag report in cycle 0 gives C = 1, a checker tag report in cycle 2
   gives C = 3, and one in cycle 0 or 1, when the checker has not started, is
   dropped.
+- A restore-check report names the target k - C of the restore it checks
+  (see Restore check), and is dropped like an output report if a later
+  broadcast has discarded that cycle.
 - The kept report that names the oldest cycle sets C = r + 1 - x.
 - A state report in the first cycle after a restore of C' therefore gives
   C = C' + 5. That is within N only after a TCM rollback in the Large build, so
@@ -521,6 +535,168 @@ never broadcasts again until core reset. In the safe state:
   whichever comes first, and stays high until core reset. The escalation
   cycle is the first cycle of the safe state, the cycle after the report
   cycle, and the log entry of the escalation is written in it.
+
+Escalation record
+~~~~~~~~~~~~~~~~~
+
+Every escalation leaves a record for the system controller: the cause, a
+signature of the fault, the suspect channel and a permanent mark. It is on
+the outputs below from the escalation cycle (the first cycle of the safe
+state) until core reset, zero before, and it is also in ``STATUS``,
+``ESCALATION_SIGNATURE`` and the escalation's log entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Bits
+     - Contents
+   * - ``o_escalate_cause``
+     - 3
+     - cause, as in ``STATUS``
+   * - ``o_escalate_signature``
+     - 24
+     - signature of the fault, below
+   * - ``o_escalate_suspect``
+     - 2
+     - 0 none, 1 primary, 2 checker, 3 unknown
+   * - ``o_escalate_permanent``
+     - 1
+     - the fault repeated in every broadcast of the retry run
+
+Every report has a signature. Bits [23:21] name the detector (0 none,
+1 comparator, 2 primary covered state, 3 checker covered state, 4 TCM, 5 link)
+and [20:0] the location, with every bit not listed zero:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detector
+     - Location
+   * - Comparator
+     - [7:0] the groups that mismatched in the report cycle, bit i for group i
+       in the order of the comparator groups. The state and output reports of
+       one cycle share one signature.
+   * - Covered state
+     - [11:8] structure (0 register-file word, 1 ring tag, 2 control-file
+       word, 3 sparse-buffer tag, 4 scrub read, 5 snapshot slice, 6 ring
+       entry data, 7 sparse-buffer entry data, 8 restore check), [6:0] word
+       (register or control-register address, ring entry slot x ISSUE +
+       port, sparse-buffer entry, slice, 0 for the restore check)
+   * - TCM
+     - [15:0] word address
+   * - Link
+     - [0] port
+
+A covered-state signature names the physical channel, whatever its role. Each
+channel gives at most one per cycle, for the first of its findings in this
+order: a double in any structure, the register file's read reports from the
+lowest read port, its tag reports from the lowest entry, the control file's
+read report, its tag reports from the lowest entry, the restore check.
+
+A retry run begins with a broadcast that is not a retry. The signatures of
+every report kept in its report cycle are the run's candidates, at most one
+for each detector (the comparator, the lead's covered state, the checker's
+covered state in lockstep, the TCM and each link port). At each later
+broadcast of the run, and in the report cycle that escalates with cause 2,
+a candidate stays only if the same detector has a kept report with the same
+signature in that report cycle. A covered-state word (structures 0, 2, 4, 6
+and 7) counts as repeated only if its channel wrote the repair of a read
+report since the candidate's previous report, so that a word whose repair
+was dropped is not taken for a stuck one. A retry-limit escalation with a
+candidate left is marked permanent.
+
+The record's signature is the first candidate left, in the order primary
+covered state, checker covered state, comparator, TCM, link (lowest port).
+For every other escalation, and for a retry-limit escalation with no candidate
+left, it is the first signature in the same order among the reports of the
+escalating report cycle. A covered-state double gives its own signature, and
+an escalation with no report (an overflow or a held-data fault) gives 0. The
+suspect channel follows from the signature: primary or checker for a
+covered-state signature, unknown for a comparator one, none otherwise.
+
+The system controller should treat as a permanent fault an escalation marked
+permanent, or two escalations in a row with the same cause and signature. With
+a suspect channel, restart the block with a core reset into split mode with
+the other channel leading. With the channel unknown, restart it in split mode
+with each channel leading in turn while the core's own self-test library runs.
+One escalation of another cause cannot tell a permanent fault from a
+transient one, which is why the second rule exists: a stuck bit in a
+channel's restore path, for example, escalates by distance after every reset
+with the same restore-check signature.
+
+Split mode
+----------
+
+The block runs in one of three modes. In lockstep, the default, both channels
+run as the rest of this document describes. In split mode one channel, the
+lead, runs alone and the other is fenced. Split mode gives up the duplex
+comparison and keeps every check that one channel's own detectors make (TCM
+SECDED, check bits on covered state, held-data codes, link cuts), with
+micro-rollback for each of them. It is meant for a block whose other channel
+has a permanent fault (see Escalation record).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - ``i_split``, ``i_split_lead``
+     - Lead
+     - Check role
+     - Fenced
+   * - 0, lockstep
+     - 0, any
+     - primary
+     - checker
+     - none
+   * - 1, split with the primary leading
+     - 1, 0
+     - primary
+     - none
+     - checker
+   * - 2, split with the checker leading
+     - 1, 1
+     - checker
+     - none
+     - primary
+
+The mode changes only through a core reset. ``i_split`` and ``i_split_lead``
+are sampled in every cycle in which the synchronized core reset is asserted,
+and the mode register holds the value of the last such cycle until the next
+core reset, so cycle 0 runs in the new mode. A change of the inputs outside
+reset has no effect. The APB registers are reset with the core, so the system
+controller must hold the inputs across the reset. ``STATUS`` shows the mode.
+
+Every rule of this document that names the primary belongs to the lead, and
+every rule that names the checker belongs to the check role. A checker that
+leads behaves exactly as the primary does in lockstep. It gets its readies,
+its R, B, interrupt and coprocessor presentations, its TCM data and poison
+flag and its control-write ready directly, with no skew, it gets the
+rollback command with distance C and the restore of C cycles back, it is not
+stalled after a broadcast, it is stalled for its own re-strobe, and its
+covered-state reports have age 1 (C = 2). The boundary units (commit buffer,
+replay buffer, TCM checker and links) take the lead's requests: its AW, W and
+AR channels, its TCM request, its interrupt acknowledge, its coprocessor
+requests and response readies and its control-register writes.
+
+The fenced channel is stalled from the first cycle after reset. Every valid
+presented to it is low, every data field presented to it is zero, it gets no
+rollback and no restore, and everything it drives is ignored. Its covered-state
+checks, scrubber and reports are off, so it raises no report and no count. In
+split mode the comparator is off, so no comparator report, compare-tree
+disagreement or latent-fault count can arise, and the self-tests are TCM
+decoder self-tests only, one every period. Hold the fenced core in reset, or
+stop its clock, as well.
+
+Every target of the block (restore in the cycle after the error is registered,
+no error-free stalls, the throttle, one egress beat per cycle with exactly N
+added, the cross-domain bound) holds with either channel leading.
+
+Split mode detects no permanent fault in the lead's own logic, in its core or
+in the block's decoders of its channel, because only the duplex comparison
+could. A permanent fault in the lead escalates as in lockstep, and there is no
+further mode to fall back to. The core's own periodic self-test and the TCM
+decoder self-tests remain.
 
 Covered state
 -------------
@@ -733,6 +909,23 @@ after a restore.
 A restore from an upset snapshot therefore takes one more cycle than a clean
 one. A checker rolled back by distance 0 restores its current state, which is
 not stored and not checked.
+
+Restore check
+~~~~~~~~~~~~~
+
+A restore can also fail on its way to the core, in the block's restore path or
+in the core's load. In the first cycle after each restore strobe that a
+running channel gets (cycle k + 1 after the broadcast in k, k + 2 after a
+re-strobe in k + 1), the channel encodes the state list it presents and
+compares the check bits with those of the snapshot it restored, registered in
+the restore or re-strobe cycle (the corrected slices' check bits after a
+re-strobe). Any difference is a restore-check report of that channel. It
+names cycle k - C, the target of the restore it checks, for either channel,
+so it gives a distance of C + 2 after a broadcast and C + 3 after a
+re-strobe, and above N it escalates with cause 1 like any other report. A
+checker rolled back by distance 0, or not rolled back (C = 1), has no restore
+to check. In split mode the restore check is the only check of the restore
+path.
 
 Scrubbing
 ~~~~~~~~~
@@ -1576,9 +1769,12 @@ are also in the C header ``sw/pml_regs.h``.
      - [0] safe state, [1] safe-state request, [7:4] retry count,
        [10:8] cause of the escalation (0 none, 1 distance, 2 retry limit,
        3 overflow, 4 target before reset, 5 link, 6 held data, 7 stored
-       state). When several causes arrive in one cycle, the first of
-       overflow, held data, stored state, target before reset, distance, link
-       and retry limit is given.
+       state), [12:11] mode (0 lockstep, 1 split with the primary leading,
+       2 split with the checker leading), [14:13] suspect channel of the
+       escalation (0 none, 1 primary, 2 checker, 3 unknown), [15] the
+       escalation is marked permanent. When several causes arrive in one
+       cycle, the first of overflow, held data, stored state, target before
+       reset, distance, link and retry limit is given.
    * - 0x018
      - ``IRQ_STATUS``
      - W1C
@@ -1607,6 +1803,12 @@ are also in the C header ``sw/pml_regs.h``.
      - RO
      - [63:32] and [95:64] of the entry copied by the last read of
        ``LOG_DATA0``, 0 after reset
+   * - 0x034
+     - ``LOG_DATA3``
+     - RO
+     - [23:0] the escalation signature of the entry copied by the last read
+       of ``LOG_DATA0`` (0 for an entry that is not an escalation), 0 after
+       reset
    * - 0x040 + 4i
      - ``COUNT[i]``
      - RO
@@ -1638,6 +1840,10 @@ are also in the C header ``sw/pml_regs.h``.
      - RO
      - [6:0] the primary scrubber's next word (0 to 31 register file, 32 to 95
        control file), [31:16] sweeps completed since reset, wrapping
+   * - 0x0A0
+     - ``ESCALATION_SIGNATURE``
+     - RO
+     - [23:0] signature of the escalation record, 0 until an escalation
    * - 0x090 + 4(i - 9)
      - ``COUNT[i]``
      - RO
@@ -1678,7 +1884,11 @@ report cycle.
        report, [16] double error, [15] the double is the checker's, [14:12]
        structure of the double (0 register-file word, 1 ring tag, 2
        control-file word, 3 sparse-buffer tag, 4 scrub read, 5 snapshot)
-   * - [11:0]
+   * - [11]
+     - The escalation is marked permanent (0 in other entries)
+   * - [10:9]
+     - Suspect channel of the escalation (0 in other entries)
+   * - [8:0]
      - Zero
 
 Every counter holds 32 bits and stops at 0xFFFFFFFF. A counter steps one cycle
@@ -1701,7 +1911,8 @@ entry is written and cleared when the entry is read. An entry is read when a
 read of ``LOG_DATA0`` takes its data, in the setup phase, with ``LOG_INDEX``
 selecting the entry. The same read copies bits [95:32] of the entry for
 ``LOG_DATA1`` and ``LOG_DATA2``, so the three words belong to one entry even
-when the log is written between the reads. No other access changes a flag.
+when the log is written between the reads. The same read copies the entry's
+escalation signature for ``LOG_DATA3``. No other access changes a flag.
 Overwriting an entry whose flag is set loses it, and ``LOG_LOST`` steps.
 
 When a read and a write of the log fall in the same cycle:
@@ -1720,7 +1931,8 @@ index of ``LOG_STATUS`` on, write ``LOG_INDEX`` and read ``LOG_DATA0`` to
 last cleared.
 
 When ``SELFTEST_PERIOD`` is not zero, a self-test runs every that many cycles,
-alternating between the comparator and the TCM decoders. A comparator self-test
+alternating between the comparator and the TCM decoders. In split mode every
+self-test is a TCM decoder self-test. A comparator self-test
 flips one bit of one group's operand in one of the two compare trees for one
 cycle, while the other tree carries the traffic. The tests take the groups in
 the order in which "Detectors and distances" lists the comparator groups, first
