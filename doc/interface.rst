@@ -668,7 +668,10 @@ reset has no effect. The APB registers are reset with the core, so the system
 controller must hold the inputs across the reset. ``STATUS`` shows the mode.
 
 Every rule of this document that names the primary belongs to the lead, and
-every rule that names the checker belongs to the check role. A checker that
+every rule that names the checker belongs to the check role, except that
+counters, log fields, signatures and the suspect channel name the physical
+channel whatever its role (``COUNT[9]`` counts the primary channel's singles
+in every mode, for example). A checker that
 leads behaves exactly as the primary does in lockstep. It gets its readies,
 its R, B, interrupt and coprocessor presentations, its TCM data and poison
 flag and its control-write ready directly, with no skew, it gets the
@@ -680,8 +683,9 @@ AR channels, its TCM request, its interrupt acknowledge, its coprocessor
 requests and response readies and its control-register writes.
 
 The fenced channel is stalled from the first cycle after reset. Every valid
-presented to it is low, every data field presented to it is zero, it gets no
-rollback and no restore, and everything it drives is ignored. Its covered-state
+presented to it is low, every data field presented to it is zero (read data,
+restore state and rollback distance included), it gets no rollback and no
+restore, and everything it drives is ignored. Its covered-state
 checks, scrubber and reports are off, so it raises no report and no count. In
 split mode the comparator is off, so no comparator report, compare-tree
 disagreement or latent-fault count can arise, and the self-tests are TCM
