@@ -921,9 +921,11 @@ A restore can also fail on its way to the core, in the block's restore path or
 in the core's load. In the first cycle after each restore strobe that a
 running channel gets (cycle k + 1 after the broadcast in k, k + 2 after a
 re-strobe in k + 1), the channel encodes the state list it presents and
-compares the check bits with those of the snapshot it restored, registered in
-the restore or re-strobe cycle (the corrected slices' check bits after a
-re-strobe). Any difference is a restore-check report of that channel. It
+compares the check bits with those of the state the restore loaded,
+registered in the restore or re-strobe cycle. These are the stored check bits
+corrected by the slice's syndrome, so a check-bit single in the snapshot, or a
+data single about to be re-strobed, raises nothing, and after a re-strobe
+they are the corrected slices' check bits. Any difference is a restore-check report of that channel. It
 names cycle k - C, the target of the restore it checks, for either channel,
 so it gives a distance of C + 2 after a broadcast and C + 3 after a
 re-strobe, and above N it escalates with cause 1 like any other report. A
