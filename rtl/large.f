@@ -18,6 +18,7 @@ lockstep/pml_bundle.sv
 lockstep/pml_cmp_tree.sv
 lockstep/pml_lockstep.sv
 lockstep/pml_chk_present.sv
+coord/pml_fault_class.sv
 coord/pml_coord.sv
 commit/pml_secded_correct.sv
 commit/pml_held_enc.sv
@@ -39,5 +40,6 @@ xdom/pml_xdom_port.sv
 xdom/pml_xdom.sv
 emu/pml_emu.sv
 emu/pml_regs.sv
+top/pml_roles.sv
 top/pml_top.sv
 top/pml_top_large.sv

@@ -18,6 +18,9 @@ module pml_lockstep
     input logic i_clk,
     input logic i_rst_n,
 
+    // Split mode turns the skew line and the comparator off
+    input logic i_split,
+
     // Broadcast and channel activity
     input logic              i_rollback_valid,
     input logic [DIST_W-1:0] i_rollback_distance,
@@ -129,7 +132,7 @@ module pml_lockstep
 
   // Delay the primary inputs for the checker
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_split) begin
       skew_d1_r <= '0;
       skew_d2_r <= '0;
     end else begin
@@ -188,8 +191,8 @@ module pml_lockstep
 
   // Drop the oldest entry when the broadcast reaches back to it
   assign late_discard = i_rollback_valid && i_rollback_distance > DIST_W'(1);
-  assign state_compare = state_valid_d2_r && i_chk_valid;
-  assign outputs_compare = outputs_valid_d2_r && i_chk_valid && !late_discard;
+  assign state_compare = state_valid_d2_r && i_chk_valid && !i_split;
+  assign outputs_compare = outputs_valid_d2_r && i_chk_valid && !i_split && !late_discard;
 
   // Walk the flipped bit of each group
   // A group moves to its next bit once the current one has been tested in
@@ -312,7 +315,7 @@ module pml_lockstep
       selftest_done_r <= 1'b0;
       selftest_pass_r <= 1'b0;
     end else begin
-      tree_fault_r    <= |((mismatch[0] ^ mismatch[1]) & ~selftest_mask);
+      tree_fault_r    <= !i_split && |((mismatch[0] ^ mismatch[1]) & ~selftest_mask);
       selftest_done_r <= i_selftest_valid;
       selftest_pass_r <= i_selftest_valid && mismatch[i_selftest_tree][i_selftest_group];
     end
@@ -339,7 +342,7 @@ module pml_lockstep
   end
 
   a_skew_two_cycles :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) out_of_reset_r[1] && !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on || i_split) out_of_reset_r[1] && !$isunknown(
       $past(i_pri_inputs, 2)
   ) |-> (o_chk_inputs & ~SKEW_CODEWORDS) == ($past(
       i_pri_inputs, 2
@@ -350,6 +353,11 @@ module pml_lockstep
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !out_of_reset_r[1] |-> o_chk_inputs == '0)
   else $error("skew line does not start from zero");
+
+  a_split_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_split |-> o_chk_inputs == '0 && !o_report_state && !o_report_output && !o_tree_fault)
+  else $error("skew line or comparator active in split mode");
 
   a_distance_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

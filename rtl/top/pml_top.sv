@@ -19,6 +19,10 @@ module pml_top
     input logic i_clk,
     input logic i_rst_n,
 
+    // Operating mode, sampled in core reset
+    input logic i_split,
+    input logic i_split_lead,
+
     // Primary channel: register file
     input  logic [     ISSUE-1:0]                 i_pri_rf_wr_valid,
     input  logic [     ISSUE-1:0][REG_ADDR_W-1:0] i_pri_rf_wr_addr,
@@ -250,7 +254,13 @@ module pml_top
 
     // Interrupt and escalation outputs
     output logic o_irq,
-    output logic o_safe_state_req
+    output logic o_safe_state_req,
+
+    // Escalation record
+    output logic [      2:0] o_escalate_cause,
+    output logic [SIG_W-1:0] o_escalate_signature,
+    output logic [      1:0] o_escalate_suspect,
+    output logic             o_escalate_permanent
 );
 
   localparam int SKEW_W = skew_w(AXI_DATA_W, COP_PORTS);
@@ -286,13 +296,29 @@ module pml_top
   // Coordinator command
   logic                                                 rollback_valid;
   logic      [           DIST_W-1:0]                    rollback_distance;
+  logic                                                 check_rollback_valid;
+  logic      [           DIST_W-1:0]                    check_rollback_distance;
+  logic                                                 lead_stall;
+  logic                                                 check_stall;
+  logic                                                 safe_state;
+  logic                                                 safe_request;
+  logic                                                 lead_present;
+
+  // Channel commands and stalls after the role selects
+  mode_e                                                mode;
+  logic                                                 split;
+  logic                                                 pri_fence;
+  logic                                                 chk_fence;
+  logic                                                 pri_rollback_valid;
+  logic      [           DIST_W-1:0]                    pri_rollback_distance;
   logic                                                 chk_rollback_valid;
   logic      [           DIST_W-1:0]                    chk_rollback_distance;
   logic                                                 pri_stall;
   logic                                                 chk_stall;
-  logic                                                 safe_state;
-  logic                                                 safe_request;
-  logic                                                 pri_present;
+  logic                                                 pri_restore_valid;
+  logic                                                 chk_restore_valid;
+  logic                                                 pri_restore_live;
+  logic                                                 chk_restore_live;
 
   // Reports
   logic                                                 cmp_state_valid;
@@ -324,16 +350,27 @@ module pml_top
   store_e                                               pri_store_where;
   store_e                                               chk_store_where;
   logic                                                 pri_restrobe;
-  logic                                                 chk_restrobe_unused;
+  logic                                                 chk_restrobe;
+  logic                                                 pri_restore_fail;
+  logic                                                 chk_restore_fail;
+  logic                                                 pri_repair_written;
+  logic                                                 chk_repair_written;
+  logic                                                 chk_csr_wr_ready;
+  logic      [            SIG_W-1:0]                    pri_store_signature;
+  logic      [            SIG_W-1:0]                    chk_store_signature;
   logic      [ SCRUB_INTERVAL_W-1:0]                    scrub_interval;
-  logic      [    SCRUB_INDEX_W-1:0]                    scrub_index;
-  logic      [    SCRUB_SWEEP_W-1:0]                    scrub_sweeps;
-  logic      [    SCRUB_INDEX_W-1:0]                    chk_scrub_index_unused;
-  logic      [    SCRUB_SWEEP_W-1:0]                    chk_scrub_sweeps_unused;
+  logic      [    SCRUB_INDEX_W-1:0]                    pri_scrub_index;
+  logic      [    SCRUB_SWEEP_W-1:0]                    pri_scrub_sweeps;
+  logic      [    SCRUB_INDEX_W-1:0]                    chk_scrub_index;
+  logic      [    SCRUB_SWEEP_W-1:0]                    chk_scrub_sweeps;
 
   // Error management and registers
   logic                                                 escalate_valid;
   escalate_e                                            escalate_cause;
+  signature_t                                           escalate_signature;
+  suspect_e                                             escalate_suspect;
+  logic                                                 escalate_permanent;
+  logic      [            SIG_W-1:0]                    log_signature;
   logic      [          RETRY_W-1:0]                    retry_count;
   logic      [          RETRY_W-1:0]                    retry_limit;
   logic      [        TIMEOUT_W-1:0]                    safe_timeout;
@@ -431,32 +468,103 @@ module pml_top
   assign o_apb_pready = regs_pready;
   assign o_apb_pslverr = regs_pslverr;
 
-  // Stall both channels from the first edge of reset
+  // Requests, reports and presentations by channel and by role
+  typedef struct packed {
+    logic                                awvalid;
+    logic [AXI_ID_W-1:0]                 awid;
+    logic [AXI_ADDR_W-1:0]               awaddr;
+    logic [AXI_LEN_W-1:0]                awlen;
+    logic [AXI_SIZE_W-1:0]               awsize;
+    logic [AXI_BURST_W-1:0]              awburst;
+    logic                                awlock;
+    logic [AXI_CACHE_W-1:0]              awcache;
+    logic [AXI_PROT_W-1:0]               awprot;
+    logic [AXI_QOS_W-1:0]                awqos;
+    logic                                wvalid;
+    logic [AXI_DATA_W-1:0]               wdata;
+    logic [AXI_STRB_W-1:0]               wstrb;
+    logic                                wlast;
+    logic                                bready;
+    logic                                arvalid;
+    logic [AXI_ID_W-1:0]                 arid;
+    logic [AXI_ADDR_W-1:0]               araddr;
+    logic [AXI_LEN_W-1:0]                arlen;
+    logic [AXI_SIZE_W-1:0]               arsize;
+    logic [AXI_BURST_W-1:0]              arburst;
+    logic                                arlock;
+    logic [AXI_CACHE_W-1:0]              arcache;
+    logic [AXI_PROT_W-1:0]               arprot;
+    logic [AXI_QOS_W-1:0]                arqos;
+    logic                                rready;
+    logic                                tcm_req;
+    logic [TCM_ADDR_W-1:0]               tcm_addr;
+    logic                                irq_ack;
+    logic [COP_PORTS-1:0]                cop_req_valid;
+    logic [COP_PORTS-1:0][COP_REQ_W-1:0] cop_req_data;
+    logic [COP_PORTS-1:0]                cop_rsp_ready;
+  } request_t;
+
+  typedef struct packed {
+    logic                     csr_wr_ready;
+    logic                     csr_overflow;
+    logic                     restrobe;
+    logic                     store_report;
+    logic                     store_tag_report;
+    logic                     store_corrected;
+    logic                     store_double;
+    store_e                   store_where;
+    logic [SCRUB_INDEX_W-1:0] scrub_index;
+    logic [SCRUB_SWEEP_W-1:0] scrub_sweeps;
+    logic                     restore_fail;
+    logic                     repair_written;
+    signature_t               store_signature;
+  } report_t;
+
+  typedef struct packed {
+    logic                                csr_wr_ready;
+    logic                                awready;
+    logic                                wready;
+    logic                                arready;
+    logic                                bvalid;
+    logic [AXI_ID_W-1:0]                 bid;
+    logic [AXI_RESP_W-1:0]               bresp;
+    logic                                rvalid;
+    logic [AXI_ID_W-1:0]                 rid;
+    logic [AXI_DATA_W-1:0]               rdata;
+    logic [AXI_RESP_W-1:0]               rresp;
+    logic                                rlast;
+    logic [TCM_DATA_W-1:0]               tcm_data;
+    logic                                tcm_poison;
+    logic                                irq_valid;
+    logic [IRQ_ID_W-1:0]                 irq_id;
+    logic [COP_PORTS-1:0]                cop_req_ready;
+    logic [COP_PORTS-1:0]                cop_rsp_valid;
+    logic [COP_PORTS-1:0][COP_RSP_W-1:0] cop_rsp_data;
+  } present_t;
+
+  request_t pri_request;
+  request_t chk_request;
+  request_t lead_request;
+  report_t pri_report;
+  report_t chk_report;
+  report_t lead_report;
+  report_t check_report;
+  report_t pri_report_live;
+  report_t chk_report_live;
+  present_t lead_presentation;
+  present_t check_presentation;
+  present_t pri_presentation;
+  present_t chk_presentation;
+
+  // Stall both roles from the first edge of reset
   logic coord_pri_stall;
   logic coord_chk_stall;
 
-  assign pri_stall = coord_pri_stall | ~late_rst_n;
-  assign chk_stall = coord_chk_stall | ~late_rst_n;
+  assign lead_stall   = coord_pri_stall | ~late_rst_n;
+  assign check_stall  = coord_chk_stall | ~late_rst_n;
 
-  // Gate the primary's presentations in reset and in the safe state
-  assign pri_present = ~pri_stall;
-
-  assign o_pri_csr_wr_ready = pri_csr_wr_ready & pri_present;
-  assign o_pri_axi_awready = commit_awready & pri_present;
-  assign o_pri_axi_wready = commit_wready & pri_present;
-  assign o_pri_axi_arready = commit_arready & pri_present;
-  assign o_pri_axi_bvalid = replay_bvalid & pri_present;
-  assign o_pri_axi_bid = replay_bid;
-  assign o_pri_axi_bresp = replay_bresp;
-  assign o_pri_axi_rvalid = replay_rvalid & pri_present;
-  assign o_pri_axi_rid = replay_rid;
-  assign o_pri_axi_rdata = replay_rdata;
-  assign o_pri_axi_rresp = replay_rresp;
-  assign o_pri_axi_rlast = replay_rlast;
-  assign o_pri_tcm_data = tcm_pri_data;
-  assign o_pri_tcm_poison = tcm_pri_poison;
-  assign o_pri_irq_valid = replay_irq_valid & pri_present;
-  assign o_pri_irq_id = replay_irq_id;
+  // Gate the lead's presentations in reset and in the safe state
+  assign lead_present = ~lead_stall;
 
   // Coprocessor presentations to the primary
   logic [COP_PORTS-1:0]                     link_valid;
@@ -471,14 +579,36 @@ module pml_top
   logic [COP_PORTS-1:0]                     link_cut_wait;
   logic [COP_PORTS-1:0]                     link_rsp_corrected;
 
-  assign o_pri_cop_req_ready = link_req_ready & {COP_PORTS{pri_present}};
-  assign o_pri_cop_rsp_valid = link_rsp_valid & {COP_PORTS{pri_present}};
+  logic [COP_PORTS-1:0][     COP_RSP_W-1:0] lead_cop_rsp_data;
 
   // Zero the response and its codeword when no response is offered
   for (genvar port = 0; port < COP_PORTS; port++) begin : g_rsp_data
-    assign o_pri_cop_rsp_data[port] = link_rsp_valid[port] ? link_rsp_data[port] : '0;
-    assign pri_cop_rsp_word[port]   = link_rsp_valid[port] ? link_rsp_word[port] : '0;
+    assign lead_cop_rsp_data[port] = link_rsp_valid[port] ? link_rsp_data[port] : '0;
+    assign pri_cop_rsp_word[port]  = link_rsp_valid[port] ? link_rsp_word[port] : '0;
   end
+
+  // Gather the lead's presentations
+  assign lead_presentation = '{
+          csr_wr_ready: lead_report.csr_wr_ready & lead_present,
+          awready: commit_awready & lead_present,
+          wready: commit_wready & lead_present,
+          arready: commit_arready & lead_present,
+          bvalid: replay_bvalid & lead_present,
+          bid: replay_bid,
+          bresp: replay_bresp,
+          rvalid: replay_rvalid & lead_present,
+          rid: replay_rid,
+          rdata: replay_rdata,
+          rresp: replay_rresp,
+          rlast: replay_rlast,
+          tcm_data: tcm_pri_data,
+          tcm_poison: tcm_pri_poison,
+          irq_valid: replay_irq_valid & lead_present,
+          irq_id: replay_irq_id,
+          cop_req_ready: link_req_ready & {COP_PORTS{lead_present}},
+          cop_rsp_valid: link_rsp_valid & {COP_PORTS{lead_present}},
+          cop_rsp_data: lead_cop_rsp_data
+      };
 
   // Clear the checker's presentations in reset
   logic [SKEW_W-1:0] chk_inputs_live;
@@ -489,21 +619,21 @@ module pml_top
   // Presented entries go as stored codewords, so that an upset in or after
   // the primary's decoder reaches one channel only.
   assign pri_inputs = {
-    o_pri_csr_wr_ready,
-    o_pri_axi_awready,
-    o_pri_axi_wready,
-    o_pri_axi_arready,
-    o_pri_axi_bvalid,
+    lead_presentation.csr_wr_ready,
+    lead_presentation.awready,
+    lead_presentation.wready,
+    lead_presentation.arready,
+    lead_presentation.bvalid,
     replay_b_word,
-    o_pri_axi_rvalid,
+    lead_presentation.rvalid,
     replay_r_word,
     tcm_skew_code,
     tcm_skew_held,
     tcm_skew_poison,
-    o_pri_irq_valid,
+    lead_presentation.irq_valid,
     replay_irq_word,
-    o_pri_cop_req_ready,
-    o_pri_cop_rsp_valid,
+    lead_presentation.cop_req_ready,
+    lead_presentation.cop_rsp_valid,
     pri_cop_rsp_word
   };
 
@@ -522,34 +652,54 @@ module pml_top
     {(COP_PORTS * COP_RSP_CODE_W) {1'b1}}
   };
 
-  logic [  R_WORD_W-1:0]                     chk_r_word;
-  logic [  B_WORD_W-1:0]                     chk_b_word;
-  logic [IRQ_WORD_W-1:0]                     chk_irq_word;
-  logic [ COP_PORTS-1:0][COP_RSP_CODE_W-1:0] chk_cop_rsp_word;
+  logic                                        skew_csr_wr_ready;
+  logic                                        skew_awready;
+  logic                                        skew_wready;
+  logic                                        skew_arready;
+  logic                                        skew_bvalid;
+  logic                                        skew_rvalid;
+  logic                                        skew_irq_valid;
+  logic [   COP_PORTS-1:0]                     skew_cop_req_ready;
+  logic [   COP_PORTS-1:0]                     skew_cop_rsp_valid;
+  logic [    R_WORD_W-1:0]                     chk_r_word;
+  logic [    B_WORD_W-1:0]                     chk_b_word;
+  logic [  IRQ_WORD_W-1:0]                     chk_irq_word;
+  logic [   COP_PORTS-1:0][COP_RSP_CODE_W-1:0] chk_cop_rsp_word;
   logic [  TCM_CODE_W-1:0]                     chk_tcm_code;
   logic                                        chk_tcm_held;
   logic [TCM_POISON_W-1:0]                     chk_tcm_poison;
 
   assign {
-    o_chk_csr_wr_ready,
-    o_chk_axi_awready,
-    o_chk_axi_wready,
-    o_chk_axi_arready,
-    o_chk_axi_bvalid,
+    skew_csr_wr_ready,
+    skew_awready,
+    skew_wready,
+    skew_arready,
+    skew_bvalid,
     chk_b_word,
-    o_chk_axi_rvalid,
+    skew_rvalid,
     chk_r_word,
     chk_tcm_code,
     chk_tcm_held,
     chk_tcm_poison,
-    o_chk_irq_valid,
+    skew_irq_valid,
     chk_irq_word,
-    o_chk_cop_req_ready,
-    o_chk_cop_rsp_valid,
+    skew_cop_req_ready,
+    skew_cop_rsp_valid,
     chk_cop_rsp_word
   } = chk_inputs_live;
 
   // Decode the checker's own copies
+  logic [  AXI_ID_W-1:0]                skew_rid;
+  logic [AXI_DATA_W-1:0]                skew_rdata;
+  logic [AXI_RESP_W-1:0]                skew_rresp;
+  logic                                 skew_rlast;
+  logic [  AXI_ID_W-1:0]                skew_bid;
+  logic [AXI_RESP_W-1:0]                skew_bresp;
+  logic [  IRQ_ID_W-1:0]                skew_irq_id;
+  logic [TCM_DATA_W-1:0]                skew_tcm_data;
+  logic                                 skew_tcm_poison;
+  logic [ COP_PORTS-1:0][COP_RSP_W-1:0] skew_cop_rsp_data;
+
   pml_chk_present #(
       .AXI_DATA_W(AXI_DATA_W),
       .COP_PORTS (COP_PORTS)
@@ -561,28 +711,236 @@ module pml_top
       .i_tcm_code    (chk_tcm_code),
       .i_tcm_held    (chk_tcm_held),
       .i_tcm_poison  (chk_tcm_poison),
-      .o_axi_rid     (o_chk_axi_rid),
-      .o_axi_rdata   (o_chk_axi_rdata),
-      .o_axi_rresp   (o_chk_axi_rresp),
-      .o_axi_rlast   (o_chk_axi_rlast),
-      .o_axi_bid     (o_chk_axi_bid),
-      .o_axi_bresp   (o_chk_axi_bresp),
-      .o_irq_id      (o_chk_irq_id),
-      .o_tcm_data    (o_chk_tcm_data),
-      .o_tcm_poison  (o_chk_tcm_poison),
-      .o_cop_rsp_data(o_chk_cop_rsp_data)
+      .o_axi_rid     (skew_rid),
+      .o_axi_rdata   (skew_rdata),
+      .o_axi_rresp   (skew_rresp),
+      .o_axi_rlast   (skew_rlast),
+      .o_axi_bid     (skew_bid),
+      .o_axi_bresp   (skew_bresp),
+      .o_irq_id      (skew_irq_id),
+      .o_tcm_data    (skew_tcm_data),
+      .o_tcm_poison  (skew_tcm_poison),
+      .o_cop_rsp_data(skew_cop_rsp_data)
   );
+
+  assign check_presentation = '{
+          csr_wr_ready: skew_csr_wr_ready,
+          awready: skew_awready,
+          wready: skew_wready,
+          arready: skew_arready,
+          bvalid: skew_bvalid,
+          bid: skew_bid,
+          bresp: skew_bresp,
+          rvalid: skew_rvalid,
+          rid: skew_rid,
+          rdata: skew_rdata,
+          rresp: skew_rresp,
+          rlast: skew_rlast,
+          tcm_data: skew_tcm_data,
+          tcm_poison: skew_tcm_poison,
+          irq_valid: skew_irq_valid,
+          irq_id: skew_irq_id,
+          cop_req_ready: skew_cop_req_ready,
+          cop_rsp_valid: skew_cop_rsp_valid,
+          cop_rsp_data: skew_cop_rsp_data
+      };
+
+  // Gather each channel's requests and covered-state reports
+  assign pri_request = '{
+          awvalid: i_pri_axi_awvalid,
+          awid: i_pri_axi_awid,
+          awaddr: i_pri_axi_awaddr,
+          awlen: i_pri_axi_awlen,
+          awsize: i_pri_axi_awsize,
+          awburst: i_pri_axi_awburst,
+          awlock: i_pri_axi_awlock,
+          awcache: i_pri_axi_awcache,
+          awprot: i_pri_axi_awprot,
+          awqos: i_pri_axi_awqos,
+          wvalid: i_pri_axi_wvalid,
+          wdata: i_pri_axi_wdata,
+          wstrb: i_pri_axi_wstrb,
+          wlast: i_pri_axi_wlast,
+          bready: i_pri_axi_bready,
+          arvalid: i_pri_axi_arvalid,
+          arid: i_pri_axi_arid,
+          araddr: i_pri_axi_araddr,
+          arlen: i_pri_axi_arlen,
+          arsize: i_pri_axi_arsize,
+          arburst: i_pri_axi_arburst,
+          arlock: i_pri_axi_arlock,
+          arcache: i_pri_axi_arcache,
+          arprot: i_pri_axi_arprot,
+          arqos: i_pri_axi_arqos,
+          rready: i_pri_axi_rready,
+          tcm_req: i_pri_tcm_req,
+          tcm_addr: i_pri_tcm_addr,
+          irq_ack: i_pri_irq_ack,
+          cop_req_valid: i_pri_cop_req_valid,
+          cop_req_data: i_pri_cop_req_data,
+          cop_rsp_ready: i_pri_cop_rsp_ready
+      };
+
+  assign chk_request = '{
+          awvalid: i_chk_axi_awvalid,
+          awid: i_chk_axi_awid,
+          awaddr: i_chk_axi_awaddr,
+          awlen: i_chk_axi_awlen,
+          awsize: i_chk_axi_awsize,
+          awburst: i_chk_axi_awburst,
+          awlock: i_chk_axi_awlock,
+          awcache: i_chk_axi_awcache,
+          awprot: i_chk_axi_awprot,
+          awqos: i_chk_axi_awqos,
+          wvalid: i_chk_axi_wvalid,
+          wdata: i_chk_axi_wdata,
+          wstrb: i_chk_axi_wstrb,
+          wlast: i_chk_axi_wlast,
+          bready: i_chk_axi_bready,
+          arvalid: i_chk_axi_arvalid,
+          arid: i_chk_axi_arid,
+          araddr: i_chk_axi_araddr,
+          arlen: i_chk_axi_arlen,
+          arsize: i_chk_axi_arsize,
+          arburst: i_chk_axi_arburst,
+          arlock: i_chk_axi_arlock,
+          arcache: i_chk_axi_arcache,
+          arprot: i_chk_axi_arprot,
+          arqos: i_chk_axi_arqos,
+          rready: i_chk_axi_rready,
+          tcm_req: i_chk_tcm_req,
+          tcm_addr: i_chk_tcm_addr,
+          irq_ack: i_chk_irq_ack,
+          cop_req_valid: i_chk_cop_req_valid,
+          cop_req_data: i_chk_cop_req_data,
+          cop_rsp_ready: i_chk_cop_rsp_ready
+      };
+
+  assign pri_report = '{
+          csr_wr_ready: pri_csr_wr_ready,
+          csr_overflow: pri_overflow,
+          restrobe: pri_restrobe,
+          store_report: pri_store_report,
+          store_tag_report: pri_store_tag_report,
+          store_corrected: pri_store_corrected,
+          store_double: pri_store_double,
+          store_where: pri_store_where,
+          scrub_index: pri_scrub_index,
+          scrub_sweeps: pri_scrub_sweeps,
+          restore_fail: pri_restore_fail,
+          repair_written: pri_repair_written,
+          store_signature: pri_store_signature
+      };
+
+  assign chk_report = '{
+          csr_wr_ready: chk_csr_wr_ready,
+          csr_overflow: chk_overflow,
+          restrobe: chk_restrobe,
+          store_report: chk_store_report,
+          store_tag_report: chk_store_tag_report,
+          store_corrected: chk_store_corrected,
+          store_double: chk_store_double,
+          store_where: chk_store_where,
+          scrub_index: chk_scrub_index,
+          scrub_sweeps: chk_scrub_sweeps,
+          restore_fail: chk_restore_fail,
+          repair_written: chk_repair_written,
+          store_signature: chk_store_signature
+      };
+
+  // Mode register and role selects
+  pml_roles #(
+      .REQUEST_W($bits(request_t)),
+      .REPORT_W ($bits(report_t)),
+      .PRESENT_W($bits(present_t))
+  ) u_roles (
+      .i_clk                    (i_clk),
+      .i_rst_n                  (rst_n),
+      .i_split                  (i_split),
+      .i_split_lead             (i_split_lead),
+      .o_mode                   (mode),
+      .o_split                  (split),
+      .o_pri_fence              (pri_fence),
+      .o_chk_fence              (chk_fence),
+      .i_pri_request            (pri_request),
+      .i_chk_request            (chk_request),
+      .o_lead_request           (lead_request),
+      .i_pri_report             (pri_report),
+      .i_chk_report             (chk_report),
+      .o_lead_report            (lead_report),
+      .o_check_report           (check_report),
+      .o_pri_report             (pri_report_live),
+      .o_chk_report             (chk_report_live),
+      .i_lead_rollback_valid    (rollback_valid),
+      .i_lead_rollback_distance (rollback_distance),
+      .i_lead_stall             (lead_stall),
+      .i_check_rollback_valid   (check_rollback_valid),
+      .i_check_rollback_distance(check_rollback_distance),
+      .i_check_stall            (check_stall),
+      .o_pri_rollback_valid     (pri_rollback_valid),
+      .o_pri_rollback_distance  (pri_rollback_distance),
+      .o_pri_stall              (pri_stall),
+      .o_chk_rollback_valid     (chk_rollback_valid),
+      .o_chk_rollback_distance  (chk_rollback_distance),
+      .o_chk_stall              (chk_stall),
+      .i_pri_restore_valid      (pri_restore_valid),
+      .i_chk_restore_valid      (chk_restore_valid),
+      .o_pri_restore_valid      (pri_restore_live),
+      .o_chk_restore_valid      (chk_restore_live),
+      .i_lead_present           (lead_presentation),
+      .i_check_present          (check_presentation),
+      .o_pri_present            (pri_presentation),
+      .o_chk_present            (chk_presentation)
+  );
+
+  // Drive the presentation ports
+  assign o_pri_csr_wr_ready = pri_presentation.csr_wr_ready;
+  assign o_pri_axi_awready = pri_presentation.awready;
+  assign o_pri_axi_wready = pri_presentation.wready;
+  assign o_pri_axi_arready = pri_presentation.arready;
+  assign o_pri_axi_bvalid = pri_presentation.bvalid;
+  assign o_pri_axi_bid = pri_presentation.bid;
+  assign o_pri_axi_bresp = pri_presentation.bresp;
+  assign o_pri_axi_rvalid = pri_presentation.rvalid;
+  assign o_pri_axi_rid = pri_presentation.rid;
+  assign o_pri_axi_rdata = pri_presentation.rdata;
+  assign o_pri_axi_rresp = pri_presentation.rresp;
+  assign o_pri_axi_rlast = pri_presentation.rlast;
+  assign o_pri_tcm_data = pri_presentation.tcm_data;
+  assign o_pri_tcm_poison = pri_presentation.tcm_poison;
+  assign o_pri_irq_valid = pri_presentation.irq_valid;
+  assign o_pri_irq_id = pri_presentation.irq_id;
+  assign o_pri_cop_req_ready = pri_presentation.cop_req_ready;
+  assign o_pri_cop_rsp_valid = pri_presentation.cop_rsp_valid;
+  assign o_pri_cop_rsp_data = pri_presentation.cop_rsp_data;
+
+  assign o_chk_csr_wr_ready = chk_presentation.csr_wr_ready;
+  assign o_chk_axi_awready = chk_presentation.awready;
+  assign o_chk_axi_wready = chk_presentation.wready;
+  assign o_chk_axi_arready = chk_presentation.arready;
+  assign o_chk_axi_bvalid = chk_presentation.bvalid;
+  assign o_chk_axi_bid = chk_presentation.bid;
+  assign o_chk_axi_bresp = chk_presentation.bresp;
+  assign o_chk_axi_rvalid = chk_presentation.rvalid;
+  assign o_chk_axi_rid = chk_presentation.rid;
+  assign o_chk_axi_rdata = chk_presentation.rdata;
+  assign o_chk_axi_rresp = chk_presentation.rresp;
+  assign o_chk_axi_rlast = chk_presentation.rlast;
+  assign o_chk_tcm_data = chk_presentation.tcm_data;
+  assign o_chk_tcm_poison = chk_presentation.tcm_poison;
+  assign o_chk_irq_valid = chk_presentation.irq_valid;
+  assign o_chk_irq_id = chk_presentation.irq_id;
+  assign o_chk_cop_req_ready = chk_presentation.cop_req_ready;
+  assign o_chk_cop_rsp_valid = chk_presentation.cop_rsp_valid;
+  assign o_chk_cop_rsp_data = chk_presentation.cop_rsp_data;
 
   // Rollback commands and stalls
   // A decision registered in the cycle before reset still reaches the
   // command register, so the strobes are gated like every other valid.
-  logic pri_restore_valid;
-  logic chk_restore_valid;
-
-  assign o_pri_rollback_valid = rollback_valid & late_rst_n;
-  assign o_pri_restore_valid = pri_restore_valid & late_rst_n;
-  assign o_chk_restore_valid = chk_restore_valid & late_rst_n;
-  assign o_pri_rollback_distance = rollback_distance;
+  assign o_pri_rollback_valid = pri_rollback_valid & late_rst_n;
+  assign o_pri_restore_valid = pri_restore_live & late_rst_n;
+  assign o_chk_restore_valid = chk_restore_live & late_rst_n;
+  assign o_pri_rollback_distance = pri_rollback_distance;
   assign o_pri_stall = pri_stall;
   assign o_chk_rollback_valid = chk_rollback_valid & late_rst_n;
   assign o_chk_rollback_distance = chk_rollback_distance;
@@ -599,8 +957,9 @@ module pml_top
   ) u_pri_chan (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
-      .i_rollback_valid   (rollback_valid),
-      .i_rollback_distance(rollback_distance),
+      .i_fence            (pri_fence),
+      .i_rollback_valid   (pri_rollback_valid),
+      .i_rollback_distance(pri_rollback_distance),
       .i_hold             (pri_stall),
       .i_rf_wr_valid      (i_pri_rf_wr_valid),
       .i_rf_wr_addr       (i_pri_rf_wr_addr),
@@ -619,22 +978,25 @@ module pml_top
       .o_restore_state    (o_pri_restore_state),
       .o_csr_overflow     (pri_overflow),
       .i_scrub_interval   (scrub_interval),
-      .o_scrub_index      (scrub_index),
-      .o_scrub_sweeps     (scrub_sweeps),
+      .o_scrub_index      (pri_scrub_index),
+      .o_scrub_sweeps     (pri_scrub_sweeps),
       .o_store_report     (pri_store_report),
       .o_store_tag_report (pri_store_tag_report),
       .o_store_corrected  (pri_store_corrected),
       .o_store_double     (pri_store_double),
       .o_store_where      (pri_store_where),
-      .o_restrobe         (pri_restrobe)
+      .o_restrobe         (pri_restrobe),
+      .o_restore_fail     (pri_restore_fail),
+      .o_repair_written   (pri_repair_written),
+      .o_store_signature  (pri_store_signature)
   );
 
   // Checker covered state
-  // The checker's own control-write ready is unused: it is granted the
-  // primary's ready of two cycles earlier, and a disagreement shows up as an
-  // overflow. Its re-strobe falls in the stall that follows every broadcast,
-  // and its scrubber steps with the primary's, so neither leaves the channel.
-  logic chk_csr_wr_ready_unused;
+  // In lockstep the checker's own control-write ready is unused: it is
+  // granted the primary's ready of two cycles earlier, and a disagreement
+  // shows up as an overflow. Its re-strobe falls in the stall that follows
+  // every broadcast, and its scrubber steps with the primary's, so neither
+  // leaves the channel unless the checker leads.
 
   pml_chan #(
       .XLEN      (XLEN),
@@ -642,10 +1004,12 @@ module pml_top
       .READ_PORTS(READ_PORTS),
       .WINDOW    (WINDOW),
       .CSR_SLOTS (CSR_SLOTS),
-      .STATE_W   (STATE_W)
+      .STATE_W   (STATE_W),
+      .CHECKER   (1'b1)
   ) u_chk_chan (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
+      .i_fence            (chk_fence),
       .i_rollback_valid   (chk_rollback_valid),
       .i_rollback_distance(chk_rollback_distance),
       .i_hold             (chk_stall),
@@ -656,7 +1020,7 @@ module pml_top
       .o_rf_rd_data       (o_chk_rf_rd_data),
       .i_csr_wr_valid     (i_chk_csr_wr_valid),
       .i_csr_wr_grant     (o_chk_csr_wr_ready),
-      .o_csr_wr_ready     (chk_csr_wr_ready_unused),
+      .o_csr_wr_ready     (chk_csr_wr_ready),
       .i_csr_wr_addr      (i_chk_csr_wr_addr),
       .i_csr_wr_data      (i_chk_csr_wr_data),
       .i_csr_rd_addr      (i_chk_csr_rd_addr),
@@ -666,14 +1030,17 @@ module pml_top
       .o_restore_state    (o_chk_restore_state),
       .o_csr_overflow     (chk_overflow),
       .i_scrub_interval   (scrub_interval),
-      .o_scrub_index      (chk_scrub_index_unused),
-      .o_scrub_sweeps     (chk_scrub_sweeps_unused),
+      .o_scrub_index      (chk_scrub_index),
+      .o_scrub_sweeps     (chk_scrub_sweeps),
       .o_store_report     (chk_store_report),
       .o_store_tag_report (chk_store_tag_report),
       .o_store_corrected  (chk_store_corrected),
       .o_store_double     (chk_store_double),
       .o_store_where      (chk_store_where),
-      .o_restrobe         (chk_restrobe_unused)
+      .o_restrobe         (chk_restrobe),
+      .o_restore_fail     (chk_restore_fail),
+      .o_repair_written   (chk_repair_written),
+      .o_store_signature  (chk_store_signature)
   );
 
   // Output bundles
@@ -807,6 +1174,7 @@ module pml_top
       .i_rst_n            (rst_n),
       .i_rollback_valid   (rollback_valid),
       .i_rollback_distance(rollback_distance),
+      .i_split            (split),
       .i_pri_valid        (~pri_stall),
       .i_chk_valid        (~chk_stall),
       .i_pri_inputs       (pri_inputs),
@@ -846,9 +1214,9 @@ module pml_top
       .i_rst_n            (rst_n),
       .i_rollback_valid   (rollback_valid),
       .i_rollback_distance(rollback_distance),
-      .i_restrobe         (pri_restrobe),
-      .i_pri_req          (i_pri_tcm_req & pri_present),
-      .i_pri_addr         (i_pri_tcm_addr),
+      .i_restrobe         (lead_report.restrobe),
+      .i_pri_req          (lead_request.tcm_req & lead_present),
+      .i_pri_addr         (lead_request.tcm_addr),
       .o_tcm_req          (tcm_req),
       .o_tcm_addr         (o_tcm_addr),
       .i_tcm_rdata        (i_tcm_rdata),
@@ -882,36 +1250,53 @@ module pml_top
       .i_rst_n(late_rst_n),
       .i_cmp_state_valid(cmp_state_valid),
       .i_cmp_output_valid(cmp_output_valid),
+      .i_cmp_groups(cmp_groups),
       .i_tcm_valid(tcm_report_valid),
       .i_tcm_age(tcm_report_age),
+      .i_tcm_addr(tcm_report_addr),
       .i_link_valid(link_valid),
       .i_link_age(link_age),
-      .i_overflow(pri_overflow | chk_overflow),
+      .i_overflow(lead_report.csr_overflow | check_report.csr_overflow),
       .i_data_fault(commit_uncorrectable | replay_uncorrectable | tcm_held_fault | |link_data_fault),
-      .i_pri_store_valid(pri_store_report),
-      .i_pri_store_tag(pri_store_tag_report),
-      .i_chk_store_valid(chk_store_report),
-      .i_chk_store_tag(chk_store_tag_report),
-      .i_store_fault(pri_store_double | chk_store_double),
-      .i_restrobe(pri_restrobe),
+      .i_pri_store_valid(lead_report.store_report),
+      .i_pri_store_tag(lead_report.store_tag_report),
+      .i_chk_store_valid(check_report.store_report),
+      .i_chk_store_tag(check_report.store_tag_report),
+      .i_store_fault(lead_report.store_double | check_report.store_double),
+      .i_lead_restore_fail(lead_report.restore_fail),
+      .i_check_restore_fail(check_report.restore_fail),
+      .i_lead_store_signature(lead_report.store_signature),
+      .i_check_store_signature(check_report.store_signature),
+      .i_lead_store_double(lead_report.store_double),
+      .i_check_store_double(check_report.store_double),
+      .i_lead_repair_written(lead_report.repair_written),
+      .i_check_repair_written(check_report.repair_written),
+      .i_restrobe(lead_report.restrobe),
       .i_link_wait(|link_cut_wait),
       .i_retry_limit(retry_limit),
       .i_safe_timeout(safe_timeout),
       .i_egress_idle(egress_idle),
       .o_rollback_valid(rollback_valid),
       .o_rollback_distance(rollback_distance),
-      .o_chk_rollback_valid(chk_rollback_valid),
-      .o_chk_rollback_distance(chk_rollback_distance),
+      .o_chk_rollback_valid(check_rollback_valid),
+      .o_chk_rollback_distance(check_rollback_distance),
       .o_pri_stall(coord_pri_stall),
       .o_chk_stall(coord_chk_stall),
       .o_safe_state(safe_state),
       .o_safe_request(safe_request),
       .o_escalate_valid(escalate_valid),
       .o_escalate_cause(escalate_cause),
-      .o_retry_count(retry_count)
+      .o_retry_count(retry_count),
+      .o_escalate_signature(escalate_signature),
+      .o_escalate_suspect(escalate_suspect),
+      .o_escalate_permanent(escalate_permanent)
   );
 
   assign o_safe_state_req = safe_request;
+  assign o_escalate_cause = escalate_cause;
+  assign o_escalate_signature = escalate_signature;
+  assign o_escalate_suspect = escalate_suspect;
+  assign o_escalate_permanent = escalate_permanent;
 
   // Commit buffer and egress
   pml_commit #(
@@ -923,33 +1308,33 @@ module pml_top
       .i_rollback_valid   (rollback_valid),
       .i_rollback_distance(rollback_distance),
       .i_safe_state       (safe_state),
-      .i_axi_awvalid      (i_pri_axi_awvalid & pri_present),
+      .i_axi_awvalid      (lead_request.awvalid & lead_present),
       .o_axi_awready      (commit_awready),
-      .i_axi_awid         (i_pri_axi_awid),
-      .i_axi_awaddr       (i_pri_axi_awaddr),
-      .i_axi_awlen        (i_pri_axi_awlen),
-      .i_axi_awsize       (i_pri_axi_awsize),
-      .i_axi_awburst      (i_pri_axi_awburst),
-      .i_axi_awlock       (i_pri_axi_awlock),
-      .i_axi_awcache      (i_pri_axi_awcache),
-      .i_axi_awprot       (i_pri_axi_awprot),
-      .i_axi_awqos        (i_pri_axi_awqos),
-      .i_axi_wvalid       (i_pri_axi_wvalid & pri_present),
+      .i_axi_awid         (lead_request.awid),
+      .i_axi_awaddr       (lead_request.awaddr),
+      .i_axi_awlen        (lead_request.awlen),
+      .i_axi_awsize       (lead_request.awsize),
+      .i_axi_awburst      (lead_request.awburst),
+      .i_axi_awlock       (lead_request.awlock),
+      .i_axi_awcache      (lead_request.awcache),
+      .i_axi_awprot       (lead_request.awprot),
+      .i_axi_awqos        (lead_request.awqos),
+      .i_axi_wvalid       (lead_request.wvalid & lead_present),
       .o_axi_wready       (commit_wready),
-      .i_axi_wdata        (i_pri_axi_wdata),
-      .i_axi_wstrb        (i_pri_axi_wstrb),
-      .i_axi_wlast        (i_pri_axi_wlast),
-      .i_axi_arvalid      (i_pri_axi_arvalid & pri_present),
+      .i_axi_wdata        (lead_request.wdata),
+      .i_axi_wstrb        (lead_request.wstrb),
+      .i_axi_wlast        (lead_request.wlast),
+      .i_axi_arvalid      (lead_request.arvalid & lead_present),
       .o_axi_arready      (commit_arready),
-      .i_axi_arid         (i_pri_axi_arid),
-      .i_axi_araddr       (i_pri_axi_araddr),
-      .i_axi_arlen        (i_pri_axi_arlen),
-      .i_axi_arsize       (i_pri_axi_arsize),
-      .i_axi_arburst      (i_pri_axi_arburst),
-      .i_axi_arlock       (i_pri_axi_arlock),
-      .i_axi_arcache      (i_pri_axi_arcache),
-      .i_axi_arprot       (i_pri_axi_arprot),
-      .i_axi_arqos        (i_pri_axi_arqos),
+      .i_axi_arid         (lead_request.arid),
+      .i_axi_araddr       (lead_request.araddr),
+      .i_axi_arlen        (lead_request.arlen),
+      .i_axi_arsize       (lead_request.arsize),
+      .i_axi_arburst      (lead_request.arburst),
+      .i_axi_arlock       (lead_request.arlock),
+      .i_axi_arcache      (lead_request.arcache),
+      .i_axi_arprot       (lead_request.arprot),
+      .i_axi_arqos        (lead_request.arqos),
       .o_m_axi_awvalid    (egress_awvalid),
       .i_m_axi_awready    (i_m_axi_awready),
       .o_m_axi_awid       (o_m_axi_awid),
@@ -996,7 +1381,7 @@ module pml_top
       .i_rst_n            (rst_n),
       .i_rollback_valid   (rollback_valid),
       .i_rollback_distance(rollback_distance),
-      .i_hold             (pri_stall),
+      .i_hold             (lead_stall),
       .i_safe_state       (safe_state),
       .i_m_axi_rvalid     (i_m_axi_rvalid),
       .o_m_axi_rready     (replay_m_rready),
@@ -1012,21 +1397,21 @@ module pml_top
       .o_irq_ready        (replay_irq_ready),
       .i_irq_id           (i_irq_id),
       .o_axi_rvalid       (replay_rvalid),
-      .i_axi_rready       (i_pri_axi_rready),
+      .i_axi_rready       (lead_request.rready),
       .o_axi_rid          (replay_rid),
       .o_axi_rdata        (replay_rdata),
       .o_axi_rresp        (replay_rresp),
       .o_axi_rlast        (replay_rlast),
       .o_axi_r_word       (replay_r_word),
       .o_axi_bvalid       (replay_bvalid),
-      .i_axi_bready       (i_pri_axi_bready),
+      .i_axi_bready       (lead_request.bready),
       .o_axi_bid          (replay_bid),
       .o_axi_bresp        (replay_bresp),
       .o_axi_b_word       (replay_b_word),
       .o_irq_valid        (replay_irq_valid),
       .o_irq_id           (replay_irq_id),
       .o_irq_word         (replay_irq_word),
-      .i_irq_ack          (i_pri_irq_ack),
+      .i_irq_ack          (lead_request.irq_ack),
       .o_uncorrectable    (replay_uncorrectable),
       .o_corrected        (replay_corrected)
   );
@@ -1041,13 +1426,13 @@ module pml_top
         .i_rst_n                (rst_n),
         .i_rollback_valid       (rollback_valid),
         .i_rollback_distance    (rollback_distance),
-        .i_hold                 (pri_stall),
+        .i_hold                 (lead_stall),
         .i_safe_state           (safe_state),
-        .i_req_valid            (i_pri_cop_req_valid[port] & pri_present),
+        .i_req_valid            (lead_request.cop_req_valid[port] & lead_present),
         .o_req_ready            (link_req_ready[port]),
-        .i_req_data             (i_pri_cop_req_data[port]),
+        .i_req_data             (lead_request.cop_req_data[port]),
         .o_rsp_valid            (link_rsp_valid[port]),
-        .i_rsp_ready            (i_pri_cop_rsp_ready[port]),
+        .i_rsp_ready            (lead_request.cop_rsp_ready[port]),
         .o_rsp_data             (link_rsp_data[port]),
         .o_rsp_word             (link_rsp_word[port]),
         .o_report_valid         (link_valid[port]),
@@ -1072,13 +1457,24 @@ module pml_top
   end
 
   // Error management unit
+  // It counts covered-state reports by physical channel, so a fenced
+  // channel's reports are dropped but the roles are not applied.
+  store_e live_store_where;
+
+  assign live_store_where = pri_report_live.store_double ? pri_report_live.store_where
+      : chk_report_live.store_where;
+
   pml_emu u_emu (
       .i_clk                (i_clk),
       .i_rst_n              (late_rst_n),
+      .i_split              (split),
       .i_rollback_valid     (rollback_valid),
       .i_rollback_distance  (rollback_distance),
       .i_escalate_valid     (escalate_valid),
       .i_escalate_cause     (escalate_cause),
+      .i_escalate_signature (escalate_signature),
+      .i_escalate_suspect   (escalate_suspect),
+      .i_escalate_permanent (escalate_permanent),
       .i_safe_state         (safe_state),
       .i_cmp_state_valid    (cmp_state_valid),
       .i_cmp_output_valid   (cmp_output_valid),
@@ -1090,13 +1486,13 @@ module pml_top
       .i_tcm_check_single   (tcm_check_single),
       .i_link_valid         (|link_valid),
       .i_tree_fault         (tree_fault),
-      .i_pri_store_valid    (pri_store_report),
-      .i_chk_store_valid    (chk_store_report),
-      .i_store_double       (pri_store_double | chk_store_double),
-      .i_store_double_chk   (chk_store_double & ~pri_store_double),
-      .i_store_where        (pri_store_double ? pri_store_where : chk_store_where),
-      .i_pri_store_corrected(pri_store_corrected),
-      .i_chk_store_corrected(chk_store_corrected),
+      .i_pri_store_valid    (pri_report_live.store_report),
+      .i_chk_store_valid    (chk_report_live.store_report),
+      .i_store_double       (pri_report_live.store_double | chk_report_live.store_double),
+      .i_store_double_chk   (chk_report_live.store_double & ~pri_report_live.store_double),
+      .i_store_where        (live_store_where),
+      .i_pri_store_corrected(pri_report_live.store_corrected),
+      .i_chk_store_corrected(chk_report_live.store_corrected),
       .i_held_corrected     (commit_corrected | replay_corrected | tcm_held_corrected),
       .i_link_corrected     (|link_rsp_corrected),
       .i_selftest_period    (selftest_period),
@@ -1114,6 +1510,7 @@ module pml_top
       .i_log_index          (log_index),
       .i_log_read           (log_read),
       .o_log_entry          (log_entry),
+      .o_log_signature      (log_signature),
       .o_log_fill           (log_fill),
       .o_log_head           (log_head),
       .o_log_unread         (log_unread),
@@ -1150,18 +1547,23 @@ module pml_top
       .o_safe_timeout   (safe_timeout),
       .o_selftest_period(selftest_period),
       .o_scrub_interval (scrub_interval),
-      .i_scrub_index    (scrub_index),
-      .i_scrub_sweeps   (scrub_sweeps),
+      .i_scrub_index    (lead_report.scrub_index),
+      .i_scrub_sweeps   (lead_report.scrub_sweeps),
+      .i_mode           (mode),
       .i_safe_state     (safe_state),
       .i_safe_request   (safe_request),
       .i_retry_count    (retry_count),
       .i_escalate_valid (escalate_valid),
       .i_escalate_cause (escalate_cause),
+      .i_escalate_signature(escalate_signature),
+      .i_escalate_suspect(escalate_suspect),
+      .i_escalate_permanent(escalate_permanent),
       .i_count          (error_count),
       .o_count_clear    (count_clear),
       .o_log_index      (log_index),
       .o_log_read       (log_read),
       .i_log_entry      (log_entry),
+      .i_log_signature  (log_signature),
       .i_log_fill       (log_fill),
       .i_log_head       (log_head),
       .i_log_unread     (log_unread),
@@ -1177,10 +1579,18 @@ module pml_top
   assign unused_inputs = ^{
     link_up_unused,
     i_apb_pprot,
-    chk_csr_wr_ready_unused,
-    chk_restrobe_unused,
-    chk_scrub_index_unused,
-    chk_scrub_sweeps_unused
+    pri_fence,
+    chk_fence,
+    check_report.csr_wr_ready,
+    check_report.restrobe,
+    check_report.store_corrected,
+    check_report.store_where,
+    check_report.scrub_index,
+    check_report.scrub_sweeps,
+    lead_report.store_corrected,
+    lead_report.store_where,
+    pri_report_live,
+    chk_report_live
   };
 
   // Assertions

@@ -17,6 +17,10 @@ module pml_top_small
     input logic i_clk,
     input logic i_rst_n,
 
+    // Operating mode, sampled in core reset
+    input logic i_split,
+    input logic i_split_lead,
+
     // Primary channel: register file
     input logic [ISSUE-1:0] i_pri_rf_wr_valid,
     input logic [ISSUE-1:0][REG_ADDR_W-1:0] i_pri_rf_wr_addr,
@@ -248,7 +252,13 @@ module pml_top_small
 
     // Interrupt and escalation outputs
     output logic o_irq,
-    output logic o_safe_state_req
+    output logic o_safe_state_req,
+
+    // Escalation record
+    output logic [      2:0] o_escalate_cause,
+    output logic [SIG_W-1:0] o_escalate_signature,
+    output logic [      1:0] o_escalate_suspect,
+    output logic             o_escalate_permanent
 );
 
   pml_top #(
@@ -264,6 +274,8 @@ module pml_top_small
   ) u_top (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_split(i_split),
+      .i_split_lead(i_split_lead),
       .i_pri_rf_wr_valid(i_pri_rf_wr_valid),
       .i_pri_rf_wr_addr(i_pri_rf_wr_addr),
       .i_pri_rf_wr_data(i_pri_rf_wr_data),
@@ -464,7 +476,11 @@ module pml_top_small
       .o_apb_prdata(o_apb_prdata),
       .o_apb_pslverr(o_apb_pslverr),
       .o_irq(o_irq),
-      .o_safe_state_req(o_safe_state_req)
+      .o_safe_state_req(o_safe_state_req),
+      .o_escalate_cause(o_escalate_cause),
+      .o_escalate_signature(o_escalate_signature),
+      .o_escalate_suspect(o_escalate_suspect),
+      .o_escalate_permanent(o_escalate_permanent)
   );
 
 endmodule

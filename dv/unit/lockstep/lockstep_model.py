@@ -82,6 +82,7 @@ class Cycle:
     """Inputs presented in one cycle."""
 
     rst_n: int = 1
+    split: int = 0
     rb_valid: int = 0
     rb_dist: int = 0
     pri_valid: int = 1
@@ -156,20 +157,22 @@ class LockstepModel:
             return None
         out = {}
         in_reset = [not self._at(c - j).rst_n for j in range(4)]
+        split = [self._at(c - j).split for j in range(2)]
 
-        # Skew line
-        out["o_chk_inputs"] = 0 if in_reset[1] or in_reset[2] else self._at(c - 2).pri_inputs
+        # Skew line, held clear in reset and in split mode
+        cleared = in_reset[1] or in_reset[2] or self._at(c - 1).split or self._at(c - 2).split
+        out["o_chk_inputs"] = 0 if cleared else self._at(c - 2).pri_inputs
 
         # State group, compared this cycle by the tree without a flip
         pri_t = self._at(c - 2)
         state = (not in_reset[1] and not in_reset[2] and pri_t.pri_valid and now.chk_valid
-                 and self._mismatch(c, self._report_tree(c), "state"))
+                 and not split[0] and self._mismatch(c, self._report_tree(c), "state"))
         groups = [int(bool(state))]
 
         # Output groups, compared last cycle
         prev = self._at(c - 1)
         pri_p = self._at(c - 3)
-        ok = (not any(in_reset[1:]) and pri_p.pri_valid and prev.chk_valid
+        ok = (not any(in_reset[1:]) and pri_p.pri_valid and prev.chk_valid and not split[1]
               and not self._discarded(c - 3, c - 1))
         tree = self._report_tree(c - 1)
         for g in OUTPUT_GROUPS:
@@ -187,7 +190,7 @@ class LockstepModel:
             if tested:
                 g = GROUPS[prev.st_group]
                 out["o_selftest_pass"] = int(self._mismatch(c - 1, prev.st_tree, g))
-            for g in GROUPS:
+            for g in GROUPS if not split[1] else ():
                 if tested and g == GROUPS[prev.st_group]:
                     continue
                 if self._mismatch(c - 1, 0, g) != self._mismatch(c - 1, 1, g):

@@ -69,6 +69,7 @@ class Harness:
     def _drive(self, c):
         dut = self.dut
         dut.i_rst_n.value = c.rst_n
+        dut.i_split.value = c.split
         dut.i_rollback_valid.value = c.rb_valid
         dut.i_rollback_distance.value = c.rb_dist
         dut.i_pri_valid.value = c.pri_valid
@@ -99,9 +100,9 @@ class Harness:
         self.checked += 1
         return seen
 
-    async def reset(self, cycles=4):
+    async def reset(self, cycles=4, split=0):
         for _ in range(cycles):
-            await self.cycle(rst_n=0, pri_valid=0, chk_valid=0)
+            await self.cycle(rst_n=0, split=split, pri_valid=0, chk_valid=0)
 
     def mismatch(self, c, group, bit=None):
         """Flip one bit of the checker operand of a group."""
@@ -424,3 +425,33 @@ async def random_traffic(dut):
             reports += int(seen["o_report_state"] or seen["o_report_output"])
     dut._log.info("%d cycles checked, %d reporting", h.checked, reports)
     assert reports > 100
+
+
+@cocotb.test()
+async def split_mode_quiet(dut):
+    """In split mode the skew line stays clear and no mismatch, tree fault or
+    disagreement is reported, while lockstep after the next reset reports again."""
+    h = await setup(dut)
+    await h.reset(split=1)
+    reports = 0
+    for i in range(200):
+        c = h.next_cycle(split=1, chk=h.random_values())
+        if h.rng.random() < 0.2:
+            c.st_valid = 1
+            c.st_tree = h.rng.getrandbits(1)
+            c.st_group = h.rng.randrange(len(GROUPS))
+        seen = await h.cycle(c)
+        if seen is not None:
+            reports += seen["o_report_state"] + seen["o_report_output"] + seen["o_tree_fault"]
+            assert seen["o_chk_inputs"] == 0, f"cycle {i}: skew line not clear in split mode"
+    assert reports == 0, f"{reports} comparator reports in split mode"
+    dut._log.info("split mode: 200 cycles of unrelated channels, no report")
+
+    # Back in lockstep, a mismatch reports as before
+    await h.reset(split=0)
+    for _ in range(4):
+        await h.cycle()
+    c = h.mismatch(h.next_cycle(), "state")
+    seen = await h.cycle(c)
+    assert seen["o_report_state"] == 1, "no state report in lockstep after split mode"
+    dut._log.info("lockstep after split: checked %d cycles against the model", h.checked)

@@ -1,0 +1,15 @@
+[options]
+mode prove
+timeout 180
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top pml_roles -G REQUEST_W=6 -G REPORT_W=5 -G PRESENT_W=7 pml_pkg.sv pml_roles.sv pml_roles_check.sv
+prep -top pml_roles
+
+[files]
+../rtl/pkg/pml_pkg.sv
+../rtl/top/pml_roles.sv
+pml_roles_check.sv
