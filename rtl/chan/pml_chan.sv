@@ -8,10 +8,13 @@ module pml_chan
     parameter int READ_PORTS = 4,
     parameter int WINDOW     = 8,
     parameter int CSR_SLOTS  = 2,
-    parameter int STATE_W    = 1024
+    parameter int STATE_W    = 1024,
+    parameter bit CHECKER    = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    input logic i_fence,
 
     input logic              i_rollback_valid,
     input logic [DIST_W-1:0] i_rollback_distance,
@@ -45,42 +48,64 @@ module pml_chan
     output logic                          o_store_corrected,
     output logic                          o_store_double,
     output store_e                        o_store_where,
+    output logic   [           SIG_W-1:0] o_store_signature,
+    output logic                          o_repair_written,
+    output logic                          o_restore_fail,
     output logic                          o_restrobe
 );
 
-  logic   [SCRUB_INTERVAL_W-1:0] scrub_count_r;
-  logic   [SCRUB_INTERVAL_W-1:0] scrub_count_nxt;
-  logic   [   SCRUB_INDEX_W-1:0] scrub_index_r;
-  logic   [   SCRUB_INDEX_W-1:0] scrub_index_nxt;
-  logic   [   SCRUB_SWEEP_W-1:0] scrub_sweeps_r;
-  logic   [   SCRUB_SWEEP_W-1:0] scrub_sweeps_nxt;
-  logic                          scrub_step;
+  localparam sig_source_e SOURCE = CHECKER ? SIG_CHK_STORE : SIG_PRI_STORE;
 
-  logic                          rf_scrub_valid;
-  logic   [      REG_ADDR_W-1:0] rf_scrub_addr;
-  logic                          csr_scrub_valid;
-  logic   [      CSR_ADDR_W-1:0] csr_scrub_addr;
+  logic       [SCRUB_INTERVAL_W-1:0] scrub_count_r;
+  logic       [SCRUB_INTERVAL_W-1:0] scrub_count_nxt;
+  logic       [   SCRUB_INDEX_W-1:0] scrub_index_r;
+  logic       [   SCRUB_INDEX_W-1:0] scrub_index_nxt;
+  logic       [   SCRUB_SWEEP_W-1:0] scrub_sweeps_r;
+  logic       [   SCRUB_SWEEP_W-1:0] scrub_sweeps_nxt;
+  logic                              scrub_step;
 
-  logic                          rf_report;
-  logic                          rf_tag_report;
-  logic                          rf_corrected;
-  logic                          rf_double;
-  store_e                        rf_double_where;
-  logic                          csr_report;
-  logic                          csr_tag_report;
-  logic                          csr_corrected;
-  logic                          csr_double;
-  store_e                        csr_double_where;
-  logic                          shadow_corrected;
-  logic                          shadow_double;
+  logic                              rf_scrub_valid;
+  logic       [      REG_ADDR_W-1:0] rf_scrub_addr;
+  logic                              csr_scrub_valid;
+  logic       [      CSR_ADDR_W-1:0] csr_scrub_addr;
+
+  logic                              rf_report;
+  logic                              rf_tag_report;
+  logic                              rf_corrected;
+  logic                              rf_double;
+  store_e                            rf_double_where;
+  logic                              csr_report;
+  logic                              csr_tag_report;
+  logic                              csr_corrected;
+  logic                              csr_double;
+  store_e                            csr_double_where;
+  logic                              shadow_corrected;
+  logic                              shadow_double;
+  logic       [                 6:0] shadow_double_slice;
+  logic                              shadow_restore_fail;
+
+  sig_store_e                        rf_report_structure;
+  logic       [                 6:0] rf_report_word;
+  sig_store_e                        rf_double_structure;
+  logic       [                 6:0] rf_double_word;
+  logic                              rf_repair_written;
+  sig_store_e                        csr_report_structure;
+  logic       [                 6:0] csr_report_word;
+  sig_store_e                        csr_double_structure;
+  logic       [                 6:0] csr_double_word;
+  logic                              csr_repair_written;
+  logic                              finding;
+  sig_store_e                        finding_structure;
+  logic       [                 6:0] finding_word;
+  signature_t                        signature;
 
   // Count the cycles to the next scrub step
   // An interval written below the running count steps at once, and 0 parks
-  // the walker on its current word.
+  // the walker on its current word. A fenced channel never steps.
   always_comb begin
     scrub_step      = 1'b0;
     scrub_count_nxt = '0;
-    if (i_scrub_interval != '0) begin
+    if (i_scrub_interval != '0 && !i_fence) begin
       if (scrub_count_r >= i_scrub_interval) begin
         scrub_step      = 1'b1;
         scrub_count_nxt = SCRUB_INTERVAL_W'(1);
@@ -144,11 +169,17 @@ module pml_chan
       .o_rd_data          (o_rf_rd_data),
       .i_scrub_valid      (rf_scrub_valid),
       .i_scrub_addr       (rf_scrub_addr),
+      .i_fence            (i_fence),
       .o_report           (rf_report),
       .o_tag_report       (rf_tag_report),
       .o_corrected        (rf_corrected),
       .o_double           (rf_double),
-      .o_double_where     (rf_double_where)
+      .o_double_where     (rf_double_where),
+      .o_report_structure (rf_report_structure),
+      .o_report_word      (rf_report_word),
+      .o_double_structure (rf_double_structure),
+      .o_double_word      (rf_double_word),
+      .o_repair_written   (rf_repair_written)
   );
 
   // Control registers
@@ -172,11 +203,17 @@ module pml_chan
       .o_overflow         (o_csr_overflow),
       .i_scrub_valid      (csr_scrub_valid),
       .i_scrub_addr       (csr_scrub_addr),
+      .i_fence            (i_fence),
       .o_report           (csr_report),
       .o_tag_report       (csr_tag_report),
       .o_corrected        (csr_corrected),
       .o_double           (csr_double),
-      .o_double_where     (csr_double_where)
+      .o_double_where     (csr_double_where),
+      .o_report_structure (csr_report_structure),
+      .o_report_word      (csr_report_word),
+      .o_double_structure (csr_double_structure),
+      .o_double_word      (csr_double_word),
+      .o_repair_written   (csr_repair_written)
   );
 
   // State list snapshots
@@ -191,16 +228,59 @@ module pml_chan
       .i_state            (i_state),
       .o_restore_valid    (o_restore_valid),
       .o_restore_state    (o_restore_state),
+      .i_fence            (i_fence),
       .o_restrobe         (o_restrobe),
       .o_corrected        (shadow_corrected),
-      .o_double           (shadow_double)
+      .o_double           (shadow_double),
+      .o_double_slice     (shadow_double_slice),
+      .o_restore_fail     (shadow_restore_fail)
   );
 
   // Merge the check results
-  assign o_store_report    = rf_report | csr_report;
-  assign o_store_tag_report = rf_tag_report | csr_tag_report;
-  assign o_store_corrected = rf_corrected | csr_corrected | shadow_corrected;
-  assign o_store_double    = rf_double | csr_double | shadow_double;
+  // Each unit already silences its checks under the fence, the re-strobe
+  // included, which stays ungated here to keep it off the stall path.
+  assign o_store_report     = ~i_fence & (rf_report | csr_report);
+  assign o_store_tag_report = ~i_fence & (rf_tag_report | csr_tag_report);
+  assign o_store_corrected  = ~i_fence & (rf_corrected | csr_corrected | shadow_corrected);
+  assign o_store_double     = ~i_fence & (rf_double | csr_double | shadow_double);
+  assign o_repair_written   = ~i_fence & (rf_repair_written | csr_repair_written);
+  assign o_restore_fail     = ~i_fence & shadow_restore_fail;
+
+  // Pick the first finding for the signature
+  always_comb begin
+    finding           = 1'b1;
+    finding_structure = SIG_RESTORE;
+    finding_word      = '0;
+    if (rf_double) begin
+      finding_structure = rf_double_structure;
+      finding_word      = rf_double_word;
+    end else if (csr_double) begin
+      finding_structure = csr_double_structure;
+      finding_word      = csr_double_word;
+    end else if (shadow_double) begin
+      finding_structure = SIG_SNAPSHOT;
+      finding_word      = shadow_double_slice;
+    end else if (rf_report) begin
+      finding_structure = rf_report_structure;
+      finding_word      = rf_report_word;
+    end else if (csr_report) begin
+      finding_structure = csr_report_structure;
+      finding_word      = csr_report_word;
+    end else if (!shadow_restore_fail) begin
+      finding = 1'b0;
+    end
+  end
+
+  always_comb begin
+    signature = '0;
+    if (finding && !i_fence) begin
+      signature.source         = SOURCE;
+      signature.location[11:8] = finding_structure;
+      signature.location[6:0]  = finding_word;
+    end
+  end
+
+  assign o_store_signature = signature;
 
   always_comb begin
     if (rf_double) begin

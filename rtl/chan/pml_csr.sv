@@ -29,12 +29,19 @@ module pml_csr
 
     output logic o_overflow,
 
+    input logic i_fence,
+
     // Check results of this cycle
-    output logic   o_report,
-    output logic   o_tag_report,
-    output logic   o_corrected,
-    output logic   o_double,
-    output store_e o_double_where
+    output logic             o_report,
+    output logic             o_tag_report,
+    output logic             o_corrected,
+    output logic             o_double,
+    output store_e           o_double_where,
+    output sig_store_e       o_report_structure,
+    output logic       [6:0] o_report_word,
+    output sig_store_e       o_double_structure,
+    output logic       [6:0] o_double_word,
+    output logic             o_repair_written
 );
 
   localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -106,6 +113,9 @@ module pml_csr
   logic [CSR_COUNT-1:0] written_nxt;
 
   logic [WORD_W-1:0] read_word_r;
+  logic read_source_entry_r;
+  logic [SLOT_W-1:0] read_source_slot_r;
+  logic [CSR_ADDR_W-1:0] read_source_addr_r;
   logic read_checked_r;
   target_t read_target_r;
   logic [WORD_W-1:0] scrub_word_r;
@@ -135,6 +145,9 @@ module pml_csr
   logic [SLOTS-1:0] valid_fixed;
   logic [SLOTS-1:0][CSR_TAG_W-1:0] tag_fixed;
   logic [SLOTS-1:0][TAG_CHECK_W-1:0] tag_check_fixed;
+  logic [SLOTS-1:0] tag_found_single;
+  logic [SLOTS-1:0] tag_found_check_single;
+  logic [SLOTS-1:0] tag_found_double;
   logic [SLOTS-1:0] tag_single;
   logic [SLOTS-1:0] tag_check_single;
   logic [SLOTS-1:0] tag_report;
@@ -173,6 +186,7 @@ module pml_csr
   logic scrub_check_single_unused;
   logic scrub_double;
   logic repair_from_read;
+  logic repair_reported_r;
 
   // Throttle at SLOTS writes in the last WINDOW - 1 cycles
   assign room = $countones(monitor_r[WINDOW-2:0]) < SLOTS;
@@ -257,12 +271,17 @@ module pml_csr
         .i_check       (tag_code[slot].check),
         .o_data        (tag_fixed[slot]),
         .o_check       (tag_check_fixed[slot]),
-        .o_single      (tag_single[slot]),
-        .o_check_single(tag_check_single[slot]),
-        .o_double      (tag_double[slot])
+        .o_single      (tag_found_single[slot]),
+        .o_check_single(tag_found_check_single[slot]),
+        .o_double      (tag_found_double[slot])
     );
 
-    assign tag_report[slot]  = tag_single[slot] & ~tag_check_single[slot];
+    // Silence the tag check of a fenced channel, corrections included
+    assign tag_single[slot] = tag_found_single[slot] & ~i_fence;
+    assign tag_check_single[slot] = tag_found_check_single[slot] & ~i_fence;
+    assign tag_double[slot] = tag_found_double[slot] & ~i_fence;
+
+    assign tag_report[slot] = tag_single[slot] & ~tag_check_single[slot];
     assign valid_fixed[slot] = tag_fixed[slot][CSR_TAG_W-1];
   end
 
@@ -391,10 +410,13 @@ module pml_csr
   assign monitor_nxt = {monitor_r[WINDOW-2:0] & ~monitor_clear, push};
 
   // Update the tag codes. A push beats a clear, and a clear beats the
-  // corrected codeword, which is the stored one when there is no single.
+  // corrected codeword.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_tag_next
     always_comb begin
-      tag_code_nxt[slot] = {tag_check_fixed[slot], tag_fixed[slot]};
+      tag_code_nxt[slot] = tag_code[slot];
+      if (tag_single[slot]) begin
+        tag_code_nxt[slot] = {tag_check_fixed[slot], tag_fixed[slot]};
+      end
       if (entry_clear[slot]) begin
         tag_code_nxt[slot] = '0;
       end
@@ -483,7 +505,7 @@ module pml_csr
   // Check a written file word or an entry. A pick through an upset valid bit
   // or tag is left to the tag report, because the entry's data may never
   // have been written.
-  assign read_checked = file_pick | |(pick & ~tag_report & ~tag_double);
+  assign read_checked = ~i_fence & (file_pick | |(pick & ~tag_report & ~tag_double));
 
   assign scrub_target = '{live: 1'b1, entry: 1'b0, slot: '0, addr: i_scrub_addr};
 
@@ -494,11 +516,14 @@ module pml_csr
       scrub_checked_r <= 1'b0;
     end else begin
       read_checked_r  <= read_checked;
-      scrub_checked_r <= i_scrub_valid & written_r[i_scrub_addr];
+      scrub_checked_r <= i_scrub_valid & written_r[i_scrub_addr] & ~i_fence;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    read_source_entry_r <= read_target.entry;
+    read_source_slot_r  <= read_target.slot;
+    read_source_addr_r  <= i_rd_addr;
     read_word_r    <= read_word;
     read_target_r  <= follow(read_target, retire_write, head_r, retire_addr, entry_clear);
     scrub_word_r   <= file_rd[1];
@@ -549,9 +574,11 @@ module pml_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      repair_r <= '0;
+      repair_r          <= '0;
+      repair_reported_r <= 1'b0;
     end else begin
-      repair_r <= repair_nxt;
+      repair_r          <= repair_nxt;
+      repair_reported_r <= repair_from_read & ~read_check_single;
     end
   end
 
@@ -576,6 +603,53 @@ module pml_csr
       o_double_where = STORE_CSR_TAG;
     end
   end
+
+  // Name the word of the checked read, an entry by its index
+  logic [6:0] read_word_index;
+  logic [6:0] tag_report_index;
+  logic [6:0] tag_double_index;
+  sig_store_e read_structure;
+
+  assign read_structure  = read_source_entry_r ? SIG_CSR_DATA : SIG_CSR_WORD;
+  assign read_word_index = read_source_entry_r ? 7'(read_source_slot_r) : 7'(read_source_addr_r);
+
+  // Find the lowest entry with a tag report and with a tag double
+  always_comb begin
+    tag_report_index = '0;
+    tag_double_index = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (tag_report[slot]) begin
+        tag_report_index = 7'(slot);
+      end
+      if (tag_double[slot]) begin
+        tag_double_index = 7'(slot);
+      end
+    end
+  end
+
+  // Locate the first report and the first double, the read before the tags
+  always_comb begin
+    o_report_structure = read_structure;
+    o_report_word      = read_word_index;
+    if (!read_report) begin
+      o_report_structure = SIG_CSR_TAG;
+      o_report_word      = tag_report_index;
+    end
+    o_double_structure = SIG_SCRUB;
+    o_double_word      = 7'(scrub_target_r.addr);
+    if (read_checked_r && read_double) begin
+      o_double_structure = read_structure;
+      o_double_word      = read_word_index;
+    end else if (|tag_double) begin
+      o_double_structure = SIG_CSR_TAG;
+      o_double_word      = tag_double_index;
+    end
+  end
+
+  // Flag the landing of a reported read's repair. A repair of a file word
+  // loses to a retire of the same word in its landing cycle.
+  assign o_repair_written = repair_reported_r & (repair_entry_en | repair_bypass |
+      (repair_file_en & ~(retire_write & (retire_addr == repair_r.addr))));
 
   // Assertions
 `ifndef SYNTHESIS
@@ -610,10 +684,10 @@ module pml_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) tag_lost_r <= 1'b0;
-    else if (|tag_double) tag_lost_r <= 1'b1;
+    else if (|tag_found_double) tag_lost_r <= 1'b1;
   end
 
-  assign books_off = tag_lost_r | (|tag_double);
+  assign books_off = tag_lost_r | (|tag_found_double);
 
   a_distance_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -25,11 +25,18 @@ module pml_irf
     input logic                  i_scrub_valid,
     input logic [REG_ADDR_W-1:0] i_scrub_addr,
 
-    output logic   o_report,
-    output logic   o_tag_report,
-    output logic   o_corrected,
-    output logic   o_double,
-    output store_e o_double_where
+    input logic i_fence,
+
+    output logic             o_report,
+    output logic             o_tag_report,
+    output logic             o_corrected,
+    output logic             o_double,
+    output store_e           o_double_where,
+    output sig_store_e       o_report_structure,
+    output logic       [6:0] o_report_word,
+    output sig_store_e       o_double_structure,
+    output logic       [6:0] o_double_word,
+    output logic             o_repair_written
 );
 
   localparam int SLOT_W = (WINDOW > 1) ? $clog2(WINDOW) : 1;
@@ -73,6 +80,9 @@ module pml_irf
 
   logic [WINDOW-1:0][ISSUE-1:0][RF_TAG_W-1:0] tag_fixed;
   logic [WINDOW-1:0][ISSUE-1:0][TAG_CHECK_W-1:0] tag_fixed_check;
+  logic [WINDOW-1:0][ISSUE-1:0] tag_found_single;
+  logic [WINDOW-1:0][ISSUE-1:0] tag_found_check_single;
+  logic [WINDOW-1:0][ISSUE-1:0] tag_found_double;
   logic [WINDOW-1:0][ISSUE-1:0] tag_single;
   logic [WINDOW-1:0][ISSUE-1:0] tag_check_single;
   logic [WINDOW-1:0][ISSUE-1:0] tag_double;
@@ -120,6 +130,8 @@ module pml_irf
   logic scrub_double;
 
   logic repair_found;
+  logic repair_reported;
+  logic repair_reported_r;
   target_t repair_source;
   target_t repair_target_r;
   target_t repair_target_nxt;
@@ -245,10 +257,15 @@ module pml_irf
           .i_check       (tag_code_r[slot][port][RF_TAG_CODE_W-1-:TAG_CHECK_W]),
           .o_data        (tag_fixed[slot][port]),
           .o_check       (tag_fixed_check[slot][port]),
-          .o_single      (tag_single[slot][port]),
-          .o_check_single(tag_check_single[slot][port]),
-          .o_double      (tag_double[slot][port])
+          .o_single      (tag_found_single[slot][port]),
+          .o_check_single(tag_found_check_single[slot][port]),
+          .o_double      (tag_found_double[slot][port])
       );
+
+      // Silence the tag check of a fenced channel, corrections included
+      assign tag_single[slot][port] = tag_found_single[slot][port] & ~i_fence;
+      assign tag_check_single[slot][port] = tag_found_check_single[slot][port] & ~i_fence;
+      assign tag_double[slot][port] = tag_found_double[slot][port] & ~i_fence;
     end
   end
 
@@ -422,7 +439,7 @@ module pml_irf
         retire_en,
         retire_addr
     );
-    assign read_checked_nxt[read] = ~|(read_pick[read] & entry_tag_bad) &
+    assign read_checked_nxt[read] = ~i_fence & ~|(read_pick[read] & entry_tag_bad) &
         (read_target_nxt[read].file | |(read_pick[read] & entry_kept));
 
     // Fetch the check bits a cycle later, off the read path, from where the
@@ -505,7 +522,7 @@ module pml_irf
     end else begin
       read_checked_r  <= read_checked_nxt;
       read_target_r   <= read_target_nxt;
-      scrub_checked_r <= i_scrub_valid & written_r[i_scrub_addr];
+      scrub_checked_r <= i_scrub_valid & written_r[i_scrub_addr] & ~i_fence;
       scrub_target_r  <= scrub_target_nxt;
     end
   end
@@ -513,11 +530,13 @@ module pml_irf
   // Take the first single, read ports in order and then the scrubber
   always_comb begin
     repair_found    = 1'b0;
+    repair_reported = 1'b0;
     repair_source   = '0;
     repair_word_nxt = {scrub_fixed_check, scrub_fixed};
     for (int read = 0; read < READ_PORTS; read++) begin
       if (read_single[read] && !repair_found) begin
         repair_found    = 1'b1;
+        repair_reported = ~read_check_single[read];
         repair_source   = read_target_r[read];
         repair_word_nxt = {read_fixed_check[read], read_fixed[read]};
       end
@@ -534,10 +553,12 @@ module pml_irf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      repair_target_r <= '0;
-      repair_word_r   <= '0;
+      repair_target_r   <= '0;
+      repair_reported_r <= 1'b0;
+      repair_word_r     <= '0;
     end else begin
-      repair_target_r <= repair_target_nxt;
+      repair_target_r   <= repair_target_nxt;
+      repair_reported_r <= repair_reported;
       if (repair_found) begin
         repair_word_r <= repair_word_nxt;
       end
@@ -588,6 +609,74 @@ module pml_irf
     end
   end
 
+  // Name the word of each checked read, an entry by slot and port
+  logic [READ_PORTS-1:0][6:0] read_word;
+  logic [READ_PORTS-1:0] read_from_entry;
+
+  for (genvar read = 0; read < READ_PORTS; read++) begin : g_read_word
+    always_comb begin
+      read_from_entry[read] = |read_pick_r[read];
+      read_word[read] = 7'(read_target_r[read].addr);
+      if (read_from_entry[read]) begin
+        read_word[read] = '0;
+        for (int index = 0; index < ENTRIES; index++) begin
+          read_word[read] |= {7{read_pick_r[read][index]}} & 7'(index);
+        end
+      end
+    end
+  end
+
+  // Locate the first report: read ports in order, then the lowest tag entry
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    o_report_structure = SIG_RF_WORD;
+    o_report_word = '0;
+    for (int read = 0; read < READ_PORTS; read++) begin
+      if (read_single[read] && !read_check_single[read] && !found) begin
+        found = 1'b1;
+        o_report_structure = read_from_entry[read] ? SIG_RF_DATA : SIG_RF_WORD;
+        o_report_word = read_word[read];
+      end
+    end
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (tag_single[index/ISSUE][index%ISSUE] && !tag_check_single[index/ISSUE][index%ISSUE] &&
+          !found) begin
+        found = 1'b1;
+        o_report_structure = SIG_RF_TAG;
+        o_report_word = 7'(index);
+      end
+    end
+  end
+
+  // Locate the first double in the same order, the scrubber last
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    o_double_structure = SIG_SCRUB;
+    o_double_word = 7'(scrub_target_r.addr);
+    for (int read = 0; read < READ_PORTS; read++) begin
+      if (read_double[read] && !found) begin
+        found = 1'b1;
+        o_double_structure = read_from_entry[read] ? SIG_RF_DATA : SIG_RF_WORD;
+        o_double_word = read_word[read];
+      end
+    end
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (tag_double[index/ISSUE][index%ISSUE] && !found) begin
+        found = 1'b1;
+        o_double_structure = SIG_RF_TAG;
+        o_double_word = 7'(index);
+      end
+    end
+  end
+
+  // Flag the landing of a reported read's repair. A retire that takes the
+  // repaired word into the file lands it too, unless a higher port's retire
+  // of the same register wins.
+  assign o_repair_written = repair_reported_r &
+      (repair_file_en | (|repair_entry_en) | (|(retire_repair & retire_last)));
+
   // Assertions
 `ifndef SYNTHESIS
   logic checks_on;
@@ -620,7 +709,7 @@ module pml_irf
 
   for (genvar port = 0; port < ISSUE; port++) begin : g_stored
     assign stored_valid[port] = tag_code_r[slot_prev][port][REG_ADDR_W];
-    assign stored_upset[port] = tag_single[slot_prev][port] | tag_double[slot_prev][port];
+    assign stored_upset[port] = tag_found_single[slot_prev][port] | tag_found_double[slot_prev][port];
   end
 
   for (genvar index = 0; index < ENTRIES; index++) begin : g_fixed

@@ -16,9 +16,13 @@ module pml_shadow
     output logic               o_restore_valid,
     output logic [STATE_W-1:0] o_restore_state,
 
-    output logic o_restrobe,
-    output logic o_corrected,
-    output logic o_double
+    input logic i_fence,
+
+    output logic       o_restrobe,
+    output logic       o_corrected,
+    output logic       o_double,
+    output logic [6:0] o_double_slice,
+    output logic       o_restore_fail
 );
 
   // Store every slice as {check, data}, one after the other
@@ -49,6 +53,10 @@ module pml_shadow
   logic [    SLICES-1:0] slice_check_single;
   logic [    SLICES-1:0] slice_repair;
   logic                  restore_checked;
+  logic [SYNDROME_W-1:0] presented_check;
+  logic [SYNDROME_W-1:0] restored_check;
+  logic [SYNDROME_W-1:0] restored_check_r;
+  logic                  compare_r;
 
   logic [    SLOT_W-1:0] pending_slot_r;
   logic [SYNDROME_W-1:0] syndrome_r;
@@ -105,7 +113,8 @@ module pml_shadow
         .o_check(check)
     );
 
-    assign stored_wr[CODE_LOW+:WIDTH+CHECK_W] = {check, i_state[LOW+:WIDTH]};
+    assign stored_wr[CODE_LOW+:WIDTH+CHECK_W]  = {check, i_state[LOW+:WIDTH]};
+    assign presented_check[CHECK_LOW+:CHECK_W] = check;
 
     pml_word_syn #(
         .WIDTH(WIDTH)
@@ -145,6 +154,19 @@ module pml_shadow
 
     assign snapshot[LOW+:WIDTH] = stored_rd[CODE_LOW+:WIDTH];
     assign repaired[LOW+:WIDTH] = stored_rd[CODE_LOW+:WIDTH] ^ flip;
+
+    // Take the check bits of the data that goes to the core. The stored
+    // check bits with the syndrome give those of a raw restore, so that a
+    // check-bit single, whose data is right, does not fail the check. A
+    // re-strobe loads the corrected slices.
+    always_comb begin
+      if (i_rollback_valid) begin
+        restored_check[CHECK_LOW+:CHECK_W] = stored_rd[CODE_LOW+WIDTH+:CHECK_W] ^
+            syndrome[CHECK_LOW+:CHECK_W];
+      end else begin
+        restored_check[CHECK_LOW+:CHECK_W] = stored_rd[CODE_LOW+WIDTH+:CHECK_W] ^ check_flip;
+      end
+    end
   end
 
   // Read the pending row again when no new rollback comes
@@ -177,7 +199,7 @@ module pml_shadow
   // primary, comes from flops and not from an OR over every slice. A snapshot
   // whose only errors are check-bit singles restored the right state and
   // does not set it.
-  assign restore_checked = i_rollback_valid & (i_rollback_distance != '0);
+  assign restore_checked = i_rollback_valid & (i_rollback_distance != '0) & ~i_fence;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,6 +223,33 @@ module pml_shadow
   assign o_restore_valid = i_rollback_valid | o_restrobe;
   assign o_corrected     = pending_r & (|slice_single);
   assign o_double        = pending_r & (|slice_double);
+
+  // Name the lowest slice with a double
+  always_comb begin
+    o_double_slice = '0;
+    for (int slice = SLICES - 1; slice >= 0; slice--) begin
+      if (slice_double[slice]) begin
+        o_double_slice = 7'(slice);
+      end
+    end
+  end
+
+  // Check the state the core presents after each restore of a snapshot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      compare_r <= 1'b0;
+    end else begin
+      compare_r <= restore_checked | o_restrobe;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (restore_checked || o_restrobe) begin
+      restored_check_r <= restored_check;
+    end
+  end
+
+  assign o_restore_fail = compare_r & (presented_check != restored_check_r);
 
   // Select the restore data
   always_comb begin

@@ -12,7 +12,7 @@ PERIOD_NS = 10
 QUIET_INPUTS = (
     "i_rollback_valid", "i_rollback_distance", "i_hold", "i_rf_wr_valid", "i_rf_wr_addr",
     "i_rf_wr_data", "i_rf_rd_addr", "i_csr_wr_valid", "i_csr_wr_grant", "i_csr_wr_addr",
-    "i_csr_wr_data", "i_csr_rd_addr", "i_state", "i_scrub_interval",
+    "i_csr_wr_data", "i_csr_rd_addr", "i_state", "i_scrub_interval", "i_fence",
 )
 
 
@@ -351,3 +351,335 @@ async def restore_check_bits(dut):
             dut.i_state.value = rng.getrandbits(state_w)
             await bench.cycle()
         dut._log.info("snapshot %s bit %d restored: re-strobe %d, counted", kind, bit, restrobe)
+
+
+# Signature fields: detector, structure and word
+SIG_PRI_STORE = 2
+SIG_CHK_STORE = 3
+STRUCTURE = {
+    "register-file word": 0, "ring tag": 1, "control-file word": 2, "sparse-buffer tag": 3,
+    "scrub read": 4, "snapshot slice": 5, "ring entry data": 6, "sparse-buffer entry data": 7,
+    "restore check": 8,
+}
+
+
+class FindingBench(StoreBench):
+    """Samples every finding output of the channel, signature included."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.detector = SIG_CHK_STORE if int(dut.CHECKER.value) else SIG_PRI_STORE
+        self.state_w = int(dut.STATE_W.value)
+        self.csr_check_w = self.rf_check_w
+
+    def signature(self, structure, word=0):
+        return (self.detector << 21) | (STRUCTURE[structure] << 8) | word
+
+    async def step(self, flips=()):
+        for flip in flips:
+            flip()
+        await Timer(PERIOD_NS // 4, unit="ns")
+        dut = self.dut
+        seen = {
+            "report": int(dut.o_store_report.value),
+            "tag report": int(dut.o_store_tag_report.value),
+            "corrected": int(dut.o_store_corrected.value),
+            "double": int(dut.o_store_double.value),
+            "signature": int(dut.o_store_signature.value),
+            "repair written": int(dut.o_repair_written.value),
+            "restore fail": int(dut.o_restore_fail.value),
+            "re-strobe": int(dut.o_restrobe.value),
+        }
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        self.quiet()
+        dut.i_rollback_valid.value = 0
+        dut.i_rollback_distance.value = 0
+        return seen
+
+    async def settle(self, count):
+        for _ in range(count):
+            await self.step()
+
+    async def write_csr(self, address, data):
+        """Write one control register and return the buffer entry it went to."""
+        dut = self.dut
+        entry = int(dut.u_csr.tail_r.value)
+        dut.i_csr_wr_valid.value = 1
+        dut.i_csr_wr_grant.value = 1
+        dut.i_csr_wr_addr.value = address
+        dut.i_csr_wr_data.value = data
+        await self.step()
+        return entry
+
+    def flip_csr_word(self, address, bit):
+        return lambda: flip_bits(self.dut.u_csr.u_file.mem_r[address], bit)
+
+    def flip_csr_check(self, address, bit):
+        return lambda: flip_bits(self.dut.u_csr.u_file_check.mem_r[address], bit)
+
+    def flip_ring_data(self, slot, port, bit):
+        return lambda: flip_bits(self.dut.u_irf.g_port[port].u_data.mem_r[slot], bit)
+
+    def flip_buffer_data(self, entry, bit):
+        return lambda: flip_bits(self.dut.u_csr.u_data.mem_r[entry], bit)
+
+    async def read_check(self, flips, address=None, csr_address=None):
+        """Read with upsets in cycle t, then return the findings of t + 1 and t + 2."""
+        dut = self.dut
+        if address is not None:
+            dut.i_rf_rd_addr.value = address
+        if csr_address is not None:
+            dut.i_csr_rd_addr.value = csr_address
+        first = await self.step(flips)
+        assert first["report"] == 0 and first["signature"] == 0, f"read cycle: {first}"
+        dut.i_csr_rd_addr.value = 0
+        return await self.step(), await self.step()
+
+
+def flagged(seen, signature, report=1, tag=0, double=0):
+    want = {"report": report, "tag report": tag, "double": double, "signature": signature}
+    got = {key: seen[key] for key in want}
+    return got == want, f"got {got}, expected {want}"
+
+
+@cocotb.test()
+async def read_signatures(dut):
+    """Read reports of each structure give their word in the signature, and
+    their repairs raise the repair flag when they land."""
+    bench = FindingBench(dut)
+    await bench.start()
+    bench.quiet()
+    await bench.settle(3)
+    rng = random.Random(505)
+    xlen = bench.xlen
+
+    # Register-file word
+    await bench.write_register(5, rng.getrandbits(xlen))
+    await bench.settle(bench.window + 3)
+    report, landing = await bench.read_check([bench.flip_rf_word(5, rng.randrange(xlen))], address=5)
+    ok, text = flagged(report, bench.signature("register-file word", 5))
+    assert ok, f"register-file word: {text}"
+    assert landing["repair written"] == 1 and report["repair written"] == 0
+    dut._log.info("register-file word 5: signature %#x, repair written", report["signature"])
+
+    # Check-bit single: counted, no signature, no repair flag
+    report, landing = await bench.read_check([bench.flip_rf_word(5, xlen + rng.randrange(bench.rf_check_w))],
+                                             address=5)
+    ok, text = flagged(report, 0, report=0)
+    assert ok and report["corrected"] == 1, f"register-file check bit: {text}"
+    assert landing["repair written"] == 0, "a check-bit repair raised the repair flag"
+    dut._log.info("register-file check bit: no signature, no repair flag")
+
+    # Ring entry data, read in the cycle after its write
+    port = bench.issue - 1
+    slot = await bench.write_register(9, rng.getrandbits(xlen), port=port)
+    report, landing = await bench.read_check([bench.flip_ring_data(slot, port, rng.randrange(xlen))], address=9)
+    ok, text = flagged(report, bench.signature("ring entry data", slot * bench.issue + port))
+    assert ok, f"ring entry slot {slot} port {port}: {text}"
+    assert landing["repair written"] == 1
+    await bench.settle(bench.window + 2)
+    dut._log.info("ring entry %d: signature %#x, repair written", slot * bench.issue + port, report["signature"])
+
+    # Control-file word
+    await bench.write_csr(3, rng.getrandbits(xlen))
+    await bench.settle(bench.window + 3)
+    report, landing = await bench.read_check([bench.flip_csr_word(3, rng.randrange(xlen))], csr_address=3)
+    ok, text = flagged(report, bench.signature("control-file word", 3))
+    assert ok, f"control-file word: {text}"
+    assert landing["repair written"] == 1
+    dut._log.info("control-file word 3: signature %#x, repair written", report["signature"])
+
+    # Sparse-buffer entry data
+    entry = await bench.write_csr(12, rng.getrandbits(xlen))
+    report, landing = await bench.read_check([bench.flip_buffer_data(entry, rng.randrange(xlen))], csr_address=12)
+    ok, text = flagged(report, bench.signature("sparse-buffer entry data", entry))
+    assert ok, f"sparse-buffer entry {entry}: {text}"
+    assert landing["repair written"] == 1
+    await bench.settle(bench.window + 2)
+    dut._log.info("sparse-buffer entry %d: signature %#x, repair written", entry, report["signature"])
+
+    # Double in a read word: the signature names it and nothing is repaired
+    bits = rng.sample(range(xlen), 2)
+    # Flip both bits in one deposit, because a second deposit in the same
+    # time step would read the word before the first
+    report, landing = await bench.read_check([lambda: flip_bits(dut.u_irf.u_file.mem_r[5], *bits)], address=5)
+    ok, text = flagged(report, bench.signature("register-file word", 5), report=0, double=1)
+    assert ok, f"register-file double: {text}"
+    assert landing["repair written"] == 0
+    dut._log.info("register-file double: signature %#x", report["signature"])
+
+
+@cocotb.test()
+async def tag_and_order_signatures(dut):
+    """Tag reports name their entry, doubles come first, and the register file
+    comes before the control file."""
+    bench = FindingBench(dut)
+    await bench.start()
+    bench.quiet()
+    await bench.settle(3)
+    rng = random.Random(506)
+    csr_entries = len(dut.u_csr.tag_code_r)
+
+    slot = rng.randrange(bench.window)
+    port = rng.randrange(bench.issue)
+    seen = await bench.step([bench.flip_rf_tag(slot, port, rng.randrange(RF_TAG_W + 1))])
+    ok, text = flagged(seen, bench.signature("ring tag", slot * bench.issue + port), tag=1)
+    assert ok, f"ring tag: {text}"
+    await bench.settle(2)
+
+    entry = rng.randrange(csr_entries)
+    seen = await bench.step([bench.flip_csr_tag(entry, rng.randrange(CSR_TAG_W + 1))])
+    ok, text = flagged(seen, bench.signature("sparse-buffer tag", entry), tag=1)
+    assert ok, f"sparse-buffer tag: {text}"
+    await bench.settle(2)
+
+    # Both tags at once: the register file first
+    seen = await bench.step([bench.flip_rf_tag(slot, port, 0), bench.flip_csr_tag(entry, 0)])
+    ok, text = flagged(seen, bench.signature("ring tag", slot * bench.issue + port), tag=1)
+    assert ok, f"ring and sparse-buffer tags: {text}"
+    await bench.settle(2)
+
+    # A sparse-buffer tag double before a ring tag single
+    seen = await bench.step([bench.flip_rf_tag(slot, port, 1),
+                             lambda: flip_bits(dut.u_csr.tag_code_r[entry], 0, 1)])
+    ok, text = flagged(seen, bench.signature("sparse-buffer tag", entry), tag=1, double=1)
+    assert ok, f"double before single: {text}"
+    dut._log.info("tag signatures and their order checked")
+
+
+@cocotb.test()
+async def scrub_double_signature(dut):
+    """A scrubbed double names the scrub read and the register."""
+    bench = FindingBench(dut)
+    await bench.start()
+    bench.quiet()
+    rng = random.Random(507)
+    # Register 0 is left unwritten, because the idle reads name it
+    await bench.write_register(2, rng.getrandbits(bench.xlen))
+    await bench.settle(bench.window + 3)
+    flip_bits(dut.u_irf.u_file.mem_r[2], *rng.sample(range(bench.xlen), 2))
+    doubles = []
+    for _ in range(8):
+        dut.i_scrub_interval.value = 1
+        seen = await bench.step()
+        if seen["double"]:
+            doubles.append(seen["signature"])
+    dut.i_scrub_interval.value = 0
+    assert doubles == [bench.signature("scrub read", 2)], f"scrub doubles {doubles}"
+    dut._log.info("scrub double: signature %#x", doubles[0])
+
+
+async def restore(bench, rng, distance, differ=False, snapshot_flips=()):
+    """Restore, then present the restored state, one bit off if asked, and
+    return the findings of the cycle after the restore."""
+    dut = bench.dut
+    for flip in snapshot_flips:
+        flip()
+    dut.i_rollback_valid.value = 1
+    dut.i_rollback_distance.value = distance
+    await Timer(PERIOD_NS // 4, unit="ns")
+    restored = int(dut.o_restore_state.value)
+    await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_rollback_valid.value = 0
+    dut.i_rollback_distance.value = 0
+    dut.i_state.value = restored ^ ((1 << rng.randrange(bench.state_w)) if differ else 0)
+    return await bench.step()
+
+
+@cocotb.test()
+async def restore_check_signatures(dut):
+    """A presented state one bit off the restored snapshot fails the restore
+    check once; a clean load and distance 0 do not; a snapshot double comes
+    first and names its slice."""
+    bench = FindingBench(dut)
+    await bench.start()
+    bench.quiet()
+    rng = random.Random(508)
+    for _ in range(bench.window + 2):
+        dut.i_state.value = rng.getrandbits(bench.state_w)
+        await bench.step()
+    for distance, differ in ((2, False), (2, True), (0, True), (bench.window, True)):
+        seen = await restore(bench, rng, distance, differ)
+        fail = int(differ and distance > 0)
+        assert seen["restore fail"] == fail, f"distance {distance}, differ {differ}: {seen}"
+        assert seen["signature"] == (bench.signature("restore check") if fail else 0), seen
+        assert seen["report"] == 0, "the restore check is not a store report"
+        after = await bench.step()
+        assert after["restore fail"] == 0 and after["signature"] == 0
+        for _ in range(bench.window + 2):
+            dut.i_state.value = rng.getrandbits(bench.state_w)
+            await bench.step()
+        dut._log.info("restore at distance %d, differ %s: restore fail %d", distance, differ, fail)
+
+    # Snapshot double in slice 1, bits of bank 0
+    distance = 1
+    slot = (int(dut.u_shadow.slot_r.value) - distance) % bench.window
+    row = dut.u_shadow.g_bank[0].u_ring.mem_r[slot]
+    code_w = 72
+    flips = [lambda: flip_bits(row, code_w + 3, code_w + 10)]
+    seen = await restore(bench, rng, distance, True, flips)
+    assert seen["double"] == 1 and seen["signature"] == bench.signature("snapshot slice", 1), seen
+    await bench.settle(2)
+    dut._log.info("snapshot double: signature %#x", seen["signature"])
+
+
+@cocotb.test()
+async def fenced_channel(dut):
+    """A fenced channel raises nothing under upsets, reads, scrubbing and
+    restores, and nothing writes a repair or correction into it."""
+    bench = FindingBench(dut)
+    await bench.start()
+    dut.i_fence.value = 1
+    await ChanBench(dut).reset()
+    bench.quiet()
+    rng = random.Random(509)
+    xlen = bench.xlen
+    await bench.write_register(4, rng.getrandbits(xlen))
+    await bench.write_csr(6, rng.getrandbits(xlen))
+    await bench.settle(bench.window + 3)
+    dut.i_scrub_interval.value = 1
+    quiet = {"report": 0, "tag report": 0, "corrected": 0, "double": 0, "signature": 0,
+             "repair written": 0, "restore fail": 0, "re-strobe": 0}
+    csr_entries = len(dut.u_csr.tag_code_r)
+    for cycle in range(300):
+        flips = []
+        choice = rng.randrange(6)
+        if choice == 0:
+            flips.append(bench.flip_rf_word(4, rng.randrange(xlen + bench.rf_check_w)))
+        elif choice == 1:
+            flips.append(bench.flip_rf_tag(rng.randrange(bench.window), rng.randrange(bench.issue),
+                                           rng.randrange(bench.rf_code_w)))
+        elif choice == 2:
+            flips.append(bench.flip_csr_tag(rng.randrange(csr_entries), rng.randrange(CSR_TAG_W + 1 + TAG_CHECK_W)))
+        elif choice == 3:
+            flips.append(bench.flip_csr_word(6, rng.randrange(xlen)))
+        elif choice == 4:
+            flip_bits(dut.u_shadow.g_bank[0].u_ring.mem_r[rng.randrange(bench.window)], rng.randrange(72))
+            dut.i_rollback_valid.value = 1
+            dut.i_rollback_distance.value = rng.randrange(1, bench.window + 1)
+        dut.i_rf_rd_addr.value = 4
+        dut.i_csr_rd_addr.value = 6
+        dut.i_state.value = rng.getrandbits(bench.state_w)
+        seen = await bench.step(flips)
+        assert seen == quiet, f"cycle {cycle}: fenced channel gave {seen}"
+    assert int(dut.o_scrub_index.value) == 0, "the fenced scrubber stepped"
+    dut._log.info("fenced channel quiet over 300 cycles of upsets and reads")
+
+    # Upsets stay where they are. The ring slot of the last cycle is the
+    # last one the pointer rewrites.
+    dut.i_scrub_interval.value = 0
+    rf_word = int(dut.u_irf.u_file.mem_r[4].value)
+    flip_bits(dut.u_irf.u_file.mem_r[4], 0)
+    slot = (int(dut.u_irf.slot_r.value) - 1) % bench.window
+    tag = bench.rf_tag_code(slot, 0)
+    bench.flip_rf_tag(slot, 0, 0)()
+    for _ in range(2):
+        dut.i_rf_rd_addr.value = 4
+        await bench.step()
+    assert bench.rf_tag_code(slot, 0) == tag ^ 1, "a tag correction reached the fenced ring"
+    for _ in range(2):
+        await bench.step()
+    assert int(dut.u_irf.u_file.mem_r[4].value) == rf_word ^ 1, "a repair reached the fenced register file"
+    dut._log.info("no repair or correction written into the fenced channel")

@@ -98,6 +98,7 @@ class CsrBench:
         dut.i_rd_addr.value = 0
         dut.i_scrub_valid.value = 0
         dut.i_scrub_addr.value = 0
+        dut.i_fence.value = 0
 
     async def reset(self, cycles=2):
         await FallingEdge(self.dut.i_clk)

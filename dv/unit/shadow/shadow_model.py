@@ -58,6 +58,20 @@ class SnapshotLayout:
             double |= two
         return single, double
 
+    def checks(self, state):
+        """Check bits of every slice of a state, lowest slice first."""
+        return [code.check((state >> low) & ((1 << code.width) - 1)) for low, _, code in self.slices]
+
+    def repaired_checks(self, row, syndromes):
+        """Check bits of each slice as a re-strobe corrects it; a double keeps its stored ones."""
+        checks = []
+        for index, ((_, _, code), syndrome) in enumerate(zip(self.slices, syndromes)):
+            stored = self.codeword(row, index)
+            flip, _, two = code.classify(syndrome)
+            data = (stored & ((1 << code.width) - 1)) ^ flip
+            checks.append(stored >> code.width if two else code.check(data))
+        return checks
+
     def needs_restrobe(self, syndromes):
         """Whether some slice holds a data-bit single or a double.
 
@@ -80,21 +94,23 @@ class SnapshotLayout:
 
 
 class Expected:
-    __slots__ = ("valid", "state", "restrobe", "corrected", "double")
+    __slots__ = ("valid", "state", "restrobe", "corrected", "double", "restore_fail")
 
-    def __init__(self, valid, state, restrobe, corrected, double):
+    def __init__(self, valid, state, restrobe, corrected, double, restore_fail):
         self.valid = valid
         self.state = state
         self.restrobe = restrobe
         self.corrected = corrected
         self.double = double
+        self.restore_fail = restore_fail
 
 
 class ShadowModel:
     """Ring rows as stored, with the slot pointer and the check of the last restore."""
 
-    def __init__(self, state_w, window):
+    def __init__(self, state_w, window, fence=False):
         self.window = window
+        self.fence = fence
         self.layout = SnapshotLayout(state_w, window)
         # The ring has no reset, so its rows outlive every model reset
         self.ring = [None] * window
@@ -106,6 +122,7 @@ class ShadowModel:
         self.cycle = 0
         self.slot = 0
         self.pending = None
+        self.restored_checks = None
 
     def reset_edge(self):
         """A clock edge under reset, which writes an all-zero snapshot unless it re-strobes."""
@@ -145,13 +162,19 @@ class ShadowModel:
             restore = self.layout.raw(row)
         elif restrobe:
             restore = self.layout.repair(self.ring[pending[0]], pending[1])
-        return Expected(rollback is not None or restrobe, restore, restrobe, single, double)
+        restore_fail = self.restored_checks is not None and self.layout.checks(state) != self.restored_checks
+        return Expected(rollback is not None or restrobe, restore, restrobe, single, double, restore_fail)
 
     def step(self, state, rollback):
         """The clock edge at the end of the cycle."""
         expected = self.expect(state, rollback)
+        self.restored_checks = None
+        if rollback and not self.fence:
+            self.restored_checks = self.layout.checks(expected.state)
+        elif expected.restrobe:
+            self.restored_checks = self.layout.repaired_checks(self.ring[self.pending[0]], self.pending[1])
         self.pending = None
-        if rollback:
+        if rollback and not self.fence:
             slot = self.target_slot(rollback)
             syndromes = self.layout.syndromes(self.ring[slot])
             self.pending = (slot, syndromes, self.layout.needs_restrobe(syndromes))

@@ -16,14 +16,16 @@ def lowest_bit(value):
 
 
 class ShadowBench:
-    def __init__(self, dut):
+    def __init__(self, dut, fence=False):
         self.dut = dut
+        self.fence = fence
         self.state_w = int(dut.STATE_W.value)
         self.window = int(dut.WINDOW.value)
-        self.model = ShadowModel(self.state_w, self.window)
+        self.model = ShadowModel(self.state_w, self.window, fence)
         self.layout = self.model.layout
         self.restores = 0
         self.restrobes = 0
+        self.restore_fails = 0
         self.stale = 0
         self.check_rows = True
         dut._log.info(
@@ -42,6 +44,7 @@ class ShadowBench:
         dut.i_rollback_valid.value = 0
         dut.i_rollback_distance.value = 0
         dut.i_state.value = 0
+        dut.i_fence.value = int(self.fence)
         dut.i_rst_n.value = 0
         for _ in range(cycles):
             await FallingEdge(dut.i_clk)
@@ -91,13 +94,16 @@ class ShadowBench:
             "re-strobe": int(dut.o_restrobe.value),
             "corrected": int(dut.o_corrected.value),
             "double": int(dut.o_double.value),
+            "restore fail": int(dut.o_restore_fail.value),
         }
         wanted = {
             "restore valid": int(expected.valid),
             "re-strobe": int(expected.restrobe),
             "corrected": int(expected.corrected),
             "double": int(expected.double),
+            "restore fail": int(expected.restore_fail),
         }
+        self.restore_fails += expected.restore_fail
         assert got == wanted, f"cycle {model.cycle}, rollback {rollback}: got {got}, expected {wanted}"
         if expected.valid:
             restored = int(dut.o_restore_state.value)
@@ -393,3 +399,59 @@ async def random_upsets(dut):
         upsets, bench.restores, bench.restrobes,
     )
     assert bench.restrobes > 0
+
+
+@cocotb.test()
+async def restore_check(dut):
+    """The state presented after a restore is checked against the restored
+    snapshot: a one-bit difference fails once, a clean load and distance 0
+    never fail."""
+    bench = ShadowBench(dut)
+    await bench.start()
+    rng = random.Random(38)
+    await bench.fill(rng)
+    for distance in range(0, bench.window + 1):
+        for differ in (False, True):
+            restored = await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+            presented = restored.state ^ (1 << rng.randrange(bench.state_w) if differ else 0)
+            check = await bench.cycle(presented)
+            assert check.restore_fail == (differ and distance > 0), f"distance {distance}, differ {differ}"
+            after = await bench.cycle(presented)
+            assert not after.restore_fail
+            await bench.fill(rng)
+        dut._log.info("restore check at distance %d: clean and one-bit cases", distance)
+
+    # A re-strobe is checked in the cycle after it, against the corrected state
+    slices = len(bench.layout.slices)
+    for differ in (False, True):
+        distance = rng.randrange(1, bench.window + 1)
+        bench.flip(bench.model.target_slot(distance), bench.data_positions(rng, rng.randrange(slices), 1))
+        restored = await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+        second = await bench.cycle(restored.state)
+        assert second.restrobe and not second.restore_fail, "the raw load before the re-strobe failed"
+        presented = second.state ^ (1 << rng.randrange(bench.state_w) if differ else 0)
+        third = await bench.cycle(presented)
+        assert third.restore_fail == differ, f"re-strobe check, differ {differ}"
+        assert not (await bench.cycle(presented)).restore_fail
+        await bench.fill(rng)
+        dut._log.info("re-strobe checked, differ %s", differ)
+
+
+@cocotb.test()
+async def fenced_quiet(dut):
+    """A fenced bank raises no flag and no re-strobe, whatever it restores."""
+    bench = ShadowBench(dut, fence=True)
+    await bench.start()
+    rng = random.Random(39)
+    await bench.fill(rng)
+    slices = len(bench.layout.slices)
+    for _ in range(400):
+        if rng.random() < 0.4:
+            slot = rng.randrange(bench.window)
+            bench.flip(slot, bench.any_positions(rng, rng.randrange(slices), rng.choice((1, 2))))
+        rollback = None
+        if rng.random() < 0.3:
+            rollback = rng.randrange(bench.model.reach() + 1)
+        expected = await bench.cycle(rng.getrandbits(bench.state_w), rollback=rollback)
+        assert not (expected.restrobe or expected.corrected or expected.double or expected.restore_fail)
+    dut._log.info("fenced bank quiet over 400 cycles, %d restores", bench.restores)
