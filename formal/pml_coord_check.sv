@@ -28,16 +28,22 @@ module pml_coord_check
     input logic                  i_overflow,
     input logic                  i_data_fault,
     input logic                  i_store_fault,
+    input logic                  i_lead_restore_fail,
+    input logic                  i_check_restore_fail,
 
-    input logic               o_rollback_valid,
-    input logic [ DIST_W-1:0] o_rollback_distance,
-    input logic               o_chk_rollback_valid,
-    input logic               o_pri_stall,
-    input logic               o_chk_stall,
-    input logic               o_safe_state,
-    input logic               o_safe_request,
-    input logic [RETRY_W-1:0] o_retry_count,
-    input logic               o_escalate_valid,
+    input logic                     o_rollback_valid,
+    input logic       [ DIST_W-1:0] o_rollback_distance,
+    input logic                     o_chk_rollback_valid,
+    input logic                     o_pri_stall,
+    input logic                     o_chk_stall,
+    input logic                     o_safe_state,
+    input logic                     o_safe_request,
+    input logic       [RETRY_W-1:0] o_retry_count,
+    input logic                     o_escalate_valid,
+    input escalate_e                o_escalate_cause,
+    input signature_t               o_escalate_signature,
+    input suspect_e                 o_escalate_suspect,
+    input logic                     o_escalate_permanent,
 
     input logic [TIMEOUT_W-1:0] safe_elapsed_r
 );
@@ -67,6 +73,12 @@ module pml_coord_check
   logic                             open_r;
   logic [  RETRY_W-1:0]             count_r;
   logic                             live_r;
+  logic                             restore_alone;
+  logic [     DIST_W:0]             restore_distance;
+  logic                             restore_kept_r;
+  logic [     DIST_W:0]             restore_distance_r;
+  logic [    SIG_W+2:0]             record;
+  logic [    SIG_W+2:0]             record_r;
 
   // Remember the last broadcasts and the time in the safe state
   always_ff @(posedge i_clk) begin
@@ -106,7 +118,8 @@ module pml_coord_check
   // A tag report about a discarded cycle names the next one, unless that
   // cycle is discarded as well.
   assign store_alone = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid && !i_tcm_valid
-      && i_link_valid == '0 && !i_overflow && !i_data_fault && !i_store_fault;
+      && i_link_valid == '0 && !i_overflow && !i_data_fault && !i_store_fault
+      && !i_lead_restore_fail && !i_check_restore_fail;
   assign pri_alone = store_alone && i_pri_store_valid && !i_chk_store_valid;
   assign chk_alone = store_alone && i_chk_store_valid && !i_pri_store_valid;
   assign pri_kept = !discarded[1] || (i_pri_store_tag && !discarded[0]);
@@ -129,6 +142,31 @@ module pml_coord_check
       store_distance_r <= store_distance;
     end
   end
+
+  // Follow one restore-check report that comes alone
+  // It names the target of the broadcast one cycle back, or of the broadcast
+  // two cycles back when the channel re-strobed in between.
+  assign restore_alone = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid && !i_tcm_valid
+      && i_link_valid == '0 && !i_overflow && !i_data_fault && !i_store_fault
+      && !i_pri_store_valid && !i_chk_store_valid && !o_rollback_valid
+      && (i_lead_restore_fail || i_check_restore_fail);
+  assign restore_distance = broadcast_r[1] ? (DIST_W + 1)'(distance_r[1]) + 2'd2
+      : (DIST_W + 1)'(distance_r[2]) + 2'd3;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_kept_r     <= 1'b0;
+      restore_distance_r <= '0;
+    end else begin
+      restore_kept_r     <= restore_alone;
+      restore_distance_r <= restore_distance;
+    end
+  end
+
+  // Keep the escalation record of the last cycle
+  assign record = {o_escalate_permanent, o_escalate_suspect, o_escalate_signature};
+
+  always_ff @(posedge i_clk) record_r <= record;
 
   // Count the cycles without a link wait since the last broadcast
   assign window_open = o_rollback_valid || counted_r < COUNTED_W'(WINDOW + 1);
@@ -161,9 +199,12 @@ module pml_coord_check
     if (safe_r && i_rst_n) assume (i_safe_timeout == timeout_r);
   end
 
-  // Re-strobe only in the cycle after a broadcast
+  // Re-strobe only in the cycle after a broadcast, restore checks in the two after
   always_comb begin
     if (i_rst_n && i_restrobe) assume (broadcast_r[1] && !o_rollback_valid);
+    if (i_rst_n && (i_lead_restore_fail || i_check_restore_fail)) begin
+      assume (broadcast_r != '0);
+    end
   end
 
   a_distance_range :
@@ -205,6 +246,18 @@ module pml_coord_check
   a_store_dropped :
   assert property (@(posedge i_clk) !i_rst_n || !store_dropped_r
       || (!o_rollback_valid && !o_escalate_valid));
+  a_restore_kept :
+  assert property (@(posedge i_clk) !i_rst_n || !restore_kept_r || o_escalate_valid
+      || (o_rollback_valid && (DIST_W + 1)'(o_rollback_distance) == restore_distance_r));
+  a_restore_escalates :
+  assert property (@(posedge i_clk) !i_rst_n || !restore_kept_r
+      || 32'(restore_distance_r) <= WINDOW || o_escalate_valid);
+  a_record_quiet :
+  assert property (@(posedge i_clk) !i_rst_n || o_safe_state || record == '0);
+  a_record_held :
+  assert property (@(posedge i_clk) !i_rst_n || !safe_r || record == record_r);
+  a_permanent_retry :
+  assert property (@(posedge i_clk) !i_rst_n || !o_escalate_permanent || o_escalate_cause == ESC_RETRY);
 `else
   logic checks_on;
 
@@ -294,6 +347,33 @@ module pml_coord_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       store_dropped_r |-> !o_rollback_valid && !o_escalate_valid)
   else $error("covered-state report about discarded work was acted on");
+
+  a_restore_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      restore_kept_r |-> o_escalate_valid
+      || (o_rollback_valid && (DIST_W + 1)'(o_rollback_distance) == restore_distance_r))
+  else
+    $error(
+        "restore check gave distance %0d, expected %0d", o_rollback_distance, restore_distance_r
+    );
+
+  a_restore_escalates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      restore_kept_r && 32'(restore_distance_r) > WINDOW |-> o_escalate_valid)
+  else $error("restore check beyond the window did not escalate");
+
+  a_record_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !o_safe_state |-> record == '0)
+  else $error("escalation record before an escalation");
+
+  a_record_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) safe_r |-> record == record_r)
+  else $error("escalation record changed in the safe state");
+
+  a_permanent_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_escalate_permanent |-> o_escalate_cause == ESC_RETRY)
+  else $error("permanent mark on an escalation that is not a retry limit");
 `endif
 
 endmodule
@@ -319,6 +399,8 @@ bind pml_coord pml_coord_check #(
     .i_overflow          (i_overflow),
     .i_data_fault        (i_data_fault),
     .i_store_fault       (i_store_fault),
+    .i_lead_restore_fail (i_lead_restore_fail),
+    .i_check_restore_fail(i_check_restore_fail),
     .o_rollback_valid    (o_rollback_valid),
     .o_rollback_distance (o_rollback_distance),
     .o_chk_rollback_valid(o_chk_rollback_valid),
@@ -328,5 +410,9 @@ bind pml_coord pml_coord_check #(
     .o_safe_request      (o_safe_request),
     .o_retry_count       (o_retry_count),
     .o_escalate_valid    (o_escalate_valid),
+    .o_escalate_cause    (o_escalate_cause),
+    .o_escalate_signature(o_escalate_signature),
+    .o_escalate_suspect  (o_escalate_suspect),
+    .o_escalate_permanent(o_escalate_permanent),
     .safe_elapsed_r      (safe_elapsed_r)
 );

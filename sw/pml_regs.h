@@ -19,6 +19,7 @@
 #define PML_LOG_DATA0       0x028u
 #define PML_LOG_DATA1       0x02Cu
 #define PML_LOG_DATA2       0x030u
+#define PML_LOG_DATA3       0x034u
 #define PML_COUNT(i)        (0x040u + 4u * (uint32_t)(i))
 #define PML_COUNT_CLEAR     0x070u
 #define PML_LOG_UNREAD      0x074u
@@ -26,6 +27,7 @@
 #define PML_SCRUB_INTERVAL  0x080u
 #define PML_SCRUB_PROGRESS  0x084u
 #define PML_COUNT_MORE(i)   (0x090u + 4u * ((uint32_t)(i) - 9u))
+#define PML_ESCALATION_SIGNATURE 0x0A0u
 
 #define PML_ID_VALUE 0x504D4C01u
 
@@ -45,6 +47,42 @@
 #define PML_STATUS_SAFE_REQUEST   (1u << 1)
 #define PML_STATUS_RETRY_COUNT(v) (((v) >> 4) & 0xFu)
 #define PML_STATUS_CAUSE(v)       (((v) >> 8) & 0x7u)
+#define PML_STATUS_MODE(v)        (((v) >> 11) & 0x3u)
+#define PML_STATUS_SUSPECT(v)     (((v) >> 13) & 0x3u)
+#define PML_STATUS_PERMANENT      (1u << 15)
+
+/* Operating modes */
+#define PML_MODE_LOCKSTEP  0u
+#define PML_MODE_SPLIT_PRI 1u
+#define PML_MODE_SPLIT_CHK 2u
+
+/* Suspect channels of an escalation */
+#define PML_SUSPECT_NONE    0u
+#define PML_SUSPECT_PRI     1u
+#define PML_SUSPECT_CHK     2u
+#define PML_SUSPECT_UNKNOWN 3u
+
+/* Signature fields, in ESCALATION_SIGNATURE and LOG_DATA3 */
+#define PML_SIG_DETECTOR(v)        (((v) >> 21) & 0x7u)
+#define PML_SIG_LOCATION(v)        ((v) & 0x1FFFFFu)
+#define PML_SIG_CMP_GROUPS(v)      ((v) & 0xFFu)
+#define PML_SIG_STORE_STRUCTURE(v) (((v) >> 8) & 0xFu)
+#define PML_SIG_STORE_WORD(v)      ((v) & 0x7Fu)
+#define PML_SIG_TCM_ADDR(v)        ((v) & 0xFFFFu)
+#define PML_SIG_LINK_PORT(v)       ((v) & 0x1u)
+
+/* Signature detectors */
+#define PML_SIG_NONE      0u
+#define PML_SIG_CMP       1u
+#define PML_SIG_PRI_STORE 2u
+#define PML_SIG_CHK_STORE 3u
+#define PML_SIG_TCM       4u
+#define PML_SIG_LINK      5u
+
+/* Covered-state structures of a signature beyond those of a double */
+#define PML_SIG_STORE_RF_DATA  6u
+#define PML_SIG_STORE_CSR_DATA 7u
+#define PML_SIG_STORE_RESTORE  8u
 
 /* Escalation causes */
 #define PML_CAUSE_NONE     0u
@@ -76,6 +114,8 @@
 #define PML_SCRUB_CSR_FIRST 32u
 
 /* Log entry fields, in LOG_DATA0 */
+#define PML_LOG0_SUSPECT(v)       (((v) >> 9) & 0x3u)
+#define PML_LOG0_PERMANENT        (1u << 11)
 #define PML_LOG0_STORE_WHERE(v)   (((v) >> 12) & 0x7u)
 #define PML_LOG0_STORE_DOUBLE_CHK (1u << 15)
 #define PML_LOG0_STORE_DOUBLE     (1u << 16)
@@ -103,9 +143,9 @@
 #define PML_STORE_SCRUB    4u
 #define PML_STORE_SNAPSHOT 5u
 
-/* LOG_DATA2 holds the cycle stamp. A read of LOG_DATA0 marks the entry read
-   and copies the rest of it for LOG_DATA1 and LOG_DATA2, so read LOG_DATA0
-   first. */
+/* LOG_DATA2 holds the cycle stamp and LOG_DATA3 the signature of an
+   escalation entry. A read of LOG_DATA0 marks the entry read and copies the
+   rest of it for LOG_DATA1 to LOG_DATA3, so read LOG_DATA0 first. */
 
 /* LOG_UNREAD bits */
 #define PML_LOG_UNREAD_ENTRY(i) (1u << (i))

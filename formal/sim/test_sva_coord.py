@@ -19,7 +19,10 @@ async def random_reports(dut):
     for port in ("i_cmp_state_valid", "i_cmp_output_valid", "i_tcm_valid", "i_tcm_age",
                  "i_link_valid", "i_link_age", "i_overflow", "i_data_fault", "i_egress_idle",
                  "i_link_wait", "i_pri_store_valid", "i_pri_store_tag", "i_chk_store_valid",
-                 "i_chk_store_tag", "i_store_fault", "i_restrobe"):
+                 "i_chk_store_tag", "i_store_fault", "i_restrobe", "i_lead_restore_fail",
+                 "i_check_restore_fail", "i_cmp_groups", "i_tcm_addr", "i_lead_store_signature",
+                 "i_check_store_signature", "i_lead_store_double", "i_check_store_double",
+                 "i_lead_repair_written", "i_check_repair_written"):
         getattr(dut, port).value = 0
     dut.i_retry_limit.value = 2
     dut.i_safe_timeout.value = rng.randrange(24)
@@ -28,11 +31,17 @@ async def random_reports(dut):
     reset_left = 0
     wait_left = 0
     restrobe_due = False
+    broadcasts = [False, False]
     async for cycle in run.cycles():
         # Reset some time after each escalation, with a new time-out
         # Re-strobe now and then in the cycle after a broadcast
         broadcast = bool(int(dut.o_rollback_valid.value))
         dut.i_restrobe.value = int(restrobe_due and not broadcast)
+        # Fail a restore check now and then in the two cycles after a broadcast
+        checkable = any(broadcasts)
+        broadcasts = [broadcast, broadcasts[0]]
+        dut.i_lead_restore_fail.value = int(checkable and rng.random() < 0.05)
+        dut.i_check_restore_fail.value = int(checkable and rng.random() < 0.05)
         restrobe_due = broadcast and rng.random() < 0.3
         if reset_left:
             reset_left -= 1
@@ -81,4 +90,8 @@ async def random_reports(dut):
         dut.i_chk_store_valid.value = int(chk_store)
         dut.i_chk_store_tag.value = int(chk_store and rng.random() < 0.5)
         dut.i_store_fault.value = int(rng.random() < 0.0002)
+        dut.i_lead_store_signature.value = rng.choice((0, (2 << 21) | 0x105, (2 << 21) | 0x3))
+        dut.i_check_store_signature.value = rng.choice((0, (3 << 21) | 0x207))
+        dut.i_cmp_groups.value = rng.choice((1, 4))
+        dut.i_lead_repair_written.value = int(rng.random() < 0.1)
         dut.i_egress_idle.value = int(rng.random() < 0.2)

@@ -12,19 +12,31 @@ module pml_coord
     input logic i_rst_n,
 
     // Error reports
-    input logic                             i_cmp_state_valid,
-    input logic                             i_cmp_output_valid,
-    input logic                             i_tcm_valid,
-    input logic [     AGE_W-1:0]            i_tcm_age,
-    input logic [LINK_PORTS-1:0]            i_link_valid,
-    input logic [LINK_PORTS-1:0][AGE_W-1:0] i_link_age,
-    input logic                             i_pri_store_valid,
-    input logic                             i_pri_store_tag,
-    input logic                             i_chk_store_valid,
-    input logic                             i_chk_store_tag,
-    input logic                             i_overflow,
-    input logic                             i_data_fault,
-    input logic                             i_store_fault,
+    input logic                              i_cmp_state_valid,
+    input logic                              i_cmp_output_valid,
+    input logic [GROUP_COUNT-1:0]            i_cmp_groups,
+    input logic                              i_tcm_valid,
+    input logic [      AGE_W-1:0]            i_tcm_age,
+    input logic [ TCM_ADDR_W-1:0]            i_tcm_addr,
+    input logic [ LINK_PORTS-1:0]            i_link_valid,
+    input logic [ LINK_PORTS-1:0][AGE_W-1:0] i_link_age,
+    input logic                              i_pri_store_valid,
+    input logic                              i_pri_store_tag,
+    input logic                              i_chk_store_valid,
+    input logic                              i_chk_store_tag,
+    input logic                              i_lead_restore_fail,
+    input logic                              i_check_restore_fail,
+    input logic                              i_overflow,
+    input logic                              i_data_fault,
+    input logic                              i_store_fault,
+
+    // Covered-state signatures, doubles and repairs of the lead and check channels
+    input signature_t i_lead_store_signature,
+    input signature_t i_check_store_signature,
+    input logic       i_lead_store_double,
+    input logic       i_check_store_double,
+    input logic       i_lead_repair_written,
+    input logic       i_check_repair_written,
 
     // Primary re-strobe in the cycle after a broadcast
     input logic i_restrobe,
@@ -52,17 +64,32 @@ module pml_coord
     // Decision record
     output logic                    o_escalate_valid,
     output escalate_e               o_escalate_cause,
-    output logic      [RETRY_W-1:0] o_retry_count
+    output logic      [RETRY_W-1:0] o_retry_count,
+
+    // Escalation record
+    output signature_t o_escalate_signature,
+    output suspect_e   o_escalate_suspect,
+    output logic       o_escalate_permanent
 );
 
-  // Report slots: the two comparator reports, TCM, covered state, then one a link
+  // Report slots: the two comparator reports, TCM, covered state, restore checks, then one a link
   localparam int SLOT_STATE = 0;
   localparam int SLOT_OUTPUT = 1;
   localparam int SLOT_TCM = 2;
   localparam int SLOT_PRI_STORE = 3;
   localparam int SLOT_CHK_STORE = 4;
-  localparam int SLOT_LINK = 5;
+  localparam int SLOT_LEAD_RESTORE = 5;
+  localparam int SLOT_CHECK_RESTORE = 6;
+  localparam int SLOT_LINK = 7;
   localparam int SLOTS = SLOT_LINK + LINK_PORTS;
+
+  // Classifier slots
+  localparam int CLASS_LEAD = 0;
+  localparam int CLASS_CHECK = 1;
+  localparam int CLASS_CMP = 2;
+  localparam int CLASS_TCM = 3;
+  localparam int CLASS_LINK = 4;
+  localparam int CLASSES = CLASS_LINK + LINK_PORTS;
 
   // Covered-state report ages in the primary's timeline
   localparam int STORE_AGE = 1;
@@ -120,6 +147,11 @@ module pml_coord
   logic                                  state_keep;
   logic      [    AGE_W-1:0]             state_age;
   logic                                  state_orphan;
+
+  // Restore-check reports
+  logic                                  restore_last_cycle;
+  logic      [    AGE_W-1:0]             restore_fail_age;
+  logic                                  restore_fail_keep;
 
   // Report slots
   logic      [    SLOTS-1:0]             slot_valid;
@@ -186,6 +218,16 @@ module pml_coord
   assign state_age = restore_seen ? remap_age : AGE_W'(CMP_AGE);
   assign state_orphan = restore_seen && restored_now[remap_age];
 
+  // Age a restore-check report from the restore it checks
+  // The report names the restore's target k - C. A restore in the cycle
+  // before is a broadcast, otherwise the check follows a re-strobe of the
+  // broadcast two cycles before, which is one cycle older. The checker's
+  // re-strobe is not seen here, so both channels are aged from the broadcasts.
+  assign restore_last_cycle = restored_r[1] && !restrobe_r[0];
+  assign restore_fail_age = restore_last_cycle ? AGE_W'(restore_distance_r[1]) + AGE_W'(1)
+      : AGE_W'(restore_distance_r[2]) + AGE_W'(2);
+  assign restore_fail_keep = !(rollback_r && AGE_W'(distance_r) >= restore_fail_age);
+
   // Collect the report slots
   always_comb begin
     slot_valid = '0;
@@ -217,6 +259,14 @@ module pml_coord
         || (i_chk_store_tag && !discarded_now[CHK_STORE_AGE-1]);
     slot_age[SLOT_CHK_STORE] = discarded_now[CHK_STORE_AGE] ? AGE_W'(CHK_STORE_AGE - 1)
         : AGE_W'(CHK_STORE_AGE);
+
+    slot_valid[SLOT_LEAD_RESTORE] = i_lead_restore_fail;
+    slot_keep[SLOT_LEAD_RESTORE] = restore_fail_keep;
+    slot_age[SLOT_LEAD_RESTORE] = restore_fail_age;
+
+    slot_valid[SLOT_CHECK_RESTORE] = i_check_restore_fail;
+    slot_keep[SLOT_CHECK_RESTORE] = restore_fail_keep;
+    slot_age[SLOT_CHECK_RESTORE] = restore_fail_age;
 
     for (int p = 0; p < LINK_PORTS; p++) begin
       slot_valid[SLOT_LINK+p] = i_link_valid[p];
@@ -282,6 +332,47 @@ module pml_coord
     else if (retry_exhausted) escalate_cause = ESC_RETRY;
     else escalate_cause = ESC_NONE;
   end
+
+  // Classify the escalation
+  // The classifier takes the kept slots beside the decision and registers its
+  // record with the escalation, so it adds no logic before the decision.
+  logic       [CLASSES-1:0] class_kept;
+  signature_t [CLASSES-1:0] class_signature;
+
+  always_comb begin
+    class_kept[CLASS_LEAD] = kept[SLOT_PRI_STORE] || kept[SLOT_LEAD_RESTORE];
+    class_kept[CLASS_CHECK] = kept[SLOT_CHK_STORE] || kept[SLOT_CHECK_RESTORE];
+    class_kept[CLASS_CMP] = kept[SLOT_STATE] || kept[SLOT_OUTPUT];
+    class_kept[CLASS_TCM] = kept[SLOT_TCM];
+
+    class_signature[CLASS_LEAD] = i_lead_store_signature;
+    class_signature[CLASS_CHECK] = i_check_store_signature;
+    class_signature[CLASS_CMP] = '{source: SIG_CMP, location: SIG_LOCATION_W'(i_cmp_groups)};
+    class_signature[CLASS_TCM] = '{source: SIG_TCM, location: SIG_LOCATION_W'(i_tcm_addr)};
+
+    for (int p = 0; p < LINK_PORTS; p++) begin
+      class_kept[CLASS_LINK+p] = kept[SLOT_LINK+p];
+      class_signature[CLASS_LINK+p] = '{source: SIG_LINK, location: SIG_LOCATION_W'(p)};
+    end
+  end
+
+  pml_fault_class #(
+      .LINK_PORTS(LINK_PORTS)
+  ) u_fault_class (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_kept          (class_kept),
+      .i_signature     (class_signature),
+      .i_store_double  ({i_check_store_double, i_lead_store_double}),
+      .i_repair_written({i_check_repair_written, i_lead_repair_written}),
+      .i_broadcast     (rollback_nxt),
+      .i_retry         (retry),
+      .i_escalate      (escalate),
+      .i_escalate_cause(escalate_cause),
+      .o_signature     (o_escalate_signature),
+      .o_suspect       (o_escalate_suspect),
+      .o_permanent     (o_escalate_permanent)
+  );
 
   // Register the broadcast
   always_ff @(posedge i_clk) begin
@@ -454,6 +545,15 @@ module pml_coord
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_restrobe |-> o_pri_stall && o_chk_stall ##1 o_chk_stall ##1 o_chk_stall)
   else $error("primary running in a re-strobe or checker not stalled for three cycles");
+
+  a_restore_fail_after_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_lead_restore_fail || i_check_restore_fail |-> $past(
+      o_rollback_valid
+  ) || $past(
+      o_rollback_valid, 2
+  ))
+  else $error("restore-check report without a broadcast in the two cycles before");
 
   a_window_paused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -7,11 +7,17 @@ module pml_emu
     input logic i_rst_n,
 
     // Broadcast and escalation
-    input logic                   i_rollback_valid,
-    input logic      [DIST_W-1:0] i_rollback_distance,
-    input logic                   i_escalate_valid,
-    input escalate_e              i_escalate_cause,
-    input logic                   i_safe_state,
+    input logic                    i_rollback_valid,
+    input logic       [DIST_W-1:0] i_rollback_distance,
+    input logic                    i_escalate_valid,
+    input escalate_e               i_escalate_cause,
+    input signature_t              i_escalate_signature,
+    input suspect_e                i_escalate_suspect,
+    input logic                    i_escalate_permanent,
+    input logic                    i_safe_state,
+
+    // Split mode, with the comparator off
+    input logic i_split,
 
     // Detector reports of the report cycle
     input logic                   i_cmp_state_valid,
@@ -56,6 +62,7 @@ module pml_emu
     input  logic [      LOG_INDEX_W-1:0]                    i_log_index,
     input  logic                                            i_log_read,
     output logic [            LOG_W-1:0]                    o_log_entry,
+    output logic [            SIG_W-1:0]                    o_log_signature,
     output logic [        LOG_INDEX_W:0]                    o_log_fill,
     output logic [      LOG_INDEX_W-1:0]                    o_log_head,
     output logic [        LOG_DEPTH-1:0]                    o_log_unread,
@@ -77,6 +84,8 @@ module pml_emu
       escalate_e
   ) - 1 - DIST_W - 5 - 4 - $bits(
       store_e
+  ) - 1 - $bits(
+      suspect_e
   );
 
   // Evidence of the report cycle
@@ -149,6 +158,11 @@ module pml_emu
   assign period = (i_selftest_period < PERIOD_W'(SELFTEST_MIN)) ? PERIOD_W'(SELFTEST_MIN) :
       i_selftest_period;
 
+  // Run only TCM tests in split mode, where the comparator is off
+  logic selftest_tcm;
+
+  assign selftest_tcm = selftest_tcm_r | i_split;
+
   // A period lowered below the running count starts a test at once
   // No test starts in the safe state, because the stalled channels can differ
   // there and a comparator test would find a fault that is not one.
@@ -165,7 +179,7 @@ module pml_emu
     end else if (selftest_due) begin
       period_count_r <= '0;
       selftest_tcm_r <= ~selftest_tcm_r;
-      if (selftest_tcm_r) begin
+      if (selftest_tcm) begin
         flip_double_r <= ~flip_double_r;
         flip_index_r  <= (flip_index_r == FLIP_INDEX_W'(TCM_CODE_W - 2)) ? '0 : flip_index_r + 1'b1;
       end else begin
@@ -178,10 +192,10 @@ module pml_emu
     end
   end
 
-  assign o_cmp_selftest_valid = selftest_due & ~selftest_tcm_r;
+  assign o_cmp_selftest_valid = selftest_due & ~selftest_tcm;
   assign o_cmp_selftest_tree  = selftest_step_r[3];
   assign o_cmp_selftest_group = group_e'(selftest_step_r[GROUP_SEL_W-1:0]);
-  assign o_tcm_selftest_valid = selftest_due & selftest_tcm_r;
+  assign o_tcm_selftest_valid = selftest_due & selftest_tcm;
 
   always_comb begin
     o_tcm_selftest_flip = '0;
@@ -190,22 +204,33 @@ module pml_emu
   end
 
   // Latent faults
+  // Split mode counts no comparator fault, because the trees see no traffic.
+  logic tree_fault;
   logic cmp_selftest_fail;
   logic tcm_selftest_fail;
   logic latent;
 
-  assign cmp_selftest_fail = i_cmp_selftest_done & ~i_cmp_selftest_pass & ~i_safe_state;
+  assign tree_fault = i_tree_fault & ~i_split;
+  assign cmp_selftest_fail = i_cmp_selftest_done & ~i_cmp_selftest_pass & ~i_safe_state & ~i_split;
   assign tcm_selftest_fail = i_tcm_selftest_done & ~i_tcm_selftest_pass;
-  assign latent = i_tree_fault | cmp_selftest_fail | tcm_selftest_fail;
+  assign latent = tree_fault | cmp_selftest_fail | tcm_selftest_fail;
 
   // Error log
-  logic                   log_write;
-  logic [      LOG_W-1:0] log_record;
-  logic [LOG_INDEX_W-1:0] log_head_r;
-  logic [  LOG_INDEX_W:0] log_fill_r;
-  logic [LOG_INDEX_W-1:0] log_read_addr;
+  logic                       log_write;
+  logic     [      LOG_W-1:0] log_record;
+  logic     [LOG_INDEX_W-1:0] log_head_r;
+  logic     [  LOG_INDEX_W:0] log_fill_r;
+  logic     [LOG_INDEX_W-1:0] log_read_addr;
+  logic                       record_permanent;
+  suspect_e                   record_suspect;
+  logic     [      SIG_W-1:0] record_signature;
 
   assign log_write = i_rollback_valid | i_escalate_valid;
+
+  // Add the escalation record to an escalation's entry only
+  assign record_permanent = i_escalate_valid & i_escalate_permanent;
+  assign record_suspect = i_escalate_valid ? i_escalate_suspect : SUSPECT_NONE;
+  assign record_signature = i_escalate_valid ? i_escalate_signature : '0;
 
   assign log_record = {
     stamp_r,
@@ -225,6 +250,8 @@ module pml_emu
     store_double_r,
     store_double_chk_r,
     store_where_r,
+    record_permanent,
+    record_suspect,
     LOG_PAD_W'(0)
   };
 
@@ -250,6 +277,19 @@ module pml_emu
       .i_wr_data(log_record),
       .i_rd_addr(log_read_addr),
       .o_rd_data(o_log_entry)
+  );
+
+  // Keep the signatures beside the entries
+  pml_ram_ar #(
+      .WIDTH(SIG_W),
+      .DEPTH(LOG_DEPTH)
+  ) u_log_signature (
+      .i_clk    (i_clk),
+      .i_wr_en  (log_write),
+      .i_wr_addr(log_head_r),
+      .i_wr_data(record_signature),
+      .i_rd_addr(log_read_addr),
+      .o_rd_data(o_log_signature)
   );
 
   assign o_log_fill = log_fill_r;
@@ -289,7 +329,7 @@ module pml_emu
   assign count_step[COUNT_LINK] = EVENT_W'(i_link_valid);
   assign count_step[COUNT_ROLLBACK] = EVENT_W'(i_rollback_valid);
   assign count_step[COUNT_ESCALATE] = EVENT_W'(i_escalate_valid);
-  assign count_step[COUNT_LATENT] = EVENT_W'(i_tree_fault | cmp_selftest_fail)
+  assign count_step[COUNT_LATENT] = EVENT_W'(tree_fault | cmp_selftest_fail)
       + EVENT_W'(tcm_selftest_fail);
   assign count_step[COUNT_SELFTEST] = EVENT_W'(i_cmp_selftest_done) + EVENT_W'(i_tcm_selftest_done);
   assign count_step[COUNT_PRI_STORE] = EVENT_W'(i_pri_store_corrected);

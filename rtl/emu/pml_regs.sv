@@ -34,13 +34,17 @@ module pml_regs
     output logic [SCRUB_INTERVAL_W-1:0] o_scrub_interval,
 
     // Status
-    input logic                          i_safe_state,
-    input logic                          i_safe_request,
-    input logic      [              3:0] i_retry_count,
-    input logic                          i_escalate_valid,
-    input escalate_e                     i_escalate_cause,
-    input logic      [SCRUB_INDEX_W-1:0] i_scrub_index,
-    input logic      [SCRUB_SWEEP_W-1:0] i_scrub_sweeps,
+    input logic                           i_safe_state,
+    input logic                           i_safe_request,
+    input logic       [              3:0] i_retry_count,
+    input logic                           i_escalate_valid,
+    input escalate_e                      i_escalate_cause,
+    input signature_t                     i_escalate_signature,
+    input suspect_e                       i_escalate_suspect,
+    input logic                           i_escalate_permanent,
+    input mode_e                          i_mode,
+    input logic       [SCRUB_INDEX_W-1:0] i_scrub_index,
+    input logic       [SCRUB_SWEEP_W-1:0] i_scrub_sweeps,
 
     // Error management unit
     input  logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] i_count,
@@ -48,6 +52,7 @@ module pml_regs
     output logic [      LOG_INDEX_W-1:0]                    o_log_index,
     output logic                                            o_log_read,
     input  logic [            LOG_W-1:0]                    i_log_entry,
+    input  logic [            SIG_W-1:0]                    i_log_signature,
     input  logic [        LOG_INDEX_W:0]                    i_log_fill,
     input  logic [      LOG_INDEX_W-1:0]                    i_log_head,
     input  logic [        LOG_DEPTH-1:0]                    i_log_unread,
@@ -125,24 +130,27 @@ module pml_regs
     unique case (i_paddr)
       REG_ID, REG_CONFIG, REG_CONTROL, REG_SAFE_TIMEOUT, REG_SELFTEST_PERIOD, REG_STATUS,
           REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LOG_STATUS, REG_LOG_INDEX, REG_LOG_DATA0,
-          REG_LOG_DATA1, REG_LOG_DATA2, REG_COUNT_CLEAR, REG_LOG_UNREAD, REG_LOG_LOST,
-          REG_SCRUB_INTERVAL, REG_SCRUB_PROGRESS:
+          REG_LOG_DATA1, REG_LOG_DATA2, REG_LOG_DATA3, REG_COUNT_CLEAR, REG_LOG_UNREAD,
+          REG_LOG_LOST, REG_SCRUB_INTERVAL, REG_SCRUB_PROGRESS, REG_ESCALATION_SIGNATURE:
       readable = 1'b1;
       default: readable = count_hit;
     endcase
   end
 
   // Control registers
-  logic      [         RETRY_W-1:0] retry_limit_r;
-  logic      [       TIMEOUT_W-1:0] safe_timeout_r;
-  logic      [        PERIOD_W-1:0] selftest_period_r;
-  logic      [       IRQ_COUNT-1:0] irq_status_r;
-  logic      [       IRQ_COUNT-1:0] irq_enable_r;
-  logic      [     LOG_INDEX_W-1:0] log_index_r;
-  logic      [SCRUB_INTERVAL_W-1:0] scrub_interval_r;
-  escalate_e                        escalate_cause_r;
-  logic      [       IRQ_COUNT-1:0] irq_event;
-  logic      [       IRQ_COUNT-1:0] irq_clear;
+  logic       [         RETRY_W-1:0] retry_limit_r;
+  logic       [       TIMEOUT_W-1:0] safe_timeout_r;
+  logic       [        PERIOD_W-1:0] selftest_period_r;
+  logic       [       IRQ_COUNT-1:0] irq_status_r;
+  logic       [       IRQ_COUNT-1:0] irq_enable_r;
+  logic       [     LOG_INDEX_W-1:0] log_index_r;
+  logic       [SCRUB_INTERVAL_W-1:0] scrub_interval_r;
+  escalate_e                         escalate_cause_r;
+  signature_t                        escalate_signature_r;
+  suspect_e                          escalate_suspect_r;
+  logic                              escalate_permanent_r;
+  logic       [       IRQ_COUNT-1:0] irq_event;
+  logic       [       IRQ_COUNT-1:0] irq_clear;
 
   assign irq_event[IRQ_ROLLBACK] = i_event_rollback;
   assign irq_event[IRQ_ESCALATE] = i_event_escalate;
@@ -183,10 +191,19 @@ module pml_regs
     else irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
   end
 
-  // Escalation cause
+  // Escalation cause and record
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) escalate_cause_r <= ESC_NONE;
-    else if (i_escalate_valid) escalate_cause_r <= i_escalate_cause;
+    if (!i_rst_n) begin
+      escalate_cause_r     <= ESC_NONE;
+      escalate_signature_r <= '0;
+      escalate_suspect_r   <= SUSPECT_NONE;
+      escalate_permanent_r <= 1'b0;
+    end else if (i_escalate_valid) begin
+      escalate_cause_r     <= i_escalate_cause;
+      escalate_signature_r <= i_escalate_signature;
+      escalate_suspect_r   <= i_escalate_suspect;
+      escalate_permanent_r <= i_escalate_permanent;
+    end
   end
 
   // Counter clears
@@ -200,15 +217,22 @@ module pml_regs
 
   // Log reads
   // A read of LOG_DATA0 takes the entry in its capture cycle and keeps the
-  // upper words, so that the three words of one read belong to one entry.
+  // upper words and the signature, so that every word of one read belongs to
+  // one entry.
   logic                    log_read;
   logic [LOG_W-WORD_W-1:0] log_copy_r;
+  logic [       SIG_W-1:0] log_signature_copy_r;
 
   assign log_read = capture & ~i_pwrite & (i_paddr == REG_LOG_DATA0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) log_copy_r <= '0;
-    else if (log_read) log_copy_r <= i_log_entry[LOG_W-1:WORD_W];
+    if (!i_rst_n) begin
+      log_copy_r           <= '0;
+      log_signature_copy_r <= '0;
+    end else if (log_read) begin
+      log_copy_r           <= i_log_entry[LOG_W-1:WORD_W];
+      log_signature_copy_r <= i_log_signature;
+    end
   end
 
   assign o_log_read = log_read;
@@ -236,6 +260,9 @@ module pml_regs
       REG_STATUS:
       read_data = status_reg_t'{
           reserved_high: '0,
+          permanent: escalate_permanent_r,
+          suspect: escalate_suspect_r,
+          mode: i_mode,
           cause: escalate_cause_r,
           retry_count: i_retry_count,
           reserved_low: '0,
@@ -254,12 +281,14 @@ module pml_regs
       REG_LOG_DATA0: read_data = i_log_entry[0*WORD_W+:WORD_W];
       REG_LOG_DATA1: read_data = log_copy_r[0*WORD_W+:WORD_W];
       REG_LOG_DATA2: read_data = log_copy_r[1*WORD_W+:WORD_W];
+      REG_LOG_DATA3: read_data = APB_DATA_W'(log_signature_copy_r);
       REG_COUNT_CLEAR: read_data = '0;
       REG_LOG_UNREAD: read_data = APB_DATA_W'(i_log_unread);
       REG_LOG_LOST: read_data = APB_DATA_W'(i_log_lost);
       REG_SCRUB_INTERVAL: read_data = APB_DATA_W'(scrub_interval_r);
       REG_SCRUB_PROGRESS:
       read_data = (APB_DATA_W'(i_scrub_sweeps) << SWEEP_LSB) | APB_DATA_W'(i_scrub_index);
+      REG_ESCALATION_SIGNATURE: read_data = APB_DATA_W'(escalate_signature_r);
       default: begin
         for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
           if (count_hit && count_index == COUNT_SEL_W'(index)) begin

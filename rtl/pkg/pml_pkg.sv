@@ -128,6 +128,7 @@ package pml_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA0 = 12'h028;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA1 = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA2 = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA3 = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_COUNT_BASE = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_COUNT_CLEAR = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_UNREAD = 12'h074;
@@ -135,6 +136,7 @@ package pml_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_SCRUB_PROGRESS = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_COUNT_MORE_BASE = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] REG_ESCALATION_SIGNATURE = 12'h0A0;
   localparam logic [31:0] BLOCK_ID = 32'h504D_4C01;
 
   // Interrupt status bits
@@ -171,7 +173,10 @@ package pml_pkg;
   } config_reg_t;
 
   typedef struct packed {
-    logic [APB_DATA_W-RETRY_W-$bits(escalate_e)-4-1:0] reserved_high;
+    logic [APB_DATA_W-RETRY_W-$bits(escalate_e)-9-1:0] reserved_high;
+    logic                                              permanent;
+    logic [1:0]                                        suspect;
+    logic [1:0]                                        mode;
     escalate_e                                         cause;
     logic [RETRY_W-1:0]                                retry_count;
     logic [1:0]                                        reserved_low;

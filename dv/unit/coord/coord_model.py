@@ -25,6 +25,35 @@ SRC_STORE = 3
 SRC_LINK = 4
 SRC_OVERFLOW = 5
 
+# Signature detectors, suspect channels and the structures that take a repair
+SIG_CMP = 1
+SIG_PRI_STORE = 2
+SIG_CHK_STORE = 3
+SIG_TCM = 4
+SIG_LINK = 5
+SUSPECT_NONE = 0
+SUSPECT_PRI = 1
+SUSPECT_CHK = 2
+SUSPECT_UNKNOWN = 3
+REPAIRED_STRUCTURES = (0, 2, 4, 6, 7)
+
+
+def signature(source, location):
+    return (source << 21) | location
+
+
+def store_signature(checker, structure, word):
+    return signature(SIG_CHK_STORE if checker else SIG_PRI_STORE, (structure << 8) | word)
+
+
+def suspect_of(sig):
+    return {SIG_PRI_STORE: SUSPECT_PRI, SIG_CHK_STORE: SUSPECT_CHK,
+            SIG_CMP: SUSPECT_UNKNOWN}.get(sig >> 21, SUSPECT_NONE)
+
+
+def takes_repair(sig):
+    return (sig >> 21) in (SIG_PRI_STORE, SIG_CHK_STORE) and ((sig >> 8) & 0xF) in REPAIRED_STRUCTURES
+
 
 @dataclass
 class Reports:
@@ -42,6 +71,16 @@ class Reports:
     store_fault: bool = False
     link_wait: bool = False
     restrobe: bool = False
+    lead_restore: bool = False
+    check_restore: bool = False
+    cmp_groups: int = 0
+    tcm_addr: int = 0
+    lead_sig: int = 0
+    check_sig: int = 0
+    lead_double: bool = False
+    check_double: bool = False
+    lead_repair: bool = False
+    check_repair: bool = False
 
 
 class CoordModel:
@@ -65,6 +104,9 @@ class CoordModel:
         self.escalate_pulse = False
         self.escalate_cause = ESC_NONE
         self.log = []
+        self.candidates = {}  # classifier slot -> signature of the retry run
+        self.repaired = {"lead": False, "check": False}
+        self.record = (0, SUSPECT_NONE, 0)
 
     # Outputs presented in the current cycle, given this cycle's re-strobe input
     def outputs(self, restrobe=False):
@@ -85,6 +127,9 @@ class CoordModel:
             "o_escalate_valid": int(self.escalate_pulse),
             "o_escalate_cause": self.escalate_cause,
             "o_retry_count": self.retry_count,
+            "o_escalate_signature": self.record[0],
+            "o_escalate_suspect": self.record[1],
+            "o_escalate_permanent": self.record[2],
         }
 
     def _counted(self, first, last):
@@ -136,6 +181,38 @@ class CoordModel:
             return x + 1
         return None
 
+    def _restore_target(self, restrobe=False):
+        """Cycle named by a restore-check report, or None when dropped.
+
+        The check follows the broadcast of the cycle before, or a re-strobe in
+        the cycle before of the broadcast two cycles back, and names the
+        broadcast's target either way. A later broadcast that reaches the
+        target drops it."""
+        r = self.cycle
+        k = r - 1 if (r - 1) in self.broadcasts else r - 2
+        if k not in self.broadcasts:
+            return None
+        target = k - self.broadcasts[k]
+        for b, c in self.broadcasts.items():
+            if k < b <= r and b - c <= target:
+                return None
+        return target
+
+    @staticmethod
+    def _slot_signature(rep, slot):
+        if slot == "lead":
+            return rep.lead_sig
+        if slot == "check":
+            return rep.check_sig
+        if slot == "cmp":
+            return signature(SIG_CMP, rep.cmp_groups)
+        if slot == "tcm":
+            return signature(SIG_TCM, rep.tcm_addr)
+        return signature(SIG_LINK, slot[1])
+
+    def _order(self):
+        return ["lead", "check", "cmp", "tcm"] + [("link", p) for p in range(self.link_ports)]
+
     def step(self, rep, retry_limit, safe_timeout, egress_idle):
         """Advance one cycle with the reports of this cycle."""
         r = self.cycle
@@ -146,37 +223,42 @@ class CoordModel:
             assert (r - 1) in self.broadcasts and r not in self.broadcasts, "re-strobe off its place"
 
         # Keep the reports about live work
-        kept = []  # (source bit, target, is_link)
+        kept = []  # (source bit, target, is_link, classifier slot)
         orphan = False
         if active:
             if rep.state:
                 res = self._target_of_state_report(strobe)
                 if res is not None:
-                    kept.append((SRC_CMP_STATE, res[0], False))
+                    kept.append((SRC_CMP_STATE, res[0], False, "cmp"))
                     orphan = orphan or res[1]
             if rep.output and not self._discarded_now(r - CMP_AGE, strobe):
-                kept.append((SRC_CMP_OUTPUT, r - CMP_AGE, False))
+                kept.append((SRC_CMP_OUTPUT, r - CMP_AGE, False, "cmp"))
             if rep.tcm and not self._discarded_now(r - rep.tcm_age, strobe):
-                kept.append((SRC_TCM, r - rep.tcm_age, False))
-            for valid, tag, age in ((rep.pri_store, rep.pri_store_tag, STORE_AGE),
-                                    (rep.chk_store, rep.chk_store_tag, CHK_STORE_AGE)):
+                kept.append((SRC_TCM, r - rep.tcm_age, False, "tcm"))
+            for valid, tag, age, slot in ((rep.pri_store, rep.pri_store_tag, STORE_AGE, "lead"),
+                                          (rep.chk_store, rep.chk_store_tag, CHK_STORE_AGE,
+                                           "check")):
                 target = self._store_target(r - age, tag, strobe) if valid else None
                 if target is not None:
-                    kept.append((SRC_STORE, target, False))
-            for valid, age in rep.links:
+                    kept.append((SRC_STORE, target, False, slot))
+            for valid, slot in ((rep.lead_restore, "lead"), (rep.check_restore, "check")):
+                target = self._restore_target(strobe) if valid else None
+                if target is not None:
+                    kept.append((SRC_STORE, target, False, slot))
+            for port, (valid, age) in enumerate(rep.links):
                 if valid and not self._discarded_now(r - age, strobe):
-                    kept.append((SRC_LINK, r - age, True))
+                    kept.append((SRC_LINK, r - age, True, ("link", port)))
 
         distance = 0
         cause = ESC_NONE
         if kept:
-            oldest = min(t for _, t, _ in kept)
+            oldest = min(t for _, t, _, _ in kept)
             distance = min(r + 1 - oldest, DIST_MAX)
-            if any(t < 0 for _, t, _ in kept):
+            if any(t < 0 for _, t, _, _ in kept):
                 cause = ESC_RESET
-            elif orphan or any(r + 1 - t > window for _, t, link in kept if not link):
+            elif orphan or any(r + 1 - t > window for _, t, link, _ in kept if not link):
                 cause = ESC_DISTANCE
-            elif any(r + 1 - t > window for _, t, link in kept if link):
+            elif any(r + 1 - t > window for _, t, link, _ in kept if link):
                 cause = ESC_LINK
         if active and rep.store_fault:
             cause = ESC_STORE
@@ -193,6 +275,28 @@ class CoordModel:
 
         rollback = bool(kept) and cause == ESC_NONE
         escalate = active and cause != ESC_NONE
+
+        # Classify: match the run's candidates against this report cycle
+        self.repaired["lead"] |= rep.lead_repair
+        self.repaired["check"] |= rep.check_repair
+        slots = {slot: self._slot_signature(rep, slot) for _, _, _, slot in kept}
+        survivors = {
+            slot: sig for slot, sig in self.candidates.items()
+            if slots.get(slot) == sig and (not takes_repair(sig) or self.repaired[slot])
+        }
+        if rollback:
+            self.candidates = survivors if retry else slots
+            self.repaired = {"lead": False, "check": False}
+        if escalate:
+            permanent = cause == ESC_RETRY and bool(survivors)
+            reported = dict(slots)
+            if rep.lead_double:
+                reported["lead"] = rep.lead_sig
+            if rep.check_double:
+                reported["check"] = rep.check_sig
+            pool = survivors if permanent else reported
+            first = next((pool[s] for s in self._order() if s in pool), 0)
+            self.record = (first, suspect_of(first), int(permanent))
 
         # Safe-state request, from the state of this cycle
         if self.safe and (egress_idle or r - self.escalated_at >= safe_timeout):

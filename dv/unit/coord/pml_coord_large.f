@@ -1,5 +1,6 @@
 ../../../rtl/pkg/pml_pkg.sv
 ../../../rtl/common/pml_checks_on.sv
+../../../rtl/coord/pml_fault_class.sv
 ../../../rtl/coord/pml_coord.sv
 -GWINDOW=8
 -GLINK_PORTS=2

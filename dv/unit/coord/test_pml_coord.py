@@ -17,8 +17,14 @@ from coord_model import (
     ESC_RETRY,
     ESC_STORE,
     STORE_AGE,
+    SUSPECT_CHK,
+    SUSPECT_NONE,
+    SUSPECT_PRI,
+    SUSPECT_UNKNOWN,
     CoordModel,
     Reports,
+    signature,
+    store_signature,
 )
 
 SEED = 20260
@@ -70,6 +76,16 @@ class Harness:
         dut.i_data_fault.value = int(rep.data_fault)
         dut.i_store_fault.value = int(rep.store_fault)
         dut.i_restrobe.value = int(rep.restrobe)
+        dut.i_lead_restore_fail.value = int(rep.lead_restore)
+        dut.i_check_restore_fail.value = int(rep.check_restore)
+        dut.i_cmp_groups.value = rep.cmp_groups
+        dut.i_tcm_addr.value = rep.tcm_addr
+        dut.i_lead_store_signature.value = rep.lead_sig
+        dut.i_check_store_signature.value = rep.check_sig
+        dut.i_lead_store_double.value = int(rep.lead_double)
+        dut.i_check_store_double.value = int(rep.check_double)
+        dut.i_lead_repair_written.value = int(rep.lead_repair)
+        dut.i_check_repair_written.value = int(rep.check_repair)
         dut.i_link_wait.value = int(rep.link_wait)
         dut.i_retry_limit.value = self.limit
         dut.i_safe_timeout.value = self.timeout
@@ -671,6 +687,21 @@ async def random_traffic(dut):
     assert rollbacks > 50 and escalations > 5
 
 
+def random_signatures(rng, rep, restore_checkable):
+    """Signatures from a small set, so that runs repeat some of them."""
+    rep.lead_sig = rng.choice([store_signature(False, 0, 5), store_signature(False, 1, 3),
+                               store_signature(False, 8, 0)])
+    rep.check_sig = rng.choice([store_signature(True, 2, 9), store_signature(True, 3, 1)])
+    rep.cmp_groups = rng.choice([1, 1, 4])
+    rep.tcm_addr = rng.choice([0x10, 0x10, 0x7F3])
+    rep.lead_repair = rng.random() < 0.3
+    rep.check_repair = rng.random() < 0.3
+    rep.lead_double = rep.store_fault and rng.random() < 0.5
+    rep.check_double = rep.store_fault and not rep.lead_double
+    rep.lead_restore = restore_checkable and rng.random() < 0.1
+    rep.check_restore = restore_checkable and rng.random() < 0.1
+
+
 async def broadcast_at(h, distance, at=40):
     """Run to cycle at - 1 and give a report that broadcasts distance in cycle at."""
     await h.run_to(at - 1)
@@ -1033,9 +1064,176 @@ async def random_traffic_restrobes(dut):
         )
         rep.pri_store_tag = rep.pri_store and rng.random() < 0.5
         rep.chk_store_tag = rep.chk_store and rng.random() < 0.5
+        random_signatures(rng, rep, (h.now - 1) in h.model.broadcasts
+                          or (h.now - 2) in h.model.broadcasts)
         seen = await h.cycle(rep)
         rollbacks += seen["o_rollback_valid"]
         restrobes += int(rep.restrobe)
         escalations += seen["o_escalate_valid"]
     dut._log.info("%d rollbacks, %d re-strobes, %d escalations", rollbacks, restrobes, escalations)
     assert rollbacks > 50 and restrobes > 20 and escalations > 2
+
+
+@cocotb.test()
+async def restore_check_reports(dut):
+    """A restore check names the restore's target: C + 2 after a broadcast, C + 3 after a re-strobe."""
+    h = await setup(dut)
+    n = h.window
+    for channel in ("lead", "check"):
+        for restrobe in (False, True):
+            for c in range(1, n + 1):
+                await h.reset()
+                k = await broadcast_at(h, c)
+                await h.cycle()
+                if restrobe:
+                    await h.cycle(Reports(restrobe=True))
+                await h.cycle(Reports(**{f"{channel}_restore": True}))
+                seen = await h.cycle()
+                want = c + 3 if restrobe else c + 2
+                if want <= n:
+                    assert seen["o_rollback_valid"] == 1, (channel, restrobe, c)
+                    assert seen["o_rollback_distance"] == want, (channel, restrobe, c)
+                else:
+                    assert seen["o_escalate_valid"] == 1, (channel, restrobe, c)
+                    assert seen["o_escalate_cause"] == ESC_DISTANCE, (channel, restrobe, c)
+                assert h.now == k + (4 if restrobe else 3)
+            dut._log.info("%s restore check, re-strobe %s: distances checked", channel, restrobe)
+
+    # A broadcast in the report cycle reaches the target and drops the report
+    for with_broadcast in (False, True):
+        await h.reset()
+        await broadcast_at(h, 1)
+        await h.cycle(Reports(tcm=True, tcm_age=2) if with_broadcast else None)
+        seen = await h.cycle(Reports(lead_restore=True))
+        assert seen["o_rollback_valid"] == int(with_broadcast)
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == int(not with_broadcast)
+        assert seen["o_escalate_valid"] == 0
+    dut._log.info("restore check dropped by a broadcast in its report cycle")
+
+
+async def report_run(h, reports, period=5):
+    """Give one report cycle a period and return the record seen after the last."""
+    h.limit = len(reports) - 2
+    await h.reset()
+    await h.run_to(40)
+    seen = None
+    for rep in reports:
+        await h.cycle(rep)
+        seen = await h.cycle()
+        for _ in range(period - 2):
+            if seen["o_escalate_valid"]:
+                break
+            seen = await h.cycle()
+    assert seen["o_escalate_valid"] == 1, "run did not escalate"
+    return seen
+
+
+def record_of(seen):
+    return (seen["o_escalate_cause"], seen["o_escalate_signature"], seen["o_escalate_suspect"],
+            seen["o_escalate_permanent"])
+
+
+@cocotb.test()
+async def permanent_runs(dut):
+    """Runs of identical signatures are permanent, a differing one or a missing repair is not."""
+    h = await setup(dut)
+    tag = store_signature(False, 1, 3)
+    word = store_signature(False, 0, 7)
+    chk_word = store_signature(True, 2, 4)
+    cmp = signature(1, 0x04)
+
+    def lead(sig, repair=False):
+        return Reports(pri_store=True, lead_sig=sig, lead_repair=repair)
+
+    # Stuck tag: no repair needed
+    seen = await report_run(h, [lead(tag)] * 4)
+    assert record_of(seen) == (ESC_RETRY, tag, SUSPECT_PRI, 1), record_of(seen)
+
+    # One differing broadcast ends the candidate
+    seen = await report_run(h, [lead(tag), lead(tag), lead(store_signature(False, 1, 4)), lead(tag)])
+    assert record_of(seen) == (ESC_RETRY, tag, SUSPECT_PRI, 0), record_of(seen)
+    dut._log.info("identical and differing runs classified")
+
+    # Stuck word: repaired each time is permanent, an unwritten repair is not
+    seen = await report_run(h, [lead(word, repair=True)] * 4)
+    assert record_of(seen) == (ESC_RETRY, word, SUSPECT_PRI, 1), record_of(seen)
+    seen = await report_run(h, [lead(word, True), lead(word, True), lead(word), lead(word, True)])
+    assert record_of(seen) == (ESC_RETRY, word, SUSPECT_PRI, 0), record_of(seen)
+
+    # A repair written after the report cycle counts for the next one
+    h.limit = 2
+    await h.reset()
+    await h.run_to(40)
+    for _ in range(4):
+        await h.cycle(lead(word))
+        seen = await h.cycle(Reports(lead_repair=True))
+        if seen["o_escalate_valid"]:
+            break
+        await h.cycle()
+    assert seen["o_escalate_valid"] == 1
+    assert record_of(seen) == (ESC_RETRY, word, SUSPECT_PRI, 1), record_of(seen)
+    dut._log.info("repaired words classified")
+
+    # Checker covered state beside the comparator: permanent, checker suspect
+    both = Reports(chk_store=True, check_sig=chk_word, check_repair=True, output=True, cmp_groups=0x04)
+    seen = await report_run(h, [both] * 4)
+    assert record_of(seen) == (ESC_RETRY, chk_word, SUSPECT_CHK, 1), record_of(seen)
+
+    # Comparator alone: permanent, channel unknown
+    seen = await report_run(h, [Reports(output=True, cmp_groups=0x04)] * 4)
+    assert record_of(seen) == (ESC_RETRY, cmp, SUSPECT_UNKNOWN, 1), record_of(seen)
+
+    # A transient TCM report in one broadcast of a stuck-word run
+    for at in range(4):
+        run = [lead(word, True) for _ in range(4)]
+        run[at] = Reports(pri_store=True, lead_sig=word, lead_repair=True, tcm=True, tcm_age=1,
+                          tcm_addr=0x55)
+        seen = await report_run(h, run)
+        assert record_of(seen) == (ESC_RETRY, word, SUSPECT_PRI, 1), (at, record_of(seen))
+    dut._log.info("checker, comparator and mixed runs classified")
+
+
+@cocotb.test()
+async def escalation_records(dut):
+    """Every escalation cause records the first report of its report cycle."""
+    h = await setup(dut)
+    n = h.window
+    tag = store_signature(False, 1, 3)
+    chk_tag = store_signature(True, 3, 2)
+    snapshot = store_signature(True, 5, 6)
+    cases = [
+        ("distance", Reports(tcm=True, tcm_age=n, tcm_addr=0x1234),
+         (ESC_DISTANCE, signature(4, 0x1234), SUSPECT_NONE, 0)),
+        ("link", Reports(links=link_report(h, h.link_ports - 1, n)),
+         (ESC_LINK, signature(5, h.link_ports - 1), SUSPECT_NONE, 0)),
+        ("reset", Reports(tcm=True, tcm_age=n - 1, tcm_addr=3),
+         (ESC_RESET, signature(4, 3), SUSPECT_NONE, 0)),
+        ("overflow", Reports(overflow=True), (ESC_OVERFLOW, 0, SUSPECT_NONE, 0)),
+        ("overflow with a report", Reports(overflow=True, output=True, cmp_groups=0x81),
+         (ESC_OVERFLOW, signature(1, 0x81), SUSPECT_UNKNOWN, 0)),
+        ("held data", Reports(data_fault=True), (ESC_DATA, 0, SUSPECT_NONE, 0)),
+        ("checker double", Reports(store_fault=True, check_double=True, check_sig=snapshot),
+         (ESC_STORE, snapshot, SUSPECT_CHK, 0)),
+        ("order", Reports(pri_store=True, lead_sig=tag, chk_store=True, check_sig=chk_tag,
+                          output=True, tcm=True, tcm_age=n, links=link_report(h, 0, 1)),
+         (ESC_DISTANCE, tag, SUSPECT_PRI, 0)),
+    ]
+    for name, rep, want in cases:
+        await h.reset()
+        await h.run_to(n - 2 if name == "reset" else 40)
+        seen = await h.cycle(rep)
+        assert record_of(seen) == (0, 0, 0, 0), (name, record_of(seen))
+        seen = await h.cycle()
+        assert seen["o_escalate_valid"] == 1, name
+        assert record_of(seen) == want, (name, record_of(seen), want)
+        await h.idle_cycles(5)
+        seen = await h.cycle()
+        assert record_of(seen) == want, (name, "record not held")
+        dut._log.info("%s: record %s", name, want)
+
+    # Retry limit without a surviving candidate
+    seen = await report_run(h, [Reports(pri_store=True, lead_sig=tag),
+                                Reports(chk_store=True, check_sig=chk_tag)])
+    assert record_of(seen) == (ESC_RETRY, chk_tag, SUSPECT_CHK, 0), record_of(seen)
+    dut._log.info("retry limit with no candidate left: first report of the cycle")

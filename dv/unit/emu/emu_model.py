@@ -42,6 +42,8 @@ STORE_CHK = (17, 1)
 STORE_DOUBLE = (16, 1)
 STORE_DOUBLE_CHK = (15, 1)
 STORE_WHERE = (12, 3)
+PERMANENT = (11, 1)
+SUSPECT = (9, 2)
 
 
 def field(value, place):
@@ -89,6 +91,10 @@ class Inputs:
     clear: int = 0
     log_index: int = 0
     log_read: bool = False
+    split: bool = False
+    signature: int = 0
+    suspect: int = 0
+    permanent: bool = False
 
 
 @dataclass
@@ -110,6 +116,7 @@ class EmuModel:
         self.counts = [0] * len(CLEAR_NAMES)
         self.pending = [0] * len(CLEAR_NAMES)
         self.ring = [None] * LOG_DEPTH
+        self.signatures = [None] * LOG_DEPTH
         self.unread = [False] * LOG_DEPTH
         self.head = 0
         self.fill = 0
@@ -124,10 +131,10 @@ class EmuModel:
 
     # Self-test of the current cycle. Periods under four cycles act as four,
     # so that a self-test never starts before the last one has ended.
-    def selftest(self, period, safe=False):
+    def selftest(self, period, safe=False, split=False):
         if period == 0 or safe or self.waited < max(period, SELFTEST_MIN) - 1:
             return None
-        if self.next_tcm:
+        if self.next_tcm or split:
             flip = 1 << self.flip_position
             if self.flip_double:
                 flip |= 1 << (self.flip_position + 1)
@@ -135,10 +142,15 @@ class EmuModel:
         tree, group = divmod(self.cmp_step, GROUP_COUNT)
         return Selftest("cmp", tree=tree, group=group)
 
-    # A comparator self-test that ends in the safe state counts no latent fault
+    # A comparator self-test that ends in the safe state counts no latent fault,
+    # and split mode counts no comparator fault at all
+    @staticmethod
+    def cmp_latent(inputs):
+        cmp_fail = inputs.cmp_done and not inputs.cmp_pass and not inputs.safe
+        return (inputs.tree_fault or cmp_fail) and not inputs.split
+
     def latent(self, inputs):
-        return inputs.tree_fault or (inputs.cmp_done and not inputs.cmp_pass and not inputs.safe) \
-            or (inputs.tcm_done and not inputs.tcm_pass)
+        return self.cmp_latent(inputs) or (inputs.tcm_done and not inputs.tcm_pass)
 
     def entry(self, inputs):
         report = self.evidence
@@ -160,6 +172,8 @@ class EmuModel:
         value |= field(int(report.store_double), STORE_DOUBLE)
         value |= field(int(report.store_double and report.store_double_chk), STORE_DOUBLE_CHK)
         value |= field(report.store_where if report.store_double else 0, STORE_WHERE)
+        value |= field(int(inputs.escalate and inputs.permanent), PERMANENT)
+        value |= field(inputs.suspect if inputs.escalate else 0, SUSPECT)
         return value
 
     @staticmethod
@@ -173,7 +187,6 @@ class EmuModel:
     def steps(self, inputs):
         """Counter steps of one cycle. A cycle can end two self-tests or hold
         two latent faults, and each counts."""
-        cmp_fail = inputs.cmp_done and not inputs.cmp_pass and not inputs.safe
         tcm_fail = inputs.tcm_done and not inputs.tcm_pass
         step = [0] * len(CLEAR_NAMES)
         step[CMP_STATE] = int(inputs.cmp_state)
@@ -183,7 +196,7 @@ class EmuModel:
         step[LINK] = int(inputs.link)
         step[ROLLBACK] = int(inputs.rollback)
         step[ESCALATE] = int(inputs.escalate)
-        step[LATENT] = int(inputs.tree_fault or cmp_fail) + int(tcm_fail)
+        step[LATENT] = int(self.cmp_latent(inputs)) + int(tcm_fail)
         step[SELFTEST] = int(inputs.cmp_done) + int(inputs.tcm_done)
         step[PRI_STORE] = int(inputs.pri_corrected)
         step[CHK_STORE] = int(inputs.chk_corrected)
@@ -216,12 +229,13 @@ class EmuModel:
         # Log every broadcast and escalation
         if write:
             self.ring[self.head] = self.entry(inputs)
+            self.signatures[self.head] = inputs.signature if inputs.escalate else 0
             self.unread[self.head] = True
             self.head = (self.head + 1) % LOG_DEPTH
             self.fill = min(LOG_DEPTH, self.fill + 1)
 
         # Advance the scheduler
-        started = self.selftest(inputs.period, inputs.safe)
+        started = self.selftest(inputs.period, inputs.safe, inputs.split)
         if started is None:
             self.waited = self.waited + 1 if inputs.period else 0
         else:

@@ -16,6 +16,7 @@ LOG_INDEX = 0x024
 LOG_DATA0 = 0x028
 LOG_DATA1 = 0x02C
 LOG_DATA2 = 0x030
+LOG_DATA3 = 0x034
 COUNT_BASE = 0x040
 COUNT_CLEAR = 0x070
 LOG_UNREAD = 0x074
@@ -23,6 +24,7 @@ LOG_LOST = 0x078
 SCRUB_INTERVAL = 0x080
 SCRUB_PROGRESS = 0x084
 COUNT_MORE_BASE = 0x090
+ESCALATION_SIGNATURE = 0x0A0
 
 # Counters 0 to 8 sit at COUNT_BASE and 9 to 12 at COUNT_MORE_BASE
 FIRST_COUNTERS = 9
@@ -35,10 +37,10 @@ SCRUB_RESET_INTERVAL = 256
 WRITABLE = {CONTROL: 0xF, SAFE_TIMEOUT: 0xFFFF, SELFTEST_PERIOD: 0xFFFF, IRQ_ENABLE: 0x7, LOG_INDEX: 0x7,
             SCRUB_INTERVAL: 0xFFFF}
 READABLE = [ID, CONFIG, CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, STATUS, IRQ_STATUS, IRQ_ENABLE, LOG_STATUS,
-            LOG_INDEX, LOG_DATA0, LOG_DATA1, LOG_DATA2, COUNT_CLEAR, LOG_UNREAD, LOG_LOST, SCRUB_INTERVAL,
-            SCRUB_PROGRESS] + COUNTS
-UNMAPPED = [0x034, 0x038, 0x03C, 0x064, 0x068, 0x06C, 0x07C, 0x088, 0x08C, 0x0A0, 0x0A8, 0x400, 0x428, 0x470,
-            0x480, 0x490, 0xFFC]
+            LOG_INDEX, LOG_DATA0, LOG_DATA1, LOG_DATA2, LOG_DATA3, COUNT_CLEAR, LOG_UNREAD, LOG_LOST,
+            SCRUB_INTERVAL, SCRUB_PROGRESS, ESCALATION_SIGNATURE] + COUNTS
+UNMAPPED = [0x038, 0x03C, 0x064, 0x068, 0x06C, 0x07C, 0x088, 0x08C, 0x0A4, 0x0A8, 0x400, 0x428, 0x434, 0x470,
+            0x480, 0x490, 0x4A0, 0xFFC]
 ID_VALUE = 0x504D4C01
 
 # Parameters of the Large build, which the unit test runs on
@@ -85,6 +87,11 @@ class Inputs:
     scrub_index: int = 0
     scrub_sweeps: int = 0
     events: int = 0
+    mode: int = 0
+    signature: int = 0
+    suspect: int = 0
+    permanent: int = 0
+    log_signature: int = 0
 
 
 @dataclass
@@ -117,22 +124,27 @@ class RegsModel:
         self.log_index = 0
         self.scrub_interval = SCRUB_RESET_INTERVAL
         self.cause = 0
+        self.signature = 0
+        self.suspect = 0
+        self.permanent = 0
         self.prdata = 0
         self.pslverr = 0
         self.copy = 0
+        self.signature_copy = 0
 
     def read_value(self, inputs):
         address = inputs.paddr
         values = {ID: ID_VALUE, CONFIG: CONFIG_VALUE, CONTROL: self.retry_limit,
                   SAFE_TIMEOUT: self.safe_timeout, SELFTEST_PERIOD: self.selftest_period,
                   STATUS: inputs.safe_state | inputs.safe_request << 1 | inputs.retry_count << 4
-                  | self.cause << 8,
+                  | self.cause << 8 | inputs.mode << 11 | self.suspect << 13 | self.permanent << 15,
                   IRQ_STATUS: self.irq_status, IRQ_ENABLE: self.irq_enable,
                   LOG_STATUS: inputs.log_fill | inputs.log_head << 8, LOG_INDEX: self.log_index,
                   LOG_DATA0: inputs.log_entry & 0xFFFF_FFFF, LOG_DATA1: self.copy & 0xFFFF_FFFF,
-                  LOG_DATA2: self.copy >> 32, COUNT_CLEAR: 0, LOG_UNREAD: inputs.log_unread,
+                  LOG_DATA2: self.copy >> 32, LOG_DATA3: self.signature_copy, COUNT_CLEAR: 0, LOG_UNREAD: inputs.log_unread,
                   LOG_LOST: inputs.log_lost, SCRUB_INTERVAL: self.scrub_interval,
-                  SCRUB_PROGRESS: inputs.scrub_index | inputs.scrub_sweeps << 16}
+                  SCRUB_PROGRESS: inputs.scrub_index | inputs.scrub_sweeps << 16,
+                  ESCALATION_SIGNATURE: self.signature}
         values.update({address: inputs.counts[index] for index, address in enumerate(COUNTS)})
         return values.get(address, 0)
 
@@ -167,6 +179,7 @@ class RegsModel:
                 self.pslverr = int(inputs.paddr not in READABLE)
         if out.log_read:
             self.copy = inputs.log_entry >> 32
+            self.signature_copy = inputs.log_signature
 
         # Writes, masked by byte
         clear = 0
@@ -181,4 +194,7 @@ class RegsModel:
         self.irq_status = (self.irq_status & ~clear) | inputs.events
         if inputs.escalate:
             self.cause = inputs.cause
+            self.signature = inputs.signature
+            self.suspect = inputs.suspect
+            self.permanent = inputs.permanent
         return out

@@ -17,6 +17,8 @@ from regs_model import (
     LOG_DATA0,
     LOG_DATA1,
     LOG_DATA2,
+    LOG_DATA3,
+    ESCALATION_SIGNATURE,
     LOG_INDEX,
     LOG_LOST,
     LOG_UNREAD,
@@ -36,7 +38,7 @@ CYCLE_LIMIT = 200_000
 PORTS = ("safe_state", "safe_request", "retry_count", "escalate", "cause", "log_fill", "log_head",
          "log_unread", "log_lost")
 SCRUB_WORDS = 96
-NEAR_NEW = (0x060, 0x0A4)
+NEAR_NEW = (0x060, 0x0A8)
 
 
 class Harness:
@@ -49,11 +51,12 @@ class Harness:
         self.cycles = 0
         self.wait_rate = 0.0
         self.ring = [self.rng.getrandbits(96) for _ in range(8)]
+        self.signatures = [self.rng.getrandbits(24) for _ in range(8)]
         self.status = Inputs()
         self.covers = {"clear with partial strobes": 0, "log read with waits": 0,
                        "log read beside a ring write": 0, "copy read after another index": 0,
                        "unmapped near the new registers": set(), "scrub progress values": set(),
-                       "late counter clears": set(), "cause 7 read": 0}
+                       "late counter clears": set(), "cause 7 read": 0, "records read": set()}
         self.last_copy_index = None
         self.next_cause = None
 
@@ -90,6 +93,11 @@ class Harness:
         dut.i_event_rollback.value = inputs.events & 1
         dut.i_event_escalate.value = (inputs.events >> 1) & 1
         dut.i_event_latent.value = (inputs.events >> 2) & 1
+        dut.i_mode.value = inputs.mode
+        dut.i_escalate_signature.value = inputs.signature
+        dut.i_escalate_suspect.value = inputs.suspect
+        dut.i_escalate_permanent.value = inputs.permanent
+        dut.i_log_signature.value = inputs.log_signature
 
     def churn(self, inputs):
         """Move the unit's side: counters, log state, status and events."""
@@ -118,9 +126,16 @@ class Harness:
         if self.next_cause is not None:
             inputs.escalate, inputs.cause, self.next_cause = 1, self.next_cause, None
         inputs.events = rng.getrandbits(3) if rng.random() < 0.1 else 0
+        if rng.random() < 0.01:
+            self.status = replace(self.status, mode=rng.randrange(3))
+        inputs.mode = self.status.mode
+        inputs.signature = rng.getrandbits(24)
+        inputs.suspect = rng.randrange(4)
+        inputs.permanent = int(rng.random() < 0.5)
 
         # The ring is written now and then; a write lands after this cycle
         inputs.log_entry = self.ring[self.model.log_index]
+        inputs.log_signature = self.signatures[self.model.log_index]
         return rng.random() < 0.1
 
     async def cycle(self, inputs):
@@ -133,7 +148,9 @@ class Harness:
         self.record(inputs, written)
         self.model.step(inputs)
         if written:
-            self.ring[self.rng.randrange(8)] = self.rng.getrandbits(96)
+            index = self.rng.randrange(8)
+            self.ring[index] = self.rng.getrandbits(96)
+            self.signatures[index] = self.rng.getrandbits(24)
         self.cycles += 1
         assert self.cycles < CYCLE_LIMIT, f"watchdog: {self.cycles} cycles"
 
@@ -173,6 +190,8 @@ class Harness:
             self.covers["scrub progress values"].add((inputs.scrub_index, inputs.scrub_sweeps))
         if capture and not inputs.pwrite and inputs.paddr == STATUS and self.model.cause == 7:
             self.covers["cause 7 read"] += 1
+        if capture and not inputs.pwrite and inputs.paddr == STATUS:
+            self.covers["records read"].add((inputs.mode, self.model.suspect, self.model.permanent))
         if complete and inputs.pwrite and inputs.paddr == COUNT_CLEAR:
             bits = inputs.pwdata & sum(0xFF << (8 * lane) for lane in range(4) if (inputs.pstrb >> lane) & 1)
             self.covers["late counter clears"].update(bit for bit in range(LOST_BIT + 1, CLEAR_BITS)
@@ -196,7 +215,8 @@ class Harness:
         rng = self.rng
         choice = rng.random()
         if choice < 0.25:
-            address = rng.choice([LOG_DATA0, LOG_DATA1, LOG_DATA2, LOG_INDEX, LOG_UNREAD, LOG_LOST])
+            address = rng.choice([LOG_DATA0, LOG_DATA1, LOG_DATA2, LOG_DATA3, LOG_INDEX, LOG_UNREAD,
+                                  LOG_LOST, ESCALATION_SIGNATURE])
         elif choice < 0.4:
             address = COUNT_CLEAR
         elif choice < 0.55:
@@ -336,3 +356,25 @@ async def scrub_and_late_counters(dut):
     assert len(covers["scrub progress values"]) >= 10
     assert covers["late counter clears"] == set(range(LOST_BIT + 1, CLEAR_BITS))
     assert covers["cause 7 read"]
+
+
+@cocotb.test()
+async def escalation_record_registers(dut):
+    """STATUS shows the mode, suspect channel and permanent mark, ESCALATION_SIGNATURE
+    the record's signature, and LOG_DATA3 the signature of the copied entry."""
+    h = await setup(dut, 3)
+    for index in range(8):
+        await h.access(LOG_INDEX, write=True, data=index)
+        for address in (LOG_DATA0, LOG_DATA3, LOG_DATA1, LOG_DATA2, LOG_DATA3):
+            await h.access(address)
+    for _ in range(60):
+        await h.access(h.rng.choice((STATUS, ESCALATION_SIGNATURE)))
+    await h.access(ESCALATION_SIGNATURE, write=True, data=0xFFFF_FFFF)
+    await h.access(LOG_DATA3, write=True, data=0xFFFF_FFFF)
+
+    h.wait_rate = 0.2
+    for _ in range(1500):
+        await h.random_access()
+    records = h.covers["records read"]
+    dut._log.info("cover: %d mode, suspect and permanent combinations read in STATUS", len(records))
+    assert len(records) >= 12

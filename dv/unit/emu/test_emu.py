@@ -38,6 +38,7 @@ class Harness:
         self.cycles = 0
         self.read_rate = 0.1
         self.safe = False
+        self.split = False
         self.clear_rate = 0.0
         self.started = []
         self.covers = {"two self-tests end": 0, "two latent faults": 0, "log index read": set(),
@@ -86,6 +87,10 @@ class Harness:
         dut.i_log_index.value = inputs.log_index
         dut.i_log_read.value = int(inputs.log_read)
         dut.i_count_clear.value = inputs.clear
+        dut.i_split.value = int(inputs.split)
+        dut.i_escalate_signature.value = inputs.signature
+        dut.i_escalate_suspect.value = inputs.suspect
+        dut.i_escalate_permanent.value = int(inputs.permanent)
 
     def tick(self, count=1):
         self.cycles += count
@@ -170,7 +175,7 @@ class Harness:
                 bad.append(f"{name} 0x{seen:x}, expected 0x{want:x}")
 
         # Self-test starts
-        test = model.selftest(inputs.period, inputs.safe)
+        test = model.selftest(inputs.period, inputs.safe, inputs.split)
         compare("o_cmp_selftest_valid", int(dut.o_cmp_selftest_valid.value),
                 int(test is not None and test.kind == "cmp"))
         compare("o_tcm_selftest_valid", int(dut.o_tcm_selftest_valid.value),
@@ -196,6 +201,8 @@ class Harness:
         if want is not None:
             mask = model.entry_mask(want)
             compare(f"log entry {log_index}", int(dut.o_log_entry.value) & mask, want & mask)
+            compare(f"log signature {log_index}", int(dut.o_log_signature.value),
+                    model.signatures[log_index])
             self.covers["log index read"].add(log_index)
 
         # Interrupt events
@@ -215,6 +222,12 @@ class Harness:
         if rng.random() < rate / 3:
             inputs.escalate = True
             inputs.cause = rng.randint(1, 7)
+        # Drive a record in every cycle, where the log must take it only with an escalation
+        if rng.random() < rate:
+            inputs.signature = rng.getrandbits(24)
+            inputs.suspect = rng.randrange(4)
+            inputs.permanent = rng.random() < 0.5
+        inputs.split = self.split
         inputs.cmp_state = rng.random() < rate
         inputs.cmp_output = rng.random() < rate
         if inputs.cmp_state or inputs.cmp_output:
@@ -581,3 +594,48 @@ async def covered_state_log(dut):
                   sorted(covers["store reports logged"]))
     assert len(covers["store double logged"]) == 2 * len(STORE_NAMES)
     assert len(covers["store reports logged"]) == 3
+
+
+@cocotb.test()
+async def split_mode(dut):
+    """Split mode runs a TCM self-test every period and counts no comparator latent fault."""
+    h = await setup(dut, 7)
+    h.split = True
+    for period in (4, 1, 9):
+        await h.run(period, 30 * max(period, SELFTEST_MIN), rate=0.3)
+    kinds = [test.kind for _, _, test in h.started]
+    dut._log.info("split mode: %d self-tests, %d comparator", len(kinds), kinds.count("cmp"))
+    assert kinds and "cmp" not in kinds
+
+    # A tree fault and a failed comparator self-test raise nothing
+    latent = COUNT_NAMES.index("latent")
+    before = h.model.counts[latent]
+    await h.cycle(Inputs(split=True, tree_fault=True))
+    await h.cycle(Inputs(split=True, cmp_done=True, cmp_pass=False))
+    await h.run(0, 3)
+    assert h.model.counts[latent] == before
+
+    # Back in lockstep after reset, the tests alternate again
+    await h.reset()
+    h.split = False
+    first = len(h.started)
+    await h.run(4, 80, rate=0.1)
+    kinds = [test.kind for _, _, test in h.started[first:]]
+    assert "cmp" in kinds and "tcm" in kinds
+
+
+@cocotb.test()
+async def escalation_record_log(dut):
+    """An escalation entry holds the permanent mark, the suspect channel and the signature."""
+    h = await setup(dut, 8)
+    await h.run(0, 10, rate=0.2)
+    records = [(0x412345, 1, True), (0x600001, 2, False), (0x200081, 3, True), (0, 0, False)]
+    for signature, suspect, permanent in records:
+        await h.cycle(Inputs(rollback=True, distance=3, signature=signature, suspect=suspect,
+                             permanent=permanent))
+        await h.cycle(Inputs(escalate=True, cause=2, signature=signature, suspect=suspect,
+                             permanent=permanent, safe=True))
+        for index in range(LOG_DEPTH):
+            await h.cycle(Inputs(safe=True), log_index=index)
+        await h.reset()
+    dut._log.info("escalation records logged and rollback entries left clear")
