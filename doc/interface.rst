@@ -965,8 +965,10 @@ Counting and logging
 
 ``COUNT[9]`` and ``COUNT[10]`` count the cycles in which the primary and the
 checker, respectively, found at least one single error in their covered state
-(read, tag, scrub or restore check), check-bit singles included. The checks go
-on in the safe state and their singles are still counted.
+(read, tag or scrub check, or the decode of a restored snapshot), check-bit
+singles included. A restore-check report is not a single error and is not
+counted there. The checks go on in the safe state and their singles are still
+counted.
 
 ``COUNT[11]`` counts the cycles in which an entry with a corrected single
 error leaves a boundary buffer (an egress handshake of an AW, W or AR entry,
