@@ -7,8 +7,7 @@ A second set of cases came from a later reading of the plan, a third (E)
 from a review of the later work on per-channel decoding and on check bits in
 covered state, and a fourth (S) from a review of split mode, write-time
 encoding and the TCM history codewords. Each fault below was fixed in the
-plan, and the last column names the test or run that covers it. S1 and S4
-belong to split mode, which is not built yet, so nothing covers them yet. The rules themselves are in
+plan, and the last column names the test or run that covers it. The rules themselves are in
 the interface specification.
 
 .. list-table::
@@ -268,10 +267,17 @@ the interface specification.
        escalates with cause 4 and a stuck syndrome bit with cause 7, and
        nothing tells the system controller that the fault is permanent.
      - Needless escalation after every reset
-     - Planned with split mode: a restore check per channel, and an
-       escalation record (cause, signature, suspect channel, permanent mark)
-       on outputs beside the safe-state request.
-     - Not built yet
+     - A restore check per channel compares the check bits of the state
+       presented after each restore with those of the state the restore
+       loaded, and reports naming the channel. Every escalation leaves a
+       record (cause, signature, suspect channel, permanent mark) on outputs
+       beside the safe-state request, in ``STATUS`` and in the log, and the
+       specification gives the system controller's rule.
+     - ``test_permanent`` (``test_stuck_restore_path``: a stuck bit in each
+       channel's restore path; ``test_record_causes``: the record for causes
+       1, 4, 6 and 7; ``test_stuck_words``: a reset into split mode with the
+       other channel leading), ``test_regs`` (record registers and log),
+       shadow, channel and coordinator unit tests
    * - S2
      - In split mode a tag flipped early in the first cycle after a broadcast
        is reported naming the discarded broadcast cycle and dropped, and the
@@ -304,10 +310,17 @@ the interface specification.
        transient TCM report in one broadcast of a stuck-word run makes the
        run look transient.
      - Needless escalation, or no suspect channel
-     - Planned with split mode: every kept report's signature is kept per
-       broadcast, and one present in every broadcast of the run and in the
-       escalating cycle marks it permanent.
-     - Not built yet
+     - Every kept report's signature is kept for each broadcast of a retry
+       run, and one present in every broadcast and in the escalating cycle
+       marks the escalation permanent. A covered-state word counts as
+       repeated only after its repair was written, and a covered-state
+       signature names the suspect before a comparator one.
+     - ``test_permanent`` (``test_stuck_words``: a stuck register-file and
+       control-file word in each channel, the checker's word reported by its
+       read check and the comparator in one cycle; ``test_transient_tcm_in_run``;
+       ``test_transient_run``: different transients not marked;
+       ``test_stuck_state_bit``: channel unknown), coordinator unit tests
+       (``permanent_runs``, ``escalation_records``)
    * - S5
      - A poison entry holds the double it was read with. One more upset makes
        three wrong bits, which decode as a single, poison falls and both
