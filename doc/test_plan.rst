@@ -233,9 +233,13 @@ Top-level tests
    * - ``test_rollback``
      - ``test_rollback_of_exactly_n``
      - Small: comparator rollbacks of C = N = 4. Both builds: a TCM single
-       error (C = 3) whose restore is flipped names the cycle before the
-       snapshot, which is a rollback of exactly 8 = N in Large and an
-       escalation in Small.
+       error (C = 3) whose restore is flipped in one bit is found by the
+       restore check in k + 1, which names the target k - 3. That is a
+       rollback of C = 5 in k + 2 in Large and an escalation by distance from
+       k + 2 in Small. Large: a restore flip of four bits that leaves the
+       check bits unchanged passes the restore check, and the state group
+       names the cycle before the snapshot, a rollback of exactly 8 = N in
+       k + 4.
    * - ``test_rollback``
      - ``test_register_written_twice``
      - A register written twice within the window (in Large also by both
@@ -255,9 +259,13 @@ Top-level tests
        cycle 0). Errors that name cycle 0 roll back to it.
    * - ``test_lockstep``
      - ``test_restored_state_mismatch``
-     - A wrong restore in either channel names the cycle before the snapshot,
-       C = 9 escalates, the block stalls from the next cycle, and ``STATUS``
-       gives the distance cause.
+     - A restore flipped in one bit, in either channel, after a comparator
+       rollback (C = 4) is found by that channel's restore check in k + 1,
+       which names k - 4. C = 6 is a rollback in k + 2 in Large and an
+       escalation from k + 2 in Small. A restore flipped in four bits that
+       leave the check bits unchanged passes the restore check. The state
+       group then names the cycle before the snapshot, C = 9 escalates, the
+       block stalls from k + 4, and ``STATUS`` gives the distance cause.
    * - ``test_lockstep``
      - ``test_retry_limit``
      - A value that is wrong on every replay, in either channel, gives exactly
@@ -327,7 +335,8 @@ Top-level tests
      - ``test_restored_snapshot``
      - A single in the snapshot that a rollback of C = 2, 3, 4 and N restores
        (C = 3 from a TCM single, C = N in Large from a TCM single and a
-       flipped restore) gives a re-strobe in k + 1, and each channel presents
+       restore flip that leaves the check bits unchanged, which the state
+       group finds) gives a re-strobe in k + 1, and each channel presents
        the right state in k + 2. A double escalates in k + 1. The checker has
        no case at C = 2, where it restores its current state.
    * - ``test_store``
@@ -422,6 +431,9 @@ Cover points
        ``test_errors_after_reset``
    * - Retry count reaching the limit
      - ``test_retry_limit``
+   * - Bad restore found by the restore check, and by the state group when
+       the check bits agree
+     - ``test_restored_state_mismatch``
    * - Retry window held while a link awaits the answer to a hub cut, to the
        limit and past it, with a fast and a slow port clock
      - ``test_retry_limit_fast_answer``, ``test_retry_limit_slow_answer``,
@@ -473,6 +485,202 @@ covered-state report, so the tests of ``test_store`` reach it. A rollback of
 C = 1 comes from the coprocessor links and from a primary tag report in the
 first cycle after a broadcast or a re-strobe, which ``test_tag_after_broadcast``
 reaches.
+
+Split mode
+----------
+
+The testbench presents the mode inputs ``i_split`` and ``i_split_lead`` through
+every core reset and takes the mode from them, lockstep unless a test asks for
+another, so every other test runs in lockstep unchanged. A test changes the
+mode with ``env.reset(mode=...)``, where the mode is ``lockstep``, ``primary``
+(split with the primary leading) or ``checker`` (split with the checker
+leading).
+
+In split mode the channel model of the lead channel takes the primary's role
+everywhere: it is fed directly with no skew, the reference model checks it
+with every rule of the primary, the boundary model samples its ports, and the
+covered-state deposits go into its own ``pml_chan``. No channel takes the
+check role, so the model runs no comparator and expects no stall of a second
+channel. The other channel is fenced. In every cycle the testbench drives
+each input port of the fenced channel with random values (writes, reads, state
+list, AXI4 requests and readies, TCM request, interrupt acknowledge and
+coprocessor traffic), and from cycle 0 on it checks that the fenced channel's
+stall is high and that every other output of that channel is zero. Failures
+name the channel's own ports.
+
+The stress bench runs in split mode with only the faults that the lead's own
+checks can find: TCM flips, coprocessor rollbacks, held-data and link
+entries, and covered-state singles of the lead. A flip of the lead's state or
+outputs is not injected, because no comparator would find it.
+
+.. list-table:: Split-mode tests (``test_split``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_split_traffic``
+     - In each split mode, traffic with interrupts and backpressure to the
+       end of the program against the golden run, a TCM single and a TCM
+       double error each rolled back as in lockstep, ``STATUS`` [12:11], and
+       ``COUNT[0]``, ``COUNT[1]`` and ``COUNT[7]`` at zero with the self-tests
+       running every 5 cycles.
+   * - ``test_split_covered_state``
+     - In each split mode, singles in a lead register-file word, a sparse
+       buffer entry and a ring tag, each rolled back with C = 2, then a double
+       in a ring entry escalated with cause 7 and named in the log by the
+       channel that leads.
+   * - ``test_split_targets``
+     - With the checker leading: egress W beats with exactly N cycles added
+       and no core-side ready low, no broadcast and no stall of the lead
+       without errors, the throttle under 1% at the control-register write
+       mix (measured as in lockstep), and the broadcast of a TCM report in
+       the cycle after the report.
+   * - ``test_split_stress_primary``, ``test_split_stress_checker``
+     - 1,200 cycles of random stress in each split mode, with core resets,
+       port resets, counter and ``STATUS`` reads.
+   * - ``test_split_mode_change``
+     - A core reset in mid-traffic from lockstep into split mode with the
+       checker leading, a control-register write in cycle 0 after it, and the
+       mode inputs changed in running cycles with no effect on ``STATUS`` or
+       on the checks.
+
+.. list-table:: Split-mode cover points
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Test
+   * - Split mode, each lead: traffic to the end of the program against the
+       golden run
+     - ``test_split_traffic``
+   * - Split mode, each lead: TCM single and double errors rolled back
+     - ``test_split_traffic``
+   * - Split mode, each lead: covered-state singles rolled back and doubles
+       escalated
+     - ``test_split_covered_state``
+   * - Checker leading: write beats with exactly N added and no error-free
+       stall
+     - ``test_split_targets``
+   * - Checker leading: throttle under 1% and restore in the cycle after the
+       report
+     - ``test_split_targets``
+   * - Split mode, primary leading: random stress run, and the same with the
+       checker leading
+     - ``test_split_stress_primary``, ``test_split_stress_checker``
+   * - Mode changed by a core reset in mid-traffic, inputs outside reset
+       ignored
+     - ``test_split_mode_change``
+
+Permanent faults
+----------------
+
+The reference model follows every report to its signature and every retry
+run to its end, and gives the escalation record that the block must show. It
+runs the restore check of each running channel in the first cycle after each
+restore strobe, comparing the check bits of the state list presented in that
+cycle with those of the restored snapshot, and it adds a difference as a
+covered-state report of that channel that names the restore target. The
+record (cause, signature, suspect channel and permanent mark) is checked on
+``o_escalate_cause``, ``o_escalate_signature``, ``o_escalate_suspect`` and
+``o_escalate_permanent`` at the end of every cycle: zero before the
+escalation, the record from the escalation cycle on, and zero again after the
+core reset. After each escalation the test reads ``STATUS``,
+``ESCALATION_SIGNATURE``, the escalation's log entry with ``LOG_DATA3``, and
+the log entry before it, which must carry no record.
+
+A stuck bit is held from outside through the fault-injection points of the
+specification. At the start of every cycle the test puts the bit back in the
+design wherever a write or a repair has changed it, and it tells the model
+only where the model's copy differs, so that the two stay in step whatever
+repaired the word. The scrubbers are stopped in these tests, because the model
+does not follow scrub repairs. A stuck restore bit is a simulator force on the
+channel's restore data output in every cycle in which its restore strobe is
+high. Verilator does not apply such forces, so the coverage run skips that
+test.
+
+.. list-table:: Permanent-fault tests (``test_permanent``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_stuck_words``
+     - A data bit stuck in register x6 and then in control register 12 of
+       each channel, while every operation reads that word. The read single
+       comes back after each repair, and the run ends with the retry limit,
+       marked permanent, with the channel of the word as the suspect and its
+       file word in the signature. For the checker this is also the case of
+       a read report and a comparator report in the same report cycle. After
+       each pass a core reset starts split mode with the other channel
+       leading, and the program runs to its end against the golden run with
+       the egress checked.
+   * - ``test_stuck_snapshot``
+     - A snapshot bit stuck in one slot of each channel's shadow ring, with
+       four comparator rollbacks timed so that the channel restores from that
+       slot. Every such restore is re-strobed, the restore check of the
+       re-strobe finds the state right, and no report or escalation follows.
+   * - ``test_stuck_restore_path``
+     - A bit of ``o_pri_restore_state`` and then of ``o_chk_restore_state``
+       held at a value in every restore cycle after a comparator rollback
+       (C = 4). Each restore check reports the channel and names the same
+       target, so the distance grows by 2 with every rollback until it
+       exceeds N, and the escalation by distance names that channel.
+   * - ``test_stuck_state_bit``
+     - Bit 7 of the program counter in one channel's ``i_X_state``, driven at
+       0 by the testbench, in each channel. The program first sets the bit at
+       operation 128, so every restore target still agrees with the stuck
+       input and the restore check stays quiet. The comparator state report
+       repeats on every replay, and the retry-limit escalation is marked
+       permanent with the channel unknown.
+   * - ``test_transient_tcm_in_run``
+     - A stuck register-file word of the checker, read by every operation,
+       with one TCM single error on the primary's request two cycles after a
+       broadcast of the run, so that its report falls in the report cycle of
+       the checker's next read report. The TCM report does not end the
+       checker's candidate, and the escalation stays marked permanent.
+   * - ``test_transient_run``
+     - One single in each of the words that the read ports read together, so
+       that each rollback repairs one of them. With the retry limit two below
+       the read ports, the run reaches the limit with a different signature
+       in each report cycle and is not marked permanent.
+   * - ``test_record_causes``
+     - The record of an escalation by distance (a restore flip on each of
+       three rollbacks in a row), by a target before cycle 0 (the primary's
+       state of cycle 0 differs), by a double in a register-file word and by
+       held data (two address bits of an AR entry waiting behind a presented
+       one), each held through the safe state until the core reset.
+
+The escalation record of a retry-limit escalation is also checked by
+``test_escalation`` of ``test_regs``, where a persistent fault gives the same
+comparator signature on every replay, and that of a covered-state double by
+``test_store_double``, where the log entry and ``LOG_DATA3`` name the channel
+of the double.
+
+.. list-table:: Permanent-fault cover points
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Test
+   * - Retry-limit escalation marked permanent with each channel as the
+       suspect, for a register-file and a control-file word
+     - ``test_stuck_words``
+   * - Core reset into split mode with each channel leading after a
+       permanent fault, clean run with the egress checked
+     - ``test_stuck_words``
+   * - Stuck shadow-ring bit re-strobed on restore, in each channel
+     - ``test_stuck_snapshot``
+   * - Stuck restore data bit named by the restore check, in each channel
+     - ``test_stuck_restore_path``
+   * - Stuck state-list input bit, permanent with the channel unknown
+     - ``test_stuck_state_bit``
+   * - Transient TCM report inside a permanent run
+     - ``test_transient_tcm_in_run``
+   * - Retry limit reached by different words, not marked
+     - ``test_transient_run``
+   * - Record of causes 1, 4, 6 and 7 held until reset
+     - ``test_record_causes``
 
 Random error stress
 -------------------

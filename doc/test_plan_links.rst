@@ -67,7 +67,8 @@ answered:
    * - ``test_link_hub_rollback``
      - Six state-list flips in the primary with requests in flight to a
        coprocessor of 6 cycles latency. In Large, a TCM single error followed
-       by a bad restore gives C = 3 and then C = N.
+       by a restore flip that leaves the check bits unchanged gives C = 3 and
+       then, from the state group, C = N.
      - The broadcast the specification gives and no second one. A coprocessor
        that had taken a voided request is commanded to roll back. The command
        and the reopening of the link come within 8 port cycles of the

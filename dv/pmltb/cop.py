@@ -298,11 +298,11 @@ class HubCore:
         self.edge += 1
         if t is not None:
             self.cycle_time[t] = self.edge_time[self.edge - 1]
-        stall = read_int(dut.o_pri_stall)
-        rb_valid = read_int(dut.o_pri_rollback_valid)
-        rb_distance = read_int(dut.o_pri_rollback_distance)
-        raw = {"req_ready": read_int(dut.o_pri_cop_req_ready), "rsp_valid": read_int(dut.o_pri_cop_rsp_valid),
-               "rsp_data": read_int(dut.o_pri_cop_rsp_data)}
+        lead = getattr(env, "lead", "pri")
+        stall = read_int(getattr(dut, f"o_{lead}_stall"))
+        rb_valid = read_int(getattr(dut, f"o_{lead}_rollback_valid"))
+        rb_distance = read_int(getattr(dut, f"o_{lead}_rollback_distance"))
+        raw = {name: read_int(getattr(dut, f"o_{lead}_cop_{name}")) for name in ("req_ready", "rsp_valid", "rsp_data")}
         samples = []
         for port in range(self.ports):
             samples.append({"req_ready": _bit(raw["req_ready"], port), "rsp_valid": _bit(raw["rsp_valid"], port),
@@ -376,12 +376,13 @@ class HubCore:
         self.flips = []
 
         dut = self.dut
-        dut.i_pri_cop_req_valid.value = valid
-        dut.i_pri_cop_req_data.value = data
-        dut.i_pri_cop_rsp_ready.value = ready ^ flip["pri"]
+        lead = getattr(self.env, "lead", "pri")
+        getattr(dut, f"i_{lead}_cop_req_valid").value = valid
+        getattr(dut, f"i_{lead}_cop_req_data").value = data
+        getattr(dut, f"i_{lead}_cop_rsp_ready").value = ready ^ flip["pri"]
 
-        # Give the checker the primary's values of two cycles earlier
-        if len(self.history) >= 3:
+        # Give the checker the primary's values of two cycles earlier; a fenced channel is driven elsewhere
+        if len(self.history) >= 3 and not getattr(self.env, "split", False):
             valid, data, ready = self.history[-3]
             dut.i_chk_cop_req_valid.value = valid
             dut.i_chk_cop_req_data.value = data

@@ -25,6 +25,15 @@ DEFAULTS = {"RETRY_LIMIT": 2, "SAFE_TIMEOUT": 1024}
 CORE_OPTIONS = ("program_ops", "profile", "script", "boot", "read_base", "write_base", "region", "tcm_words")
 CLOCK_PS = 2500
 
+# Mode inputs (i_split, i_split_lead), STATUS [12:11] and the lead channel of each mode
+MODES = {"lockstep": (0, 0, 0, "pri"), "primary": (1, 0, 1, "pri"), "checker": (1, 1, 2, "chk")}
+
+# Outputs of a fenced channel, all low but the stall
+FENCED_OUTPUTS = ("rf_rd_data", "csr_wr_ready", "csr_rd_data", "restore_valid", "restore_state", "rollback_valid",
+                  "rollback_distance", "axi_awready", "axi_wready", "axi_bvalid", "axi_bid", "axi_bresp",
+                  "axi_arready", "axi_rvalid", "axi_rid", "axi_rdata", "axi_rresp", "axi_rlast", "tcm_data",
+                  "tcm_poison", "irq_valid", "irq_id", "cop_req_ready", "cop_rsp_valid", "cop_rsp_data")
+
 
 class WatchdogError(AssertionError):
     pass
@@ -53,6 +62,52 @@ class Injection:
                 f"C={self.distance}  seen {seen}")
 
 
+class Fence:
+    """Random values on every input of a fenced channel, and checks of what the block presents to it."""
+
+    def __init__(self, dut, seed):
+        from pmltb.soc import CORE_INPUTS
+        self.dut = dut
+        self.inputs = CORE_INPUTS
+        self.rng = random.Random(f"fence-{seed}")
+        self.prefix = None
+        self.handles = {}
+        self.failures = []
+        self.seen = {}
+        self.cycles = 0
+
+    def attach(self, prefix):
+        self.prefix = prefix
+        if prefix is None:
+            return
+        dut = self.dut
+        self.handles = {name: getattr(dut, f"i_{prefix}_{name}") for name in self.inputs}
+        self.outputs = {name: getattr(dut, f"o_{prefix}_{name}") for name in FENCED_OUTPUTS}
+        self.stall = getattr(dut, f"o_{prefix}_stall")
+
+    def drive(self):
+        for handle in self.handles.values():
+            handle.value = self.rng.getrandbits(len(handle))
+
+    def check(self, cycle):
+        self.cycles += 1
+        problems = []
+        stall = read_int(self.stall)
+        if stall != 1:
+            problems.append(("stall", 1, stall))
+        for name, handle in self.outputs.items():
+            value = read_int(handle)
+            if value != 0:
+                problems.append((name, 0, "X" if value is None else hex(value)))
+        for name, expected, seen in problems:
+            # Keep the first two of each output so that one stuck field does not hide the others
+            self.seen[name] = self.seen.get(name, 0) + 1
+            if self.seen[name] <= 2:
+                self.failures.append(f"cycle {cycle}: o_{self.prefix}_{name} of the fenced channel: "
+                                     f"expected {expected}, seen {seen}")
+        return not problems
+
+
 class Env:
     """Both channel models, the SoC agents and the reference model around one top."""
 
@@ -73,9 +128,12 @@ class Env:
         if SocModel is None:
             self.core_options.setdefault("profile", "quiet")
         self.ref = RefModel(self.params, log=self.log, core_options=self.core_options, seed=seed)
-        self.pri = ChannelCore(dut, "pri", self.params, seed, **self.core_options)
-        self.chk = ChannelCore(dut, "chk", self.params, seed, **self.core_options)
+        self.cores = {name: ChannelCore(dut, name, self.params, seed, **self.core_options) for name in ("pri", "chk")}
         self.soc = SocModel(dut, self) if SocModel is not None else None
+        self.fence = Fence(dut, seed)
+        self.mode = options.get("mode", "lockstep")
+        self.mode_history = []
+        self._assign_roles()
         self.broadcasts = []
         self.resets = 0
         self._callbacks = []
@@ -84,6 +142,35 @@ class Env:
         self._entering_reset = None
         self.cycle0_edge = None
         self._error = None
+
+    # Roles: the lead takes the primary's conventions, the check role exists only in lockstep
+    def _assign_roles(self):
+        split, _, code, lead = MODES[self.mode]
+        self.lead = lead
+        self.fenced = None if not split else ("chk" if lead == "pri" else "pri")
+        self.pri = self.cores[lead]
+        self.chk = None if split else self.cores["chk"]
+        self.running = [self.pri] if split else [self.pri, self.chk]
+        self.instances = {"pri": f"u_{lead}_chan", "chk": "u_chk_chan"}
+        self.status_mode = code
+        self.fence.attach(self.fenced)
+        self.ref.set_mode(self.mode, lead)
+        if self.soc is not None and hasattr(self.soc, "set_lead"):
+            self.soc.set_lead(lead, bool(split))
+
+    def drive_mode(self, mode):
+        """Present the mode inputs of one mode, which the block takes while its core reset is low."""
+        split, lead, _, _ = MODES[mode]
+        if not hasattr(self.dut, "i_split"):
+            if split:
+                raise AssertionError("the top has no i_split and i_split_lead ports")
+            return
+        self.dut.i_split.value = split
+        self.dut.i_split_lead.value = lead
+
+    @property
+    def split(self):
+        return self.fenced is not None
 
     def _check_widths(self):
         p = self.params
@@ -103,8 +190,9 @@ class Env:
         dut = self.dut
         dut.i_clk.value = 0
         dut.i_rst_n.value = 1
-        self.pri.drive_idle()
-        self.chk.drive_idle()
+        self.drive_mode(self.mode)
+        for core in self.cores.values():
+            core.drive_idle()
         if self.soc is not None:
             await self.soc.start()
         else:
@@ -133,8 +221,8 @@ class Env:
                      "i_apb_pprot"):
             getattr(dut, name).value = 0
 
-    async def reset(self, cycles=5, during=None):
-        """Hold i_rst_n low, release it and wait for cycle 0.
+    async def reset(self, cycles=5, during=None, mode=None):
+        """Hold i_rst_n low, release it and wait for cycle 0, in a new mode if one is given.
 
         during(edge) runs at each rising edge before cycle 0, counting from 0 at the
         first edge after the assertion. The channel models are reset by edge 3, so
@@ -147,6 +235,11 @@ class Env:
         self.resets += 1
         self._entering_reset = 0
         self.ref.reset()
+        if mode is not None:
+            self.mode = mode
+        self.drive_mode(self.mode)
+        self._assign_roles()
+        self.mode_history.append(self.mode)
         self.broadcasts = []
         if self.soc is not None:
             self.soc.on_reset()
@@ -169,7 +262,7 @@ class Env:
 
         # The rising edge after release that began cycle 0, counting from 1
         self.cycle0_edge = edge - cycles - 1
-        self.log.info("reset %d released, cycle 0 reached", self.resets)
+        self.log.info("reset %d released, cycle 0 reached, %s mode", self.resets, self.mode)
 
     # Drive state and read addresses early, and the rest once the reads settle
     async def _cores(self):
@@ -177,7 +270,7 @@ class Env:
         clk = dut.i_clk
         while True:
             await FallingEdge(clk)
-            stall = dut.o_pri_stall.value
+            stall = getattr(dut, f"o_{self.lead}_stall").value
             if self.cycle is None:
                 if dut.i_rst_n.value == 1 and stall.is_resolvable and int(stall) == 0:
                     self.cycle = 0
@@ -187,26 +280,32 @@ class Env:
                 await self._enter_reset()
                 continue
             if self.cycle is None:
-                self.pri.present(apply_flips=False)
-                self.chk.present(apply_flips=False)
+                for core in self.running:
+                    core.present(apply_flips=False)
+                if self.fenced is not None:
+                    self.fence.drive()
                 continue
             if self.cycle > self.budget:
                 self._error = WatchdogError(f"cycle budget of {self.budget} exceeded")
                 raise self._error
 
             generation = self.resets
-            self.pri.present()
-            self.chk.present()
+            for core in self.running:
+                core.present()
+            if self.fenced is not None:
+                self.fence.drive()
             await Timer(1, "ps")
 
             # A reset asserted at this same edge wins over the cycle's work
             if self.resets != generation or self.cycle is None:
                 continue
             cycle = self.cycle
+            if self.fenced is not None:
+                self.fence.check(cycle)
             pri = self.pri.respond(cycle)
-            chk = self.chk.respond(cycle)
             self.ref.observe_core_cycle(cycle, "pri", pri)
-            self.ref.observe_core_cycle(cycle, "chk", chk)
+            if self.chk is not None:
+                self.ref.observe_core_cycle(cycle, "chk", self.chk.respond(cycle))
             if pri.rollback_valid:
                 self.broadcasts.append((cycle, pri.rollback_distance))
                 self.ref.observe_broadcast(cycle, pri.rollback_distance)
@@ -223,16 +322,16 @@ class Env:
         stalled = read_int(dut.o_pri_stall) == 1 and read_int(dut.o_chk_stall) == 1
         if stalled or self._entering_reset >= 3:
             self._entering_reset = None
-            for core in (self.pri, self.chk):
+            for core in self.cores.values():
                 core.reset()
                 core.drive_idle()
             return
         self._entering_reset += 1
-        self.pri.present(apply_flips=False)
-        self.chk.present(apply_flips=False)
+        for core in self.cores.values():
+            core.present(apply_flips=False)
         await Timer(1, "ps")
-        self.pri.respond(-1)
-        self.chk.respond(-1)
+        for core in self.cores.values():
+            core.respond(-1)
 
     # End each cycle with the SoC agents, then the reference model
     async def _monitor(self):
@@ -267,8 +366,10 @@ class Env:
 
     def set_core_option(self, name, value):
         """Change a program option of both channels and the golden run, for the next reset."""
-        for model in (self.pri.model, self.chk.model):
+        for model in (core.model for core in self.cores.values()):
             setattr(model, name, dict(value) if isinstance(value, dict) else value)
+            if name == "profile":
+                model.set_profile(value)
         self.ref.core_options[name] = value
         self.core_options[name] = value
 
@@ -299,7 +400,7 @@ class Env:
 
     # Inject faults and expect their broadcasts
     def inject(self, channel, kind, group=None, bit=None):
-        """Inject a fault into the next cycle of one channel; return what the specification expects."""
+        """Inject a fault into the next cycle of one channel role; return what the specification expects."""
         core = self.pri if channel == "pri" else self.chk
         cycle = self.cycle + 1
         if bit is None:
@@ -352,8 +453,8 @@ class Env:
 
     async def finish(self, settle=None, check=True):
         """Run both channels to the end of their program and compare with the golden run."""
-        await self.run_until(lambda: self.pri.done and self.chk.done, self.budget,
-                             "both channels at the end of the program")
+        await self.run_until(lambda: all(core.done for core in self.running), self.budget,
+                             "the running channels at the end of the program")
         await self.run(settle if settle is not None else 2 * self.params["WINDOW"] + 8)
         golden = self.ref.check_final(self.pri, self.chk)
         self.log.info("end of program at cycle %d, golden run %d cycles, %d rollbacks", self.cycle,
@@ -366,6 +467,8 @@ class Env:
 
     def check(self):
         self.ref.check_clean()
+        if self.fence.failures:
+            raise AssertionError("fenced channel:\n  " + "\n  ".join(self.fence.failures))
 
     def summary(self):
         ref = self.ref

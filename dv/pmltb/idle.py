@@ -56,6 +56,9 @@ class IdleBench:
             getattr(dut, name).value = 0
         for name in READIES:
             getattr(dut, name).value = 1
+        for name in ("i_split", "i_split_lead"):
+            if hasattr(dut, name):
+                getattr(dut, name).value = 0
         dut.i_rst_n.value = 1
         dut.i_clk.value = 0
         self.apb = ApbPort(dut, cycle=lambda: self.cycle)

@@ -4,6 +4,7 @@ from collections import deque
 from dataclasses import dataclass
 
 from pmltb.core import CSR_COUNT, MODE_DONE, REG_COUNT, SKEWED_NAMES, CoreModel, Inputs
+from pmltb.faultclass import Classifier
 
 try:
     from pmltb.refmodel_boundary import BoundaryModel, secded_decode
@@ -254,8 +255,14 @@ class RefModel:
 
         # Compare the stored-state model with the covered registers even before any upset
         self.store_strict = False
+
+        # The lead takes the primary role, and split mode has no check role
+        self.mode = "lockstep"
+        self.lead = "pri"
+        self.split = False
         if self.boundary is not None:
             self.boundary.restrobe_of = self._pri_restrobe_seen
+        self.classifier = Classifier(self, Finding)
         self.reset()
 
     # Everything a core-domain reset clears
@@ -303,9 +310,23 @@ class RefModel:
         self.single_cycles = {"pri": set(), "chk": set()}
         self.covered_log = {}
         self.stored_findings = []
+        self.restore_forced = {}
+        self.classifier.reset()
         self.epoch += 1
 
+    def set_mode(self, mode, lead):
+        """Take the mode of the next run: lockstep, primary or checker leading."""
+        self.mode = mode
+        self.lead = lead
+        self.split = mode != "lockstep"
+
+    def roles(self, pri, chk):
+        return [(name, view) for name, view in (("pri", pri), ("chk", chk)) if view is not None]
+
     def fail(self, cycle, what, expected, seen):
+        # Name the checker's ports where the checker leads and holds the primary role
+        if self.lead == "chk":
+            what = what.replace("o_pri_", "o_chk_").replace("i_pri_", "i_chk_")
         # Keep the first few of each kind so one divergence does not bury the rest
         kind = what.split(" of cycle")[0].split(" for x")[0]
         self.kinds[kind] = self.kinds.get(kind, 0) + 1
@@ -353,20 +374,21 @@ class RefModel:
         views = self.pending.pop(t, {})
         pri = views.get("pri")
         chk = views.get("chk")
-        if pri is None or chk is None:
+        if pri is None or (chk is None and not self.split):
             return
         n = self.window
         self.cycles += 1
         tp = self.tracks["pri"]
         tc = self.tracks["chk"]
         tp.views[t] = pri
-        tc.views[t] = chk
         tp.states[t] = pri.state
-        tc.states[t] = chk.state
+        if chk is not None:
+            tc.views[t] = chk
+            tc.states[t] = chk.state
         self.reports_now = []
         maybe = self.maybe_safe.pop(t, None)
         restrobing = pri.restore_valid and not pri.rollback_valid and (t - 1) in self.broadcasts
-        if pri.stall and chk.stall and self.safe_from is None and t >= 2 and not restrobing:
+        if pri.stall and (chk is None or chk.stall) and self.safe_from is None and t >= 2 and not restrobing:
             if maybe is not None:
                 # Either outcome of a retry window that a link wait leaves open
                 self.predicted.pop(t, None)
@@ -396,7 +418,7 @@ class RefModel:
                 self.safe_cause = "unpredicted"
         safe = self.in_safe_state(t)
 
-        for view in (pri, chk):
+        for _, view in self.roles(pri, chk):
             if view.unknown:
                 self.fail(t, f"unknown value on {view.channel} inputs", "0 or 1", ", ".join(view.unknown[:6]))
 
@@ -433,12 +455,13 @@ class RefModel:
             self.retry_history[t] = frozenset(self.retry_counts)
             self.last_broadcast = t
             self._restore_checks(t, seen)
+            self.classifier.restore_strobe(t, seen, self.restrobes.get(t + 1, {}))
         else:
             restrobe = self.restrobes.get(t, {})
-            for view in (pri, chk):
-                if view.restore_valid and view.channel not in restrobe:
-                    self.fail(t, f"o_{view.channel}_restore_valid without a broadcast", 0, 1)
-            if chk.rollback_valid:
+            for name, view in self.roles(pri, chk):
+                if view.restore_valid and name not in restrobe:
+                    self.fail(t, f"o_{name}_restore_valid without a broadcast", 0, 1)
+            if chk is not None and chk.rollback_valid:
                 self.fail(t, "o_chk_rollback_valid without a broadcast", 0, 1)
             if restrobe:
                 self._check_restrobe(t, restrobe, pri, chk)
@@ -448,7 +471,11 @@ class RefModel:
         self.restrobes.pop(t, None)
         for name, target in self.restrobe_loaded.pop(t, {}).items():
             view = pri if name == "pri" else chk
+            if view is None:
+                continue
             expected = self.tracks[name].states.get(target)
+            if expected is not None:
+                expected ^= self.restore_forced.get((name, t - 1), 0)
             if expected is not None and view.state != expected:
                 self.fail(t, f"i_{name}_state after the re-strobe against cycle {target}", "the snapshot",
                           "a different state")
@@ -463,16 +490,16 @@ class RefModel:
         pri_stall = safe or t in self.restrobe_cycles
         if bool(pri.stall) != pri_stall:
             self.fail(t, "o_pri_stall", int(pri_stall), pri.stall)
-        if bool(chk.stall) != chk_stall:
+        if chk is not None and bool(chk.stall) != chk_stall:
             self.fail(t, "o_chk_stall", int(chk_stall), chk.stall)
-        for name, view in (("pri", pri), ("chk", chk)):
+        for name, view in self.roles(pri, chk):
             if view.stall:
                 self.stall_cycles[name] += 1
 
         # Check read data against the covered state at the start of the cycle
         if not safe:
-            for name, view, track in (("pri", pri, tp), ("chk", chk, tc)):
-                self._check_reads(t, name, view, track)
+            for name, view in self.roles(pri, chk):
+                self._check_reads(t, name, view, self.tracks[name])
 
         # Check the control-register ready and the checker's delayed inputs
         if not safe:
@@ -482,7 +509,7 @@ class RefModel:
             if pri.csr_wr_ready != ready:
                 self.fail(t, "o_pri_csr_wr_ready", ready, pri.csr_wr_ready)
             earlier = tp.views.get(t - 2)
-            if earlier is not None and t >= 2:
+            if earlier is not None and t >= 2 and chk is not None:
                 first = 0 if self.boundary is None else SKEWED_NAMES.index("csr_wr_ready")
                 forced = {} if self.boundary is None else self.boundary.forced
                 for index in range(first, len(SKEWED_NAMES)):
@@ -493,7 +520,7 @@ class RefModel:
                     if chk.skewed[index] != expected:
                         self.fail(t, f"o_chk_{name} against o_pri of cycle {t - 2}", hex(expected),
                                   hex(chk.skewed[index]))
-        for name, view in (("pri", pri), ("chk", chk)):
+        for name, view in self.roles(pri, chk):
             if view.csr_write[0] and not view.stall:
                 if view.csr_wr_ready:
                     self.csr_writes[name] += 1
@@ -502,9 +529,12 @@ class RefModel:
 
         # Run the comparator, the stored-state checks and the coordinator
         if not safe:
+            self.classifier.restore_checks(t, dict(self.roles(pri, chk)))
             self._store_checks(t, pri, chk, seen)
             self._compare(t)
             self._coordinate(t)
+            self.classifier.end_report_cycle(t)
+        self.classifier.late_escalation(t)
         self._safe_request(t, sample)
 
         # Apply the writes of this cycle, then the rollback at its end
@@ -527,10 +557,13 @@ class RefModel:
         if not pri.restore_valid:
             self.fail(t, "o_pri_restore_valid in the broadcast cycle", 1, 0)
         elif (t - distance) in tp.states \
-                and pri.restore_state != tp.states[t - distance] ^ self._snapshot_mask("pri", t - distance):
+                and pri.restore_state != tp.states[t - distance] ^ self._snapshot_mask("pri", t - distance) \
+                ^ self.restore_forced.get(("pri", t), 0):
             self.fail(t, f"o_pri_restore_state against i_pri_state of cycle {t - distance}",
                       hex(tp.states[t - distance])[:24] + "...", hex(pri.restore_state)[:24] + "...")
-        if distance >= 2:
+        if chk is None:
+            pass
+        elif distance >= 2:
             own = distance - 2
             if not chk.rollback_valid or chk.rollback_distance != own:
                 self.fail(t, "o_chk_rollback_valid/distance", f"1, {own}",
@@ -538,7 +571,7 @@ class RefModel:
             if not chk.restore_valid:
                 self.fail(t, "o_chk_restore_valid in the broadcast cycle", 1, 0)
             elif (t - own) in tc.states and chk.restore_state != tc.states[t - own] ^ (
-                    self._snapshot_mask("chk", t - own) if own else 0):
+                    self._snapshot_mask("chk", t - own) if own else 0) ^ self.restore_forced.get(("chk", t), 0):
                 self.fail(t, f"o_chk_restore_state against i_chk_state of cycle {t - own}",
                           hex(tc.states[t - own])[:24] + "...", hex(chk.restore_state)[:24] + "...")
         else:
@@ -655,7 +688,8 @@ class RefModel:
                 # The reads of the next cycle used the flipped tag too
                 if not self.discarded(named + 1, r):
                     kept.append((source, named + 1, groups))
-            elif self.discarded(named, r):
+            elif self.discarded(named, r) and (groups != ("restore",) or self.classifier.target_dropped(named, r)):
+                # A restore check names the restore target, which only a later broadcast drops
                 continue
             else:
                 kept.append((source, named, groups))
@@ -785,7 +819,7 @@ class RefModel:
         distance = self.broadcasts.get(t)
         safe = self.in_safe_state(t)
         n = self.window
-        for name, view in (("pri", pri), ("chk", chk)):
+        for name, view in self.roles(pri, chk):
             track = self.tracks[name]
             ignored = view.stall or safe
             if distance is not None and (name == "pri" or distance >= 2):
@@ -816,7 +850,7 @@ class RefModel:
         # Restore every covered register to its value at the start of k - C
         if distance is not None:
             back = {"pri": distance, "chk": distance - 2}
-            for name in ("pri", "chk"):
+            for name, _ in self.roles(pri, chk):
                 if back[name] < 0:
                     continue
                 track = self.tracks[name]
@@ -839,8 +873,8 @@ class RefModel:
         for rollback in self.open_rollbacks:
             if rollback.cycle == t - 1 and rollback.state_ok is None:
                 # A restore flip injected as stimulus is part of what the core loads
-                flips = {name: getattr(self.tracks[name].views.get(t - 1), "restore_flip", 0) or 0
-                         for name in ("pri", "chk")}
+                flips = {name: (getattr(self.tracks[name].views.get(t - 1), "restore_flip", 0) or 0)
+                         ^ self.restore_forced.get((name, t - 1), 0) for name in ("pri", "chk")}
                 expected = self.tracks["pri"].states.get(t - 1 - rollback.distance)
                 if expected is not None:
                     expected ^= flips["pri"] ^ self.state_flips.get(("pri", t), 0)
@@ -850,6 +884,8 @@ class RefModel:
                     self.fail(t, f"i_pri_state after the restore against cycle {t - 1 - rollback.distance}",
                               "the snapshot", "a different state")
                 own = rollback.distance - 2
+                if chk is None:
+                    continue
                 expected = self.tracks["chk"].states.get(t - 1 - own)
                 if expected is not None:
                     expected ^= flips["chk"] ^ self.state_flips.get(("chk", t), 0)
@@ -972,7 +1008,7 @@ class RefModel:
             self.restrobes[k + 1] = restrobe
 
     def _check_restrobe(self, t, restrobe, pri, chk):
-        for name, view in (("pri", pri), ("chk", chk)):
+        for name, view in self.roles(pri, chk):
             if name not in restrobe:
                 continue
             status, target = restrobe[name]
@@ -980,6 +1016,8 @@ class RefModel:
                 self.fail(t, f"o_{name}_restore_valid for the re-strobe of cycle {target}", 1, 0)
                 continue
             expected = self.tracks[name].states.get(target)
+            if expected is not None:
+                expected ^= self.restore_forced.get((name, t), 0)
             if status == "single" and expected is not None and view.restore_state != expected:
                 self.fail(t, f"o_{name}_restore_state of the re-strobe against cycle {target}",
                           hex(expected)[:24] + "...", hex(view.restore_state)[:24] + "...")
@@ -987,11 +1025,12 @@ class RefModel:
                 self.restrobe_loaded.setdefault(t + 1, {})[name] = target
         if "pri" in restrobe:
             self.restrobe_cycles[t] = self.broadcasts[t - 1] + 1
-            self.chk_extra_stall.add(t + 2)
+            if chk is not None:
+                self.chk_extra_stall.add(t + 2)
 
     def _store_checks(self, t, pri, chk, broadcast):
         """Tag checks of cycle t, and the read checks of t - 1 decoded in t."""
-        for name, view in (("pri", pri), ("chk", chk)):
+        for name, view in self.roles(pri, chk):
             store = self.stores[name]
             age = 1 if name == "pri" else 3
             now = self.findings.setdefault(t, [])
@@ -1059,19 +1098,21 @@ class RefModel:
 
     def _stored_findings(self, r):
         findings = self.findings.pop(r, [])
+        self.classifier.note_findings(r, findings)
         reporters = set()
         doubles = []
         for finding in findings:
             self.stored_findings.append(("finding", r, finding.channel, finding.kind, finding.structure,
                                          finding.status, finding.named))
             # A check-bit single is counted and repaired with no report
-            if finding.status in ("single", "check"):
+            if finding.status in ("single", "check") and finding.kind != "restore_check":
                 self.single_cycles[finding.channel].add(r)
             if finding.status == "double":
                 doubles.append(finding)
             elif finding.status == "single" and finding.kind != "restore":
                 reporters.add(finding.channel)
-                self._report(r, "stored_" + finding.channel, finding.named, ("tag",) if finding.kind == "tag" else ())
+                groups = {"tag": ("tag",), "restore_check": ("restore",)}.get(finding.kind, ())
+                self._report(r, "stored_" + finding.channel, finding.named, groups)
         doubles.sort(key=lambda f: f.channel != "pri")
         if reporters or doubles:
             self.covered_log[r] = (reporters, doubles[0] if doubles else None)
@@ -1171,8 +1212,7 @@ class RefModel:
             self.fail(cycle, "golden run", "reaches the end of the program", "stopped early")
             return golden
         layout = pri.layout
-        for core in (pri, chk):
-            name = core.prefix
+        for name, core in self.roles(pri, chk):
             if core.state != golden.state:
                 diff = golden.state ^ core.state
                 fields = sorted({layout.field_of(b) for b in range(layout.state_w) if (diff >> b) & 1})

@@ -194,6 +194,10 @@ class BoundaryModel:
 
         # Tells whether the primary's stall of a cycle is a re-strobe, where the caller can see it
         self.restrobe_of = None
+
+        # The samples name the lead's ports as the primary's; split mode has no skewed checker
+        self.lead = "pri"
+        self.split = False
         self.reset()
 
     # State cleared by a core-domain reset
@@ -243,6 +247,8 @@ class BoundaryModel:
 
     # Failure bookkeeping
     def fail(self, cycle, what, expected, seen):
+        if self.lead == "chk":
+            what = what.replace("o_pri_", "o_chk_").replace("i_pri_", "i_chk_")
         failure = Failure(cycle, what, expected, seen)
         self.failures.append(failure)
         if self.log is not None and len(self.failures) <= 20:
@@ -362,7 +368,7 @@ class BoundaryModel:
 
     def _checker_skew(self, cycle, s):
         earlier = self.history.get(cycle - 2)
-        if earlier is None or cycle < 2:
+        if earlier is None or cycle < 2 or self.split:
             return
         primary = self.forced.get(("pri", cycle - 2), {})
         checker = self.forced.get(("chk", cycle), {})

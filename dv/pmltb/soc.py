@@ -189,6 +189,23 @@ class SocModel:
         self.tcm_pending = None
         self.started = False
 
+    def set_lead(self, lead, split):
+        """Sample the lead's ports under the primary's names, and the other channel's under the checker's."""
+        swap = {"pri": "chk", "chk": "pri"}
+
+        def port(name):
+            if lead == "chk":
+                for side in ("i_", "o_"):
+                    for prefix in ("pri", "chk"):
+                        if name.startswith(f"{side}{prefix}_"):
+                            return f"{side}{swap[prefix]}_" + name[len(side) + 4:]
+            return name
+
+        self.handles = {name: getattr(self.dut, port(name)) for name in SAMPLED}
+        if self.boundary is not None:
+            self.boundary.lead = lead
+            self.boundary.split = split
+
     # Egress subordinate and idle ports
     async def start(self):
         if self.started:
@@ -401,6 +418,9 @@ CORE_OUTPUTS = (
     "o_pri_irq_valid", "o_pri_irq_id", "o_pri_tcm_data", "o_pri_tcm_poison", "i_rst_n",
 )
 
+# Checker ports that decide what the checker's state flops hold
+CHECKER_OUTPUTS = ("o_chk_stall", "o_chk_restore_valid", "o_chk_restore_state")
+
 
 def _chance(seed, stream, step, probability):
     if callable(probability):
@@ -453,7 +473,8 @@ class ScriptedCore:
         self.driven = {}
         self.received = {"r": [], "b": [], "irq": []}
         self.faults = {}
-        self.handles = {name: getattr(dut, name) for name in CORE_OUTPUTS}
+        self.handles = {name: getattr(dut, name) for name in CORE_OUTPUTS + CHECKER_OUTPUTS}
+        self.chk_state = 0
         self.primary = {name: getattr(dut, "i_pri_" + name) for name in CORE_INPUTS}
         self.checker = {name: getattr(dut, "i_chk_" + name) for name in CORE_INPUTS}
         self.written = {}
@@ -554,9 +575,18 @@ class ScriptedCore:
             self.state = st
 
         # Present the next cycle on the primary and the copy of cycle - 1 on the checker
+        # The checker's state follows the core contract: it loads a restore and holds
+        # while stalled, so the state it presents after a restore is the restored one.
         self.outputs = self._outputs()
         self._drive(self.primary, self.outputs, "pri")
         copy = dict(self.driven.get(cycle - 1, self.idle))
+        if s["i_rst_n"] != 1:
+            self.chk_state = copy["state"]
+        elif s["o_chk_restore_valid"] == 1:
+            self.chk_state = s["o_chk_restore_state"]
+        elif s["o_chk_stall"] != 1:
+            self.chk_state = copy["state"]
+        copy["state"] = self.chk_state
         for port, mask in self.faults.pop(cycle + 1, []):
             copy[port] = copy[port] ^ mask
         self._drive(self.checker, copy, "chk")
@@ -597,6 +627,9 @@ class BoundaryBench:
     async def start(self):
         from cocotb.clock import Clock
         self.dut.i_rst_n.value = 0
+        for name in ("i_split", "i_split_lead"):
+            if hasattr(self.dut, name):
+                getattr(self.dut, name).value = 0
         self.core.start()
         cocotb.start_soon(Clock(self.dut.i_clk, 2500, "ps").start())
         await self.soc.start()

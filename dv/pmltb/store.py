@@ -48,6 +48,10 @@ class Store:
         self.xlen = env.params["XLEN"]
         self.deposits = []
 
+    def _instance(self, channel):
+        # The lead holds the primary role in split mode
+        return getattr(self.env, "instances", CHANNELS)[channel]
+
     async def next_cycle(self):
         """Wait for the start of the next cycle, after its clock edge has settled, and return its number."""
         await RisingEdge(self.dut.i_clk)
@@ -64,13 +68,13 @@ class Store:
         """Ring slot that holds the snapshot or the entries of cycle older, seen from cycle."""
         if not 0 < cycle - older <= self.window:
             raise ValueError(f"cycle {older} is outside the ring seen from cycle {cycle}")
-        current = self._read(f"{CHANNELS[channel]}.{unit}.slot_r")
+        current = self._read(f"{self._instance(channel)}.{unit}.slot_r")
         return (current - (cycle - older)) % self.window
 
     def sparse_entry(self, channel, write):
         """Sparse-buffer entry that holds the write accepted in cycle write."""
         held = [e.cycle for e in self.env.ref.held_entries(channel, "csr")]
-        head = self._read(f"{CHANNELS[channel]}.u_csr.head_r")
+        head = self._read(f"{self._instance(channel)}.u_csr.head_r")
         return (head + held.index(write)) % self.params["CSR_SLOTS"]
 
     def _vector(self, path, index, width, bits):
@@ -85,7 +89,7 @@ class Store:
 
     def paths(self, channel, structure, location, cycle):
         """The flops of one location, as (path, element index or None, element width, bit offset, count)."""
-        base = CHANNELS[channel]
+        base = self._instance(channel)
         xlen = self.xlen
         checks = check_width(xlen)
         if structure == "snapshot":

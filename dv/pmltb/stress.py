@@ -27,6 +27,7 @@ HELD_WIDTH = {"aw": {"large": 69, "small": 69}, "ar": {"large": 69, "small": 69}
               "r": {"large": 156, "small": 84}, "b": {"large": 11, "small": 11}, "irq": {"large": 13, "small": 13}}
 
 REACH = {"large": 4, "small": 2}
+SPLIT_KINDS = ("tcm1", "tcm2", "cop", "held1", "held2", "link1", "link2", "store1")
 OUTPUT_GROUPS = ("rf_write", "csr_write", "axi", "tcm", "irq", "cop", "read_addr")
 STATUS = 0x014
 SELFTEST_PERIOD = 0x010
@@ -205,7 +206,7 @@ class LinkWatch:
 class StressBench:
     """The environment, the coprocessor ports and the random injector of one stress run."""
 
-    def __init__(self, dut, build, seed, cycles, cover, log_every=1000):
+    def __init__(self, dut, build, seed, cycles, cover, log_every=1000, mode="lockstep"):
         self.dut = dut
         self.seed = seed
         self.rng = random.Random(f"stress-{seed}")
@@ -215,8 +216,9 @@ class StressBench:
         self.log_every = log_every
         self.trace = bool(os.environ.get("STRESS_TRACE"))
         self.trace_ready = None
-        self.env = Env(dut, build, seed, budget=10 ** 9, program_ops=600, profile=mix_profile(20.0))
+        self.env = Env(dut, build, seed, budget=10 ** 9, program_ops=600, profile=mix_profile(20.0), mode=mode)
         env = self.env
+        self.split = env.split
         self.build = build
         self.params = env.params
         self.window = env.params["WINDOW"]
@@ -265,6 +267,10 @@ class StressBench:
         self.counter_totals = [0] * len(COUNTERS)
         self.tcm_mark = 0
 
+    @property
+    def roles(self):
+        return ("pri",) if self.split else ("pri", "chk")
+
     def error(self, text):
         self.errors.append(text)
         if len(self.errors) <= 20:
@@ -300,7 +306,7 @@ class StressBench:
             return
 
         # A checker state flip in its first unstalled cycle names the cycle before cycle 0
-        if self.early and cycle == 1:
+        if self.early and cycle == 1 and not self.split:
             self.early = False
             bit = self.rng.randrange(self.params["STATE_W"])
             env.chk.inject_state_flip(bit)
@@ -309,7 +315,7 @@ class StressBench:
             self.injections += 1
             self.kinds["early"] = self.kinds.get("early", 0) + 1
         # Aim some comparator faults at the broadcast cycle itself
-        if (cycle + 1) in env.ref.predicted and self.rng.random() < 0.25:
+        if (cycle + 1) in env.ref.predicted and self.rng.random() < 0.25 and not self.split:
             self._inject(cycle, self.rng.choice(("state", "output")))
         while self.injecting and self.next_injection is not None and cycle >= self.next_injection:
             self._inject(cycle)
@@ -400,6 +406,11 @@ class StressBench:
                  ("cross", 0.5)]
         if self.store is not None:
             table.append(("store1", 1.2))
+
+        # Without a comparator a fault in the lead's state or outputs is never found, so split mode
+        # takes only the faults that its own checks find
+        if self.split:
+            table = [(kind, weight) for kind, weight in table if kind in SPLIT_KINDS]
         total = sum(w for _, w in table)
         roll = self.rng.random() * total
         for kind, weight in table:
@@ -411,7 +422,7 @@ class StressBench:
     def _inject(self, cycle, kind=None):
         env = self.env
         kind = kind or self._pick()
-        channel = self.rng.choice(("pri", "chk"))
+        channel = self.rng.choice(self.roles)
         core = env.pri if channel == "pri" else env.chk
         text = kind
         if kind == "state":
@@ -521,7 +532,7 @@ class StressBench:
         n = self.window
         xlen = p["XLEN"]
         checks = 8 if xlen == 64 else 7
-        channel = rng.choice(("pri", "chk"))
+        channel = rng.choice(self.roles)
         structure = rng.choice(("rf_word", "csr_word", "ring", "ring_tag", "sparse", "sparse_tag", "snapshot"))
 
         # Pick the data and check-bit ranges of the codeword, as (first, count) pairs
@@ -771,7 +782,7 @@ class StressBench:
             if plan is not None and cycle >= plan[1] and self._reset_due(plan[0]):
                 await self._mid_reset(plan[0])
                 return
-            if env.pri.done and env.chk.done:
+            if all(core.done for core in env.running):
                 await self._finish()
                 return
 
@@ -791,7 +802,7 @@ class StressBench:
         self.program_seed = rng.randrange(1, 1 << 20)
         ops = rng.randint(350, 800)
         profile = mix_profile(rng.choice((1.0, 20.0, 20.0)))
-        for model in (env.pri.model, env.chk.model):
+        for model in (core.model for core in env.cores.values()):
             model.seed = self.program_seed
             model.program_ops = ops
             model.set_profile(profile)
@@ -1036,7 +1047,7 @@ class StressBench:
     def _latent_limit(self):
         # Without self-tests the compare trees always agree. A self-test whose flipped bit meets a
         # real mismatch or a bad TCM codeword misses its flip, so each such cycle may count one.
-        if not self.selftest_period:
+        if not self.selftest_period or self.split:
             return 0
         env = self.env
         first = self.count_from - 4
@@ -1079,11 +1090,11 @@ class StressBench:
         self.retry_reads[count] = self.retry_reads.get(count, 0) + 1
         if count:
             self.cover.hit("a retry count above 0 read in STATUS")
-        if data & ~0xF0 or count not in allowed:
+        if data & ~0x18F0 or (data >> 11) & 3 != env.status_mode or count not in allowed:
             broadcasts = sorted(k for k in ref.broadcasts if k >= setup - 3 * self.window - 8)
             self.error(f"segment {self.segments}: STATUS read with setup in cycle {setup}: {data:#x} (retry count "
                        f"{count}, safe bits {data & 3}, cause {(data >> 8) & 7}), expected retry count "
-                       f"{sorted(allowed)} and 0 elsewhere, broadcasts since {setup - 3 * self.window - 8}: "
+                       f"{sorted(allowed)}, mode {env.status_mode} and 0 elsewhere, broadcasts since {setup - 3 * self.window - 8}: "
                        f"{[(k, ref.broadcasts[k], sorted(ref.retry_history.get(k, ()))) for k in broadcasts]}")
         if self.trace:
             self.log.info("trace: STATUS setup in cycle %d: %#x, retry counts allowed %s", setup, data,

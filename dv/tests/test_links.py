@@ -8,6 +8,7 @@ from pmltb.cop import ALL_ONES, COP_PERIOD_PS, HubCore, PortSide
 from pmltb.core import read_int
 from pmltb.cover import cover
 from pmltb.env import CLOCK_PS, make_env
+from test_lockstep import silent_restore_flip
 
 REACH = {"large": 4, "small": 2}
 CROSS_LIMIT = 8
@@ -370,14 +371,16 @@ async def test_link_hub_rollback(dut):
         if broadcasts:
             bench.error(f"second hub rollback after k={injections[-1].broadcast}: {broadcasts}")
 
-    # Reach C = N in Large with a TCM rollback and a bad restore, so that the cut meets taken requests
+    # Reach C = N in Large with a TCM rollback and a bad restore, so that the cut meets taken requests.
+    # The restore flip keeps the check bits, so the restore check passes it and the state group names
+    # the cycle before the snapshot.
     if bench.window == 8:
         await env.quiet()
         await env.run_until(lambda: all(c.pending() >= 2 for c in bench.port.cops), 200, "requests in flight")
         start = env.cycle
-        env.pri.inject_restore_flip(trace_bit(env, 20))
+        bits = silent_restore_flip(env.pri, env.rng)
         env.soc.inject_flip(bits=(9,))
-        env.log.info("single-bit TCM flip and restore flip armed in cycle %d", start)
+        env.log.info("single-bit TCM flip and restore flip of bits %s armed in cycle %d", bits, start)
         await env.run_until(lambda: any(b[0] > start for b in env.broadcasts), 200, "the TCM rollback")
         first = [b for b in env.broadcasts if b[0] > start][0]
         await bench.run(40)

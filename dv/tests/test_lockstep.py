@@ -4,6 +4,7 @@ import cocotb
 
 from pmltb.cover import cover
 from pmltb.env import Injection, make_env
+from pmltb.refmodel_boundary import SECDED_COLUMNS
 from pmltb.store import Store, codeword_bit
 
 STATUS = 0x014
@@ -12,6 +13,28 @@ CAUSE_RETRY = 2
 CAUSE_BEFORE_RESET = 4
 CAUSE_STORED = 7
 ESCALATION_POINT = "Escalation by distance, by retry limit and by a target before cycle 0"
+RESTORE_POINT = "Bad restore found by the restore check, and by the state group when the check bits agree"
+STATE_SLICE_W = 64
+
+
+def silent_restore_flip(core, rng):
+    """Arm a restore flip of four trace bits in one slice whose check-bit columns cancel.
+
+    The restore check compares check bits only, so such a load passes it and is
+    left to the comparator's state group. Returns the flipped bits.
+    """
+    layout = core.layout
+    base = STATE_SLICE_W * -(-layout.trace_offset // STATE_SLICE_W)
+    assert base + STATE_SLICE_W <= layout.state_w, "no whole slice in the trace field"
+    while True:
+        picked = rng.sample(range(STATE_SLICE_W), 3)
+        column = SECDED_COLUMNS[picked[0]] ^ SECDED_COLUMNS[picked[1]] ^ SECDED_COLUMNS[picked[2]]
+        if column in SECDED_COLUMNS and SECDED_COLUMNS.index(column) not in picked:
+            bits = [base + index for index in picked + [SECDED_COLUMNS.index(column)]]
+            break
+    for bit in bits:
+        core.inject_restore_flip(bit)
+    return bits
 
 
 def check_injections(env, title, injections):
@@ -149,24 +172,52 @@ async def test_errors_after_reset(dut):
 
 @cocotb.test()
 async def test_restored_state_mismatch(dut):
-    """A restored state that differs between the channels names the cycle before the snapshot and escalates."""
+    """A bad restore in either channel is found by the restore check, or by the state group when it cannot see it."""
     env = await make_env(dut, seed=24, program_ops=600, budget=4000)
     n = env.params["WINDOW"]
     causes = []
+    outcomes = []
     for channel in ("pri", "chk"):
+        core = env.pri if channel == "pri" else env.chk
+
+        # Flip one bit of the load, which the restore check in k + 1 finds and names k - 4 (C = 6)
         await env.quiet()
         await env.run(env.rng.randint(5, 20))
-        core = env.pri if channel == "pri" else env.chk
         core.inject_restore_flip(env.rng.randrange(env.params["STATE_W"]))
         injection = await env.expect(env.inject("pri", "output", "rf_write"))
         k = injection.broadcast
-        env.log.info("%s restore flipped in broadcast cycle %d; the mismatch names cycle %d, C = %d > N = %d",
-                     channel, k, k - 5, 9, n)
         assert injection.ok, injection.row()
+        env.log.info("%s restore flipped in broadcast cycle %d; the restore check names cycle %d, C = 6, N = %d",
+                     channel, k, k - 4, n)
+        if n >= 6:
+            await env.wait_cycle(k + 3 * n)
+            seen = [b for b in env.broadcasts if b[0] >= k]
+            expected = [(k, 4), (k + 2, 6)]
+            assert seen == expected, f"{channel} restore check: expected {expected}, seen {seen}"
+            assert env.ref.safe_from is None, f"{channel} restore check: escalation from {env.ref.safe_from}"
+            outcomes.append("rollback")
+            env.check()
+        else:
+            causes.append(await expect_escalation(env, k + 2, CAUSE_DISTANCE, f"{channel} restore check"))
+            outcomes.append("escalation")
+            env.check()
+            await env.reset()
+
+        # Flip four bits that keep the check bits, so that only the state group sees it and names k - 5 (C = 9)
+        await env.quiet()
+        await env.run(env.rng.randint(5, 20))
+        bits = silent_restore_flip(core, env.rng)
+        injection = await env.expect(env.inject("pri", "output", "rf_write"))
+        k = injection.broadcast
+        assert injection.ok, injection.row()
+        env.log.info("%s restore flipped in bits %s in broadcast cycle %d; the state group names cycle %d, "
+                     "C = 9 > N = %d", channel, bits, k, k - 5, n)
         causes.append(await expect_escalation(env, k + 4, CAUSE_DISTANCE, f"{channel} restore mismatch"))
+        outcomes.append("state group")
         env.check()
         await env.reset()
-    cover(env.log, ESCALATION_POINT, causes == [CAUSE_DISTANCE] * 2)
+    cover(env.log, ESCALATION_POINT, bool(causes) and all(cause == CAUSE_DISTANCE for cause in causes))
+    cover(env.log, RESTORE_POINT, len(outcomes) == 4)
 
     await env.finish()
 

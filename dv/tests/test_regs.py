@@ -28,6 +28,7 @@ IRQ_ENABLE = 0x01C
 LOG_STATUS = 0x020
 LOG_INDEX = 0x024
 LOG_DATA = (0x028, 0x02C, 0x030)
+LOG_DATA3 = 0x034
 COUNT_BASE = 0x040
 COUNT_CLEAR = 0x070
 LOG_UNREAD = 0x074
@@ -35,6 +36,7 @@ LOG_LOST = 0x078
 SCRUB_INTERVAL = 0x080
 SCRUB_PROGRESS = 0x084
 STORE_COUNT_BASE = 0x090
+ESCALATION_SIGNATURE = 0x0A0
 
 COUNTERS = ("comparator state", "comparator output", "TCM single", "TCM double", "link", "rollback",
             "escalation", "latent fault", "self-test")
@@ -59,12 +61,13 @@ NAMES = {ID: "ID", CONFIG: "CONFIG", CONTROL: "CONTROL", SAFE_TIMEOUT: "SAFE_TIM
          LOG_DATA[0]: "LOG_DATA0", LOG_DATA[1]: "LOG_DATA1", LOG_DATA[2]: "LOG_DATA2"}
 NAMES.update({count_address(i): f"COUNT[{i}]" for i in range(13)})
 NAMES.update({COUNT_CLEAR: "COUNT_CLEAR", LOG_UNREAD: "LOG_UNREAD", LOG_LOST: "LOG_LOST",
-              SCRUB_INTERVAL: "SCRUB_INTERVAL", SCRUB_PROGRESS: "SCRUB_PROGRESS"})
+              SCRUB_INTERVAL: "SCRUB_INTERVAL", SCRUB_PROGRESS: "SCRUB_PROGRESS", LOG_DATA3: "LOG_DATA3",
+              ESCALATION_SIGNATURE: "ESCALATION_SIGNATURE"})
 READ_ONLY = [ID, CONFIG, STATUS, LOG_STATUS] + list(LOG_DATA) + [count_address(i) for i in range(13)] \
-    + [SCRUB_PROGRESS]
+    + [SCRUB_PROGRESS, LOG_DATA3, ESCALATION_SIGNATURE]
 
 # Offsets that decode to nothing, with aliases of writable registers above the map
-UNMAPPED = (0x034, 0x038, 0x03C, 0x064, 0x068, 0x07C, 0x088, 0x08C, 0x0A0, 0x100, 0x3FC, 0x408, 0x418,
+UNMAPPED = (0x038, 0x03C, 0x064, 0x068, 0x07C, 0x088, 0x08C, 0x0A4, 0x0A8, 0x100, 0x3FC, 0x408, 0x418,
             0x41C, 0x424, 0x480, 0x808, 0x810, 0xC18, 0xFFC)
 
 ID_VALUE = 0x504D4C01
@@ -103,7 +106,7 @@ def config_value(params):
 def reset_values(params):
     values = {ID: ID_VALUE, CONFIG: config_value(params), CONTROL: params["RETRY_LIMIT"],
               SAFE_TIMEOUT: params["SAFE_TIMEOUT"], SELFTEST_PERIOD: 0, STATUS: 0, IRQ_STATUS: 0,
-              IRQ_ENABLE: 0, LOG_STATUS: 0, LOG_INDEX: 0, SCRUB_INTERVAL: SCRUB_RESET}
+              IRQ_ENABLE: 0, LOG_STATUS: 0, LOG_INDEX: 0, SCRUB_INTERVAL: SCRUB_RESET, ESCALATION_SIGNATURE: 0}
     values.update({count_address(i): 0 for i in range(13)})
     return values
 
@@ -131,11 +134,14 @@ class Entry:
         self.distance = (low >> 24) & 0xF
         self.reports = (low >> 19) & 0x1F
         self.store = (low >> 12) & 0x7F
-        self.zero = low & 0xFFF
+        self.permanent = (low >> 11) & 1
+        self.suspect = (low >> 9) & 3
+        self.zero = low & 0x1FF
 
     def __str__(self):
         return (f"entry {self.index}: stamp {self.stamp}, C {self.distance}, reports {self.reports:05b}, "
                 f"covered state {self.store:07b}, groups {self.groups:08b}, escalate {self.escalate} cause {self.cause}, "
+                f"suspect {self.suspect} permanent {self.permanent}, "
                 f"TCM 0x{self.tcm_address:04x} syndrome 0x{self.syndrome:02x}")
 
 
@@ -232,7 +238,7 @@ class Registers:
 
     async def snapshot(self, with_log=True):
         addresses = [ID, CONFIG, CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, STATUS, IRQ_STATUS, IRQ_ENABLE,
-                     LOG_STATUS, LOG_INDEX, SCRUB_INTERVAL] + [count_address(i) for i in range(13)]
+                     LOG_STATUS, LOG_INDEX, SCRUB_INTERVAL, ESCALATION_SIGNATURE] + [count_address(i) for i in range(13)]
         if with_log:
             addresses += list(LOG_DATA)
         return {address: await self.read(address) for address in addresses}
@@ -405,12 +411,15 @@ def tcm_evidence(env, report_cycle):
     return None
 
 
-def check_entry(regs, entry, where, distance=None, report_cycle=None, escalate=0, cause=0, tcm=None, store=0):
+def check_entry(regs, entry, where, distance=None, report_cycle=None, escalate=0, cause=0, tcm=None, store=0,
+                record=None):
     env = regs.env
     regs.log.info("  %s: %s", where, entry)
     if not regs.check(f"{where}: entry fully known", True, entry.known):
         return
-    regs.check(f"{where}: bits [11:0]", 0, entry.zero)
+    regs.check(f"{where}: bits [8:0]", 0, entry.zero)
+    marks = (0, 0) if record is None or not escalate else (record.permanent, record.suspect)
+    regs.check(f"{where}: permanent mark [11] and suspect channel [10:9]", marks, (entry.permanent, entry.suspect))
     regs.check(f"{where}: covered-state bits [18:12]", store, entry.store)
     regs.check(f"{where}: escalation bit", escalate, entry.escalate)
     regs.check(f"{where}: escalation cause", cause, entry.cause)
@@ -655,7 +664,14 @@ class StoreBench:
         self.check(f"{where}: log escalation bit and cause", (escalate, cause), (entry.escalate, entry.cause))
         self.check(f"{where}: log covered-state bits [18:12]", f"{store:07b}", f"{entry.store:07b}")
         self.check(f"{where}: log report bits [23:19] and groups", (0, 0), (entry.reports, entry.groups))
-        self.check(f"{where}: log bits [11:0]", 0, entry.zero)
+        self.check(f"{where}: log bits [8:0]", 0, entry.zero)
+
+        # A covered-state double suspects its own channel and is never marked permanent
+        suspect = 0
+        if escalate and store & STORE_DOUBLE:
+            suspect = 2 if store & STORE_DOUBLE_CHK else 1
+        self.check(f"{where}: log permanent mark [11] and suspect channel [10:9]", (0, suspect),
+                   (entry.permanent, entry.suspect))
         if stamp is not None and not stamp - STAMP_BEFORE - 1 <= entry.stamp <= stamp + STAMP_AFTER:
             self.check(f"{where}: log cycle stamp", f"{stamp - STAMP_BEFORE - 1}..{stamp + STAMP_AFTER}",
                        entry.stamp)
@@ -1089,7 +1105,13 @@ async def check_escalation(regs, expected, report, where):
     regs.check(f"{where}: STATUS safe state", 1, status & 1)
     regs.check(f"{where}: STATUS safe-state request", 1, (status >> 1) & 1)
     regs.check(f"{where}: STATUS cause", CAUSE_RETRY, (status >> 8) & 7)
-    regs.check(f"{where}: STATUS bits outside the fields", 0, status & ~0x7F3)
+    regs.check(f"{where}: STATUS bits outside the fields", 0, status & ~0xFFF3)
+    record = env.ref.classifier.record
+    regs.log.info("%s: model %s", where, record)
+    regs.check(f"{where}: STATUS mode, suspect channel and permanent mark [15:11]",
+               env.ref.classifier.status_bits(), status & 0xF800)
+    if record is not None:
+        await regs.expect(ESCALATION_SIGNATURE, record.signature, f"{where}: ESCALATION_SIGNATURE")
     await regs.expect(IRQ_STATUS, IRQ_ROLLBACK | IRQ_ESCALATE, f"{where}: IRQ_STATUS")
     regs.check(f"{where}: o_irq with only the escalation enabled", 1, await regs.pin("o_irq"))
 
@@ -1103,7 +1125,12 @@ async def check_escalation(regs, expected, report, where):
     entries = [await regs.entry(index) for index in range(len(expected) + 1)]
     for index, (k, distance) in enumerate(expected):
         check_entry(regs, entries[index], f"{where}: rollback {index}", distance=distance, report_cycle=k - 1)
-    check_entry(regs, entries[-1], f"{where}: escalation", report_cycle=report, escalate=1, cause=CAUSE_RETRY)
+    check_entry(regs, entries[-1], f"{where}: escalation", report_cycle=report, escalate=1, cause=CAUSE_RETRY,
+                record=record)
+    if record is not None:
+        await regs.expect(LOG_DATA3, record.signature, f"{where}: LOG_DATA3 of the escalation entry")
+        await regs.entry(len(expected) - 1)
+        await regs.expect(LOG_DATA3, 0, f"{where}: LOG_DATA3 of the last rollback entry")
     for index in range(1, len(expected)):
         regs.check(f"{where}: stamp step between rollbacks {index - 1} and {index}",
                    expected[index][0] - expected[index - 1][0], entries[index].stamp - entries[index - 1].stamp)
@@ -1615,6 +1642,15 @@ async def expect_store_escalation(bench, where, safe_from, store, broadcasts=())
     await bench.check_counts(counts, where)
     entry = await bench.last_entry()
     bench.check_entry(entry, where, escalate=1, cause=CAUSE_STORE, store=store, stamp=seen)
+
+    # The record names the channel of the double, with its structure where the log code gives it
+    channel = 2 if store & STORE_DOUBLE_CHK else 1
+    signature = await bench.read(LOG_DATA3)
+    bench.check(f"{where}: STATUS suspect channel and permanent mark", (channel, 0), ((status >> 13) & 3, status >> 15))
+    bench.check(f"{where}: LOG_DATA3 detector [23:21]", channel + 1, (signature >> 21) & 7)
+    if store & 7 in (RF_TAG, CSR_TAG, SCRUB_READ, SNAPSHOT):
+        bench.check(f"{where}: LOG_DATA3 structure [11:8]", store & 7, (signature >> 8) & 0xF)
+    bench.check(f"{where}: ESCALATION_SIGNATURE against LOG_DATA3", signature, await bench.read(ESCALATION_SIGNATURE))
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")

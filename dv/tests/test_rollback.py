@@ -4,6 +4,7 @@ import cocotb
 
 from pmltb.cover import cover
 from pmltb.env import make_env
+from test_lockstep import CAUSE_DISTANCE, expect_escalation, silent_restore_flip
 
 OUTPUT_GROUPS = ("rf_write", "csr_write", "axi", "tcm", "irq", "cop", "read_addr")
 
@@ -65,27 +66,42 @@ async def test_rollback_of_exactly_n(dut):
             injections.append(await env.expect(env.inject("pri", "output", group)))
         report(env, "comparator rollbacks of C = N = 4", injections)
 
-    # A TCM single error gives C = 3, and a bad restore of it names one cycle
-    # before the snapshot, so the next rollback is 3 + 5 = 8: exactly N in Large
-    await env.quiet()
-    start = env.cycle
-    env.pri.inject_restore_flip(env.rng.randrange(env.params["STATE_W"]))
-    env.soc.inject_flip(bits=(9,))
-    env.log.info("single-bit TCM flip armed in cycle %d, restore flip armed", start)
-    await env.run_until(lambda: len([b for b in env.broadcasts if b[0] > start]) >= 1, 200, "TCM rollback")
-    tcm = [b for b in env.broadcasts if b[0] > start][0]
-    await env.run(2 * n)
-    later = [b for b in env.broadcasts if b[0] > start]
-    env.log.info("broadcasts after the TCM flip: %s", later)
-    if n == 8:
-        expected = [(tcm[0], 3), (tcm[0] + 4, 8)]
-        assert later[:2] == expected, f"expected {expected}, seen {later}"
-        await env.finish()
+    # Arm a TCM single error (C = 3) with a bad restore of its target
+    async def tcm_with_bad_restore(arm, what):
+        await env.quiet()
+        start = env.cycle
+        bits = arm()
+        env.soc.inject_flip(bits=(9,))
+        env.log.info("single-bit TCM flip armed in cycle %d, %s restore flip in bits %s", start, what, bits)
+        await env.run_until(lambda: any(b[0] > start for b in env.broadcasts), 200, "TCM rollback")
+        tcm = [b for b in env.broadcasts if b[0] > start][0]
+        await env.run(2 * n)
+        later = [b for b in env.broadcasts if b[0] > start]
+        env.log.info("broadcasts after the TCM flip: %s", later)
+        return tcm[0], later
+
+    def one_bit():
+        bit = env.rng.randrange(env.params["STATE_W"])
+        env.pri.inject_restore_flip(bit)
+        return [bit]
+
+    # Expect the restore check of k + 1 to name the target k - 3 (C = 5)
+    k, later = await tcm_with_bad_restore(one_bit, "one-bit")
+    if n >= 5:
+        expected = [(k, 3), (k + 2, 5)]
+        assert later == expected, f"restore check: expected {expected}, seen {later}"
     else:
-        assert later == [(tcm[0], 3)], f"expected one rollback of C = 3, seen {later}"
-        assert env.ref.safe_from == tcm[0] + 4, f"escalation expected in cycle {tcm[0] + 3}"
-        await env.run(8)
+        assert later == [(k, 3)], f"restore check: expected one rollback of C = 3, seen {later}"
+        await expect_escalation(env, k + 2, CAUSE_DISTANCE, "restore check after the TCM rollback")
         env.check()
+
+    # Keep the check bits, so that the state group names the cycle before the snapshot (C = 3 + 5 = N in Large)
+    if n == 8:
+        k, later = await tcm_with_bad_restore(lambda: silent_restore_flip(env.pri, env.rng), "check-bit-neutral")
+        expected = [(k, 3), (k + 4, 8)]
+        assert later == expected, f"state group after the restore: expected {expected}, seen {later}"
+        await env.finish()
+
     distances = {c for _, c in env.broadcasts}
     cover(env.log, "Rollback of C = 3 (TCM) and of C = N", 3 in distances and n in distances)
     assert not failed(injections), failed(injections)

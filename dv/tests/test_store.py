@@ -6,6 +6,7 @@ from pmltb.cover import cover
 from pmltb.env import make_env
 from pmltb.store import (COUNT_CHK_SINGLES, COUNT_PRI_SINGLES, DOUBLE_CODES, SCRUB_INTERVAL, SLICE_W, Store,
                          codeword_bit)
+from test_lockstep import silent_restore_flip
 
 STATUS = 0x014
 LOG_STATUS = 0x020
@@ -540,7 +541,7 @@ async def snapshot_case(env, store, channel, distance, count, problems, field="d
         while not calm(env, env.cycle + 1):
             await store.next_cycle()
         if distance == n:
-            env.pri.inject_restore_flip(env.rng.randrange(env.params["STATE_W"]))
+            silent_restore_flip(env.pri, env.rng)
         env.soc.inject_flip(bits=(9,))
         while True:
             cycle = await store.next_cycle()
@@ -548,7 +549,8 @@ async def snapshot_case(env, store, channel, distance, count, problems, field="d
                 broadcast = cycle - 1 + 3
                 break
         if distance == n:
-            # The restore flip names the cycle before the snapshot: C = 3 + 5
+            # The flip keeps the check bits, so the restore check passes it and the state
+            # group names the cycle before the snapshot: C = 3 + 5
             await env.wait_cycle(broadcast)
             broadcast += 4
     target = broadcast - distance if channel == "pri" else broadcast - distance + 2

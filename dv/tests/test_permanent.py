@@ -1,0 +1,672 @@
+# Permanent faults and the escalation record
+
+import cocotb
+from cocotb.handle import Force, Release
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from pmltb.core import read_int
+from pmltb.cover import cover
+from pmltb.env import make_env
+from pmltb.faultclass import (CAUSES, SUSPECT_CHK, SUSPECT_PRI, SUSPECT_UNKNOWN, describe)
+from pmltb.held import flip, slot_of
+from pmltb.store import SCRUB_INTERVAL, Store, codeword_bit
+
+CONTROL = 0x008
+STATUS = 0x014
+LOG_STATUS = 0x020
+LOG_INDEX = 0x024
+LOG_DATA0 = 0x028
+LOG_DATA3 = 0x034
+ESCALATION_SIGNATURE = 0x0A0
+RECORD_PORTS = ("o_escalate_cause", "o_escalate_signature", "o_escalate_suspect", "o_escalate_permanent")
+SUSPECT = {"pri": SUSPECT_PRI, "chk": SUSPECT_CHK}
+SPLIT_MODE = {SUSPECT_PRI: "checker", SUSPECT_CHK: "primary"}
+
+# A force lands this long after the edge that starts the cycle, before the channels sample
+SETTLE_PS = 200
+
+# Codeword and data widths of a snapshot slice
+CODE_W = 72
+SLICE_W = 64
+
+# Program points of the scripted word traffic
+WRITE_PC = 20
+READ_PC = 24
+REGISTER = 6
+CONTROL_REGISTER = 0x0C
+
+
+def quiet_ops(script, first, last):
+    """ALU operations from first to last that write x9 alone and read x0."""
+    for pc in range(first, last):
+        script.setdefault(pc, {"kind": "alu", "dest0": 9, "dest1": None, "srcs": [0, 0, 0, 0], "csr_src": 0})
+    return script
+
+
+def word_script(ops, control):
+    """Write one register or control register early, then read it in every operation."""
+    script = {}
+    if control:
+        script[WRITE_PC] = {"kind": "csr_cfg", "csr_addr": CONTROL_REGISTER}
+        for pc in range(WRITE_PC + 1, ops):
+            script[pc] = {"kind": "alu", "dest0": 9, "dest1": None, "csr_src": CONTROL_REGISTER,
+                          "srcs": [0, 0, 0, 0]}
+    else:
+        script[WRITE_PC] = {"kind": "alu", "dest0": REGISTER, "dest1": None}
+        for pc in range(WRITE_PC + 1, ops):
+            script[pc] = {"kind": "alu", "dest0": 9, "dest1": None, "srcs": [REGISTER] * 4, "csr_src": 0}
+    return script
+
+
+class Bench:
+    """The environment with the record checked on the outputs in every cycle, and the problems kept."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.log = env.log
+        self.store = Store(env)
+        self.problems = []
+        self.missing = [name for name in RECORD_PORTS if not hasattr(env.dut, name)]
+        self.seen_records = 0
+        self.mismatches = 0
+        if self.missing:
+            self.problems.append(f"the top has no {', '.join(self.missing)}")
+        env.ref.store_strict = True
+        env.at_cycle_end(self._watch)
+
+    @property
+    def classifier(self):
+        return self.env.ref.classifier
+
+    def _watch(self, cycle, sample):
+        if self.missing:
+            return
+        seen = tuple(read_int(getattr(self.dut, name)) for name in RECORD_PORTS)
+        expected = self.classifier.expected_outputs(cycle)
+        if expected != (0, 0, 0, 0):
+            self.seen_records += 1
+        if seen != expected:
+            self.mismatches += 1
+            if self.mismatches <= 4:
+                self.fail(f"cycle {cycle}: escalation record on the outputs (cause, signature, suspect, "
+                          f"permanent)", fmt(expected), fmt(seen))
+
+    def fail(self, what, expected, seen):
+        text = f"{what}: expected {expected}, seen {seen}"
+        self.problems.append(text)
+        self.log.error("%s", text)
+
+    def check(self, what, expected, seen):
+        if expected != seen:
+            self.fail(what, expected, seen)
+        return expected == seen
+
+    async def apb_read(self, address):
+        data, error = await self.env.apb_read(address)
+        self.check(f"PSLVERR of the read of 0x{address:03x}", 0, error)
+        return data
+
+    async def apb_write(self, address, data):
+        error = await self.env.soc.apb_write(address, data)
+        self.check(f"PSLVERR of the write to 0x{address:03x}", 0, error)
+
+    async def reset(self, mode=None, during=None):
+        # Start from a rising edge: a reset begun in the falling-edge step that ends an APB access can run
+        # before the channel loop in that step, which then still reads i_rst_n high and restarts the count
+        await RisingEdge(self.dut.i_clk)
+        await self.env.reset(mode=mode, during=during)
+        await self.apb_write(SCRUB_INTERVAL, 0)
+
+    # Registers against the model's record
+    async def check_registers(self, where):
+        classifier = self.classifier
+        record = classifier.record
+        status = await self.apb_read(STATUS)
+        signature = await self.apb_read(ESCALATION_SIGNATURE)
+        expected = classifier.status_bits()
+        self.log.info("%s: STATUS 0x%08x, ESCALATION_SIGNATURE 0x%06x, model %s", where, status, signature,
+                      record if record is not None else "no escalation")
+        self.check(f"{where}: STATUS [15:11] (mode, suspect, permanent)", hex(expected), hex(status & 0xF800))
+        cause = record.cause if record is not None else 0
+        self.check(f"{where}: STATUS cause", cause, (status >> 8) & 7)
+        self.check(f"{where}: ESCALATION_SIGNATURE", hex(record.signature if record else 0), hex(signature))
+        if record is None:
+            return
+
+        # Read the escalation's log entry, the newest
+        fill = await self.apb_read(LOG_STATUS)
+        index = ((fill >> 8) - 1) % 8
+        await self.apb_write(LOG_INDEX, index)
+        low = await self.apb_read(LOG_DATA0)
+        data3 = await self.apb_read(LOG_DATA3)
+        self.check(f"{where}: log entry escalation bit and cause", (1, record.cause), ((low >> 28) & 1, low >> 29))
+        self.check(f"{where}: log entry [11] permanent", record.permanent, (low >> 11) & 1)
+        self.check(f"{where}: log entry [10:9] suspect channel", record.suspect, (low >> 9) & 3)
+        self.check(f"{where}: log entry [8:0]", 0, low & 0x1FF)
+        self.check(f"{where}: LOG_DATA3 of the escalation entry", hex(record.signature), hex(data3))
+
+        # An entry of a rollback carries no record
+        if (fill & 0xFF) >= 2:
+            await self.apb_write(LOG_INDEX, (index - 1) % 8)
+            low = await self.apb_read(LOG_DATA0)
+            data3 = await self.apb_read(LOG_DATA3)
+            if not (low >> 28) & 1:
+                self.check(f"{where}: rollback log entry [11:9]", 0, (low >> 9) & 7)
+                self.check(f"{where}: LOG_DATA3 of a rollback entry", 0, data3)
+
+    async def wait_escalation(self, limit, what):
+        env = self.env
+        await env.run_until(lambda: env.ref.safe_from is not None, limit, what)
+        await env.run(4)
+        record = self.classifier.record
+        self.log.info("%s: %s, broadcasts %s", what, record, env.broadcasts[-6:])
+        return record
+
+    async def hold_record(self, cycles=40):
+        """Run on in the safe state, with the record checked on the outputs, then check the registers."""
+        await self.env.run(cycles)
+
+    def finish(self):
+        failures = [str(f) for f in self.env.ref.all_failures()]
+        for text in failures[:12]:
+            self.log.error("model: %s", text)
+        problems = self.problems + failures
+        assert not problems, f"{len(problems)} problem(s), first: {problems[0]}"
+
+
+def fmt(values):
+    cause, signature, suspect, permanent = (-1 if v is None else v for v in values)
+    return f"({cause}, 0x{signature & 0xFFFFFF:06x} {describe(signature) if signature >= 0 else 'X'}, " \
+           f"{suspect}, {permanent})"
+
+
+class Stuck:
+    """One stored bit held at a value: put back in the design and in the model at the start of every cycle."""
+
+    def __init__(self, bench, channel, structure, location, bit):
+        self.bench = bench
+        self.env = bench.env
+        self.store = bench.store
+        self.channel = channel
+        self.structure = structure
+        self.location = location
+        self.bit = bit
+        self.value = None
+        self.running = False
+        self.deposits = 0
+        self.model_deposits = 0
+
+    def _model_bit(self, location):
+        ref = self.env.ref
+        store = ref.stores[self.channel]
+        xlen = self.env.params["XLEN"]
+        if self.structure == "snapshot":
+            state = ref.tracks[self.channel].states.get(location)
+            if state is None:
+                return None
+            slice_index, offset = divmod(self.bit, CODE_W)
+            value = (state >> (SLICE_W * slice_index + offset)) & 1 if offset < SLICE_W else 0
+            if offset >= SLICE_W:
+                # The stored check bit is the encoding of the true slice
+                from pmltb.refmodel_boundary import secded_check
+                check = secded_check((state >> (SLICE_W * slice_index)) & ((1 << SLICE_W) - 1))
+                value = (check >> (offset - SLICE_W)) & 1
+            return value ^ (store.snapshots.get(location, []).count(self.bit) & 1)
+        files = store.rf if self.structure == "rf_word" else store.csr
+        word = files.file.get(location)
+        if word is None:
+            return None
+        if self.bit >= xlen:
+            raise ValueError("a stuck word bit must be a data bit")
+        return (word.raw >> self.bit) & 1
+
+    def _flip_design(self, location, cycle):
+        for path, index, width, offset, count in self.store.paths(self.channel, self.structure, location, cycle):
+            if offset <= self.bit < offset + count:
+                if index is None:
+                    flip(self.env.dut, path, [self.bit - offset])
+                else:
+                    self.store._vector(path, index, width, [self.bit - offset])
+
+    def _snapshot_cycle(self, cycle):
+        """Cycle whose snapshot the held slot holds at the start of cycle."""
+        n = self.env.params["WINDOW"]
+        current = self.store._read(f"{self.store._instance(self.channel)}.u_shadow.slot_r")
+        back = (current - self.location) % n or n
+        return cycle - back
+
+    async def run(self, until=None):
+        self.running = True
+        env = self.env
+        while self.running and env.ref.safe_from is None:
+            cycle = await self.store.next_cycle()
+            if until is not None and cycle >= until:
+                break
+            location = self.location
+            if self.structure == "snapshot":
+                location = self._snapshot_cycle(cycle)
+                if location < 0 or location in env.ref.broadcasts or location in env.ref.restrobe_cycles:
+                    continue
+            stored = (self.store.read(self.channel, self.structure, location, cycle) >> self.bit) & 1
+            if self.value is None:
+                self.value = stored ^ 1
+                env.log.info("cycle %d: %s %s %s bit %d held at %d", cycle, self.channel, self.structure,
+                             self.location, self.bit, self.value)
+            if stored != self.value:
+                self._flip_design(location, cycle)
+                self.deposits += 1
+            model = self._model_bit(location)
+            if model is not None and model != self.value:
+                env.ref.upset(cycle, self.channel, self.structure, location, [self.bit])
+                self.model_deposits += 1
+        self.running = False
+
+    def stop(self):
+        self.running = False
+
+
+async def start(dut, seed, ops=260, budget=8000, script=None, profile="noaxi"):
+    options = {"script": script} if script else {}
+    if profile is not None:
+        options["profile"] = profile
+    env = await make_env(dut, seed=seed, program_ops=ops, budget=budget, **options)
+    bench = Bench(env)
+    await bench.apb_write(SCRUB_INTERVAL, 0)
+    return env, bench
+
+
+async def until_file_word(env, channel, control, limit=400):
+    """Run until the written word has retired into the file and the reads have begun."""
+    core = env.pri if channel == "pri" else env.chk
+    kind = "csr" if control else "rf"
+    address = CONTROL_REGISTER if control else REGISTER
+    for _ in range(limit):
+        await RisingEdge(env.dut.i_clk)
+        where = env.ref.store_location(channel, kind, address, env.cycle + 1)
+        if core.pc > READ_PC + 2 and where == (f"{kind}_word", address):
+            return
+    raise AssertionError(f"{channel} {kind} word {address} not in the file within {limit} cycles")
+
+
+async def stuck_word_case(bench, channel, control):
+    """A bit stuck in a file word that every operation reads: repeated reports, the retry limit, permanent."""
+    env = bench.env
+    structure = "csr_word" if control else "rf_word"
+    address = CONTROL_REGISTER if control else REGISTER
+    what = f"{channel} {structure} {address}"
+    await until_file_word(env, channel, control)
+    bit = codeword_bit(structure, env.params, "data", 5 + (3 if channel == "chk" else 0))
+    stuck = Stuck(bench, channel, structure, address, bit)
+    task = cocotb.start_soon(stuck.run())
+    first = env.cycle + 1
+    record = await bench.wait_escalation(600, f"{what} stuck")
+    stuck.stop()
+    await task
+
+    # The read single comes back after every repair, so the bit is put back once per repair
+    reports = [(r, source) for r, source, _ in env.ref.stored_reports(first)]
+    run = bench.classifier.run
+    rollbacks = len(run.broadcasts) if run is not None else 0
+    env.log.info("%s: %d deposits in the design, %d in the model, %d rollbacks, reports %s", what,
+                 stuck.deposits, stuck.model_deposits, rollbacks, reports[:10])
+    bench.check(f"{what}: bit put back in the design and in the model as often", stuck.model_deposits,
+                stuck.deposits)
+    bench.check(f"{what}: design repaired after each rollback of the run", True, stuck.deposits > rollbacks > 0)
+    await bench.hold_record()
+    await bench.check_registers(what)
+    cover(env.log, f"{what}: escalation by the retry limit, marked permanent, suspect {channel}",
+          record is not None and record.cause == CAUSES["retry"] and record.permanent == 1
+          and record.suspect == SUSPECT[channel])
+    return record
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_stuck_words(dut):
+    """A stuck bit in each channel's register-file word and control-file word ends permanent, and a core
+    reset into split mode with the other channel leading runs clean."""
+    ops = 200
+    env, bench = await start(dut, seed=141, ops=ops, script=word_script(ops, False))
+    first = True
+
+    # The last case of each pass sets the lead of the split-mode run after it
+    for control, order in ((False, ("chk", "pri")), (True, ("pri", "chk"))):
+        env.set_script(word_script(ops, control))
+        env.set_core_option("profile", "noaxi")
+        record = None
+        for channel in order:
+            if not first:
+                await bench.reset(mode="lockstep")
+            first = False
+            record = await stuck_word_case(bench, channel, control)
+
+        # Restart in split mode with the channel that was not suspected leading
+        mode = SPLIT_MODE.get(record.suspect if record is not None else SUSPECT_CHK, "primary")
+        env.set_script({})
+        env.set_core_option("profile", "traffic")
+        await bench.reset(mode=mode)
+        await bench.check_registers(f"after the reset into {mode} mode")
+        fenced = len(env.fence.failures)
+        await env.finish(check=False)
+        bench.problems += [f"fenced channel: {text}" for text in env.fence.failures[fenced:]]
+        await bench.check_registers(f"end of the {mode} mode run")
+        cover(env.log, f"core reset into split mode with the {mode} channel leading, clean run with the egress "
+                       f"checked", not bench.problems)
+    await bench.reset(mode="lockstep")
+    bench.finish()
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_stuck_snapshot(dut):
+    """A bit stuck in one slot of each channel's shadow ring, under comparator rollbacks that restore it."""
+    env, bench = await start(dut, seed=143, ops=600, budget=9000, profile=None)
+    n = env.params["WINDOW"]
+    for channel in ("pri", "chk"):
+        await env.quiet()
+        stuck = Stuck(bench, channel, "snapshot", 1, CODE_W * 2 + 17)
+        task = cocotb.start_soon(stuck.run())
+
+        # Time each comparator rollback so that the channel restores from the held slot. The primary
+        # restores the cycle of the flip and the checker the cycle two later.
+        offset = 0 if channel == "pri" else 2
+        instance = bench.store._instance(channel)
+        for _ in range(4):
+            if env.ref.safe_from is not None:
+                break
+            await env.quiet(n + 4)
+            for _ in range(2 * n):
+                await bench.store.next_cycle()
+                if (bench.store._read(f"{instance}.u_shadow.slot_r") + offset) % n == 1:
+                    break
+            await env.expect(env.inject("pri", "output", "rf_write"), slack=n)
+        stuck.stop()
+        await task
+        restrobes = sorted(entry[1] for entry in env.ref.stored_findings
+                           if entry[0] == "finding" and entry[2] == channel and entry[3] == "restore"
+                           and entry[5] == "single")
+        record = bench.classifier.record
+        env.log.info("%s shadow slot 1 stuck: %d deposits, re-strobes %s, %s", channel, stuck.deposits,
+                     restrobes[-6:], record or "no escalation")
+        await bench.hold_record(16)
+        await bench.check_registers(f"{channel} shadow ring")
+        cover(env.log, f"{channel} shadow-ring bit stuck, restores from its slot re-strobed", bool(restrobes))
+        await bench.reset()
+    bench.finish()
+
+
+class RestoreForce:
+    """One bit of a channel's restore data held at a value in every restore cycle (simulator forces)."""
+
+    def __init__(self, bench, channel, bit):
+        self.bench = bench
+        self.env = bench.env
+        self.channel = channel
+        self.bit = bit
+        self.value = None
+        self.forced = []
+        self.running = False
+
+    async def run(self):
+        env = self.env
+        dut = env.dut
+        valid = getattr(dut, f"o_{self.channel}_restore_valid")
+        data = getattr(dut, f"o_{self.channel}_restore_state")
+        self.running = True
+        while self.running and env.ref.safe_from is None:
+            await RisingEdge(dut.i_clk)
+            await Timer(SETTLE_PS, "ps")
+            if read_int(valid) != 1:
+                continue
+            cycle = env.cycle + 1
+            value = read_int(data)
+            if value is None:
+                self.bench.fail(f"cycle {cycle}: o_{self.channel}_restore_state", "known", "X")
+                continue
+            if self.value is None:
+                self.value = ((value >> self.bit) & 1) ^ 1
+            mask = (((value >> self.bit) & 1) ^ self.value) << self.bit
+            env.ref.restore_forced[(self.channel, cycle)] = mask
+            self.forced.append((cycle, mask != 0))
+            data.value = Force(value ^ mask)
+            await RisingEdge(dut.i_clk)
+            await Timer(SETTLE_PS // 2, "ps")
+            data.value = Release()
+
+    def stop(self):
+        self.running = False
+
+
+# Verilator does not apply a force from the testbench, so the coverage run skips this test
+@cocotb.test(timeout_time=1200, timeout_unit="us", skip=cocotb.SIM_NAME.lower().startswith("verilator"))
+async def test_stuck_restore_path(dut):
+    """A bit stuck on each channel's restore data: the restore check reports it, and the escalation names
+    that channel."""
+    env, bench = await start(dut, seed=144, ops=500, budget=8000, profile=None)
+    bit = env.params["STATE_W"] - 5
+    for channel in ("pri", "chk"):
+        await env.quiet()
+        await env.run(env.rng.randint(4, 12))
+        force = RestoreForce(bench, channel, bit)
+        task = cocotb.start_soon(force.run())
+        env.inject("pri", "output", "rf_write")
+        record = await bench.wait_escalation(400, f"{channel} restore data bit {bit} stuck")
+        force.stop()
+        await task
+        env.log.info("%s restore path: forced in %s", channel, force.forced)
+        await bench.hold_record()
+        await bench.check_registers(f"{channel} restore path")
+        cover(env.log, f"{channel} restore data bit stuck: escalation naming the {channel}",
+              record is not None and record.suspect == SUSPECT[channel])
+        await bench.reset()
+    bench.finish()
+
+
+def stick_state(core, bit, value, ref):
+    """Drive one bit of the core's i_X_state input stuck, and show the model the stuck list."""
+    drive = core._drive
+    respond = core.respond
+    mask = 1 << bit
+    name = f"i_{core.prefix}_state"
+
+    def held(state):
+        return (state & ~mask) | (value << bit)
+
+    # Change the one write of the state list, so that no second write in the step can undo it
+    def stuck_drive(port, data):
+        drive(port, held(data) if port == name else data)
+
+    # The model takes the stuck bit as a flip of the state presented after a restore
+    def stuck_respond(cycle):
+        view = respond(cycle)
+        state = held(view.state)
+        if state != view.state:
+            ref.state_flips[(core.prefix, cycle)] = state ^ view.state
+        view.state = state
+        return view
+
+    core._drive = stuck_drive
+    core.respond = stuck_respond
+
+    def release():
+        core._drive = drive
+        core.respond = respond
+    return release
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_stuck_state_bit(dut):
+    """A state-list input bit of one channel stuck at 0 that the program sets later ends permanent with the
+    channel unknown."""
+    env, bench = await start(dut, seed=145, ops=500, budget=8000, profile=None)
+
+    # Program counter bit 7, which is first set at operation 128
+    offset = next(start for name, start, _ in env.pri.layout.fields if name == "pc")
+    bit = offset + 7
+    for channel in ("pri", "chk"):
+        core = env.pri if channel == "pri" else env.chk
+
+        # Stick the bit between two cycles, so that the model and the block see it from the same one
+        await RisingEdge(dut.i_clk)
+        release = stick_state(core, bit, 0, env.ref)
+        record = await bench.wait_escalation(1200, f"{channel} i_{channel}_state bit {bit} (pc bit 7) stuck at 0")
+        release()
+        await bench.hold_record()
+        await bench.check_registers(f"{channel} state list")
+        cover(env.log, f"{channel} state-list bit stuck: permanent, suspect unknown",
+              record is not None and record.permanent == 1 and record.suspect == SUSPECT_UNKNOWN)
+        await bench.reset()
+    bench.finish()
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_transient_tcm_in_run(dut):
+    """A transient TCM report in one retry of a stuck-word run leaves the run permanent."""
+    script = word_script(200, False)
+    for pc in range(READ_PC, 200):
+        script[pc] = dict(script[pc], kind="tcm")
+    env, bench = await start(dut, seed=146, ops=200, script=script)
+    await until_file_word(env, "chk", False)
+    stuck = Stuck(bench, "chk", "rf_word", REGISTER, 7)
+    task = cocotb.start_soon(stuck.run())
+
+    # The checker's read report of a replay comes in k + 4, with the TCM report of a request in k + 2
+    flipped = []
+    while not flipped and env.ref.safe_from is None:
+        count = len(env.broadcasts)
+        await env.run_until(lambda: len(env.broadcasts) > count or env.ref.safe_from is not None, 300,
+                            "a broadcast of the stuck word")
+        if env.ref.safe_from is not None:
+            break
+        k = env.broadcasts[-1][0]
+        await env.wait_cycle(k + 1)
+        await FallingEdge(dut.i_clk)
+        await Timer(SETTLE_PS, "ps")
+        if read_int(dut.o_tcm_req) == 1 and env.cycle == k + 2:
+            address = read_int(dut.o_tcm_addr)
+            env.soc.inject_flip(address=address, bits=(11,))
+            flipped.append((k + 2, address))
+            env.log.info("cycle %d: TCM read of 0x%04x flipped, two cycles after the broadcast in %d", k + 2,
+                         address, k)
+    record = await bench.wait_escalation(600, "chk x6 stuck with a TCM flip")
+    stuck.stop()
+    await task
+    tcm_cycles = [r for r, slots in bench.classifier.signatures.items() if "tcm" in slots and "chk" in slots]
+    env.log.info("report cycles with a TCM and a checker report: %s", tcm_cycles)
+    await bench.hold_record()
+    await bench.check_registers("stuck word with a TCM report")
+    cover(env.log, "transient TCM report in a retry of a stuck-word run, still permanent",
+          bool(tcm_cycles) and record is not None and record.permanent == 1)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_transient_run(dut):
+    """Singles in different words, read on every port in one cycle, reach the retry limit unmarked."""
+    registers = (6, 7, 8, 10)
+    script = {}
+    for index, register in enumerate(registers):
+        script[WRITE_PC + index] = {"kind": "alu", "dest0": register, "dest1": None}
+    first = READ_PC + 20
+    script[first] = {"kind": "alu", "dest0": 9, "dest1": None, "srcs": list(registers), "csr_src": 0}
+    quiet_ops(script, WRITE_PC + len(registers), 200)
+    env, bench = await start(dut, seed=147, ops=200, script=script)
+
+    # One repair per rollback, so the retry limit is two below the read ports
+    ports = env.params["READ_PORTS"]
+    limit = ports - 2
+    await bench.apb_write(CONTROL, limit)
+    env.ref.retry_limit = limit
+    await env.wait_pc(env.pri, first - 4)
+    for register in registers[:ports]:
+        location = env.ref.store_location("pri", "rf", register, env.cycle + 1)
+        if location != ("rf_word", register):
+            bench.fail(f"x{register} before the reads", "a file word", location)
+            continue
+        bench.store.deposit("pri", "rf_word", register, [3])
+    record = await bench.wait_escalation(400, f"one single in each of {ports} words read together")
+    await bench.hold_record()
+    await bench.check_registers("transient run")
+    cover(env.log, f"retry limit of {limit} reached by different words, not marked permanent",
+          record is not None and record.cause == CAUSES["retry"] and record.permanent == 0)
+    env.ref.retry_limit = env.params["RETRY_LIMIT"]
+    bench.finish()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_record_causes(dut):
+    """The record of an escalation by distance, target before reset, stored state and held data, held until
+    reset."""
+    env, bench = await start(dut, seed=148, ops=400, budget=9000, profile=None)
+    seen = {}
+
+    # Distance: the restore flips of three rollbacks in a row, each found by the restore check
+    await env.quiet()
+    flips = {"left": 3}
+
+    def again(cycle, distance):
+        if flips["left"] > 0:
+            flips["left"] -= 1
+            env.pri.inject_restore_flip(env.params["STATE_W"] - 9)
+
+    env.on_rollback(again)
+    again(None, None)
+    env.inject("pri", "output", "rf_write")
+    record = await bench.wait_escalation(300, "restore flips on three rollbacks")
+    flips["left"] = 0
+    seen["distance"] = record
+    await bench.hold_record()
+    await bench.check_registers("cause distance")
+
+    # Target before reset: the primary's state list of cycle 0 differs from the checker's
+    bit = env.params["STATE_W"] - 2
+
+    def flip_cycle0(edge):
+        if edge >= 4:
+            env.pri.state = env.pri.model.initial() ^ (1 << bit)
+
+    await bench.reset(during=flip_cycle0)
+    record = await bench.wait_escalation(100, "state of cycle 0 flipped")
+    seen["target"] = record
+    await bench.hold_record()
+    await bench.check_registers("cause target before reset")
+
+    # Stored state: two bits of a register-file word that the primary reads
+    await bench.reset()
+    await env.run(30)
+    for _ in range(400):
+        cycle = await bench.store.next_cycle()
+        addresses, _ = env.pri.model.read_addresses(env.pri.layout.unpack(env.pri.state))
+        words = [a for a in addresses if a and env.ref.store_location("pri", "rf", a, cycle) == ("rf_word", a)]
+        if words and not env.broadcasts:
+            bench.store.deposit("pri", "rf_word", words[0], [2, 40 % env.params["XLEN"]])
+            break
+    record = await bench.wait_escalation(100, "double in a register-file word")
+    seen["stored"] = record
+    await bench.hold_record()
+    await bench.check_registers("cause stored state")
+
+    # Held data: two bits of the AR entry behind the presented one, held back past its window. The
+    # presented entry sits in the egress register, where a flip of its slot never shows.
+    await bench.reset()
+    n = env.params["WINDOW"]
+    queue = env.ref.boundary.queues["ar"]
+    env.soc.stall_egress(True, channels=("ar",))
+    await env.run_until(lambda: len(queue.pending) > 1 and env.cycle > queue.pending[1].cycle + n + 2, 600,
+                        "two AR entries held past their window")
+    await RisingEdge(dut.i_clk)
+    slot, path = slot_of(dut, "ar", env.build, 1)
+    flip(dut, path, (26, 31))
+    queue.pending[1].tainted = True
+    env.log.info("cycle %d: AR entry of cycle %d (slot %d) flipped in two address bits", env.cycle + 1,
+                 queue.pending[1].cycle, slot)
+    env.soc.stall_egress(False, channels=("ar",))
+    record = await bench.wait_escalation(100, "uncorrectable AR entry")
+    seen["held"] = record
+    await bench.hold_record()
+    await bench.check_registers("cause held data")
+    await bench.reset()
+    for name, record in seen.items():
+        env.log.info("cause %s: %s", name, record)
+    cover(env.log, "escalation record for the causes distance, target before reset, held data and stored state",
+          all(seen.get(name) is not None and seen[name].cause == CAUSES[name] for name in seen))
+    bench.finish()
