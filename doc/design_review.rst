@@ -282,7 +282,9 @@ the interface specification.
        dropped only when its channel was stalled in that cycle too.
      - ``test_store`` (``test_tag_after_broadcast``: a tag flip in the first
        cycle after a broadcast and after a re-strobe, in each channel, with
-       one rollback and the model's egress), coordinator unit tests
+       one rollback and the model's egress, and ``test_tag_before_start``: a
+       tag flip in the primary's cycle 0 and in the checker's first cycles
+       after reset), coordinator unit tests
        (``store_tag_reports``, ``store_tag_after_restrobe``) and the report
        filter properties of ``make formal``
    * - S3

@@ -324,6 +324,15 @@ Top-level tests
        rollback, C = 1 for the primary and C = 3 for the checker, and both
        channels end equal to the golden run with the model's egress.
    * - ``test_store``
+     - ``test_tag_before_start``
+     - After a fresh reset each time, a tag bit of a cleared delayed-write
+       entry is flipped in the primary in cycle 0 and in the checker in
+       cycles 0, 1 and 2. The primary's flip gives one rollback with C = 1,
+       the checker's flip in cycle 2 one with C = 3, and its flips in cycles 0
+       and 1 none. No case escalates, ``COUNT[9]`` and ``COUNT[10]`` equal the
+       model's counts, and both channels end equal to the golden run with the
+       model's egress.
+   * - ``test_store``
      - ``test_restored_snapshot``
      - A single in the snapshot that a rollback of C = 2, 3, 4 and N restores
        (C = 3 from a TCM single, C = N in Large from a TCM single and a
@@ -459,6 +468,8 @@ Cover points
      - ``test_stuck_check_bit``
    * - Tag single after a broadcast and after a re-strobe, in each channel
      - ``test_tag_after_broadcast``
+   * - Tag single before the checker starts and in the primary's cycle 0
+     - ``test_tag_before_start``
    * - Single restored snapshot at C = 2, 3, 4 and N, re-strobed
      - ``test_restored_snapshot``
    * - Two singles read in one cycle, two rollbacks
@@ -472,7 +483,7 @@ A rollback of C = 2, with the checker's distance of 0, follows every primary
 covered-state report, so the tests of ``test_store`` reach it. A rollback of
 C = 1 comes from the coprocessor links and from a primary tag report in the
 first cycle after a broadcast or a re-strobe, which ``test_tag_after_broadcast``
-reaches.
+reaches, or in cycle 0, which ``test_tag_before_start`` reaches.
 
 Random error stress
 -------------------

@@ -29,15 +29,16 @@ module pml_coord_check
     input logic                  i_data_fault,
     input logic                  i_store_fault,
 
-    input logic               o_rollback_valid,
-    input logic [ DIST_W-1:0] o_rollback_distance,
-    input logic               o_chk_rollback_valid,
-    input logic               o_pri_stall,
-    input logic               o_chk_stall,
-    input logic               o_safe_state,
-    input logic               o_safe_request,
-    input logic [RETRY_W-1:0] o_retry_count,
-    input logic               o_escalate_valid,
+    input logic                    o_rollback_valid,
+    input logic      [ DIST_W-1:0] o_rollback_distance,
+    input logic                    o_chk_rollback_valid,
+    input logic                    o_pri_stall,
+    input logic                    o_chk_stall,
+    input logic                    o_safe_state,
+    input logic                    o_safe_request,
+    input logic      [RETRY_W-1:0] o_retry_count,
+    input logic                    o_escalate_valid,
+    input escalate_e               o_escalate_cause,
 
     input logic [TIMEOUT_W-1:0] safe_elapsed_r
 );
@@ -46,15 +47,20 @@ module pml_coord_check
   logic [          2:1]             broadcast_r;
   logic [          3:1]             restrobe_r;
   logic [          3:1][DIST_W-1:0] distance_r;
+  logic [          1:0]             cycle_r;
   logic [          3:0]             discarded;
+  logic [          3:0]             gone;
   logic                             store_alone;
   logic                             pri_alone;
   logic                             chk_alone;
   logic                             pri_kept;
   logic                             chk_kept;
+  logic                             pri_early;
+  logic                             chk_early;
   logic [   DIST_W-1:0]             store_distance;
   logic                             store_kept_r;
   logic                             store_dropped_r;
+  logic                             store_reset_r;
   logic [   DIST_W-1:0]             store_distance_r;
   logic                             safe_r;
   logic                             safe_idle_r;
@@ -73,6 +79,7 @@ module pml_coord_check
     first_r   <= 1'b0;
     timeout_r <= i_safe_timeout;
     if (!i_rst_n) begin
+      cycle_r     <= '0;
       broadcast_r <= '0;
       restrobe_r  <= '0;
       distance_r  <= '0;
@@ -80,6 +87,7 @@ module pml_coord_check
       safe_idle_r <= 1'b0;
       elapsed_r   <= '0;
     end else begin
+      if (cycle_r != 2'd3) cycle_r <= cycle_r + 2'd1;
       broadcast_r <= {broadcast_r[1], o_rollback_valid};
       restrobe_r  <= {restrobe_r[2:1], i_restrobe};
       distance_r  <= {distance_r[2:1], o_rollback_valid ? o_rollback_distance : DIST_W'(0)};
@@ -102,30 +110,41 @@ module pml_coord_check
     end
   end
 
+  // Mark for tag reports the cycles that are discarded or before cycle 0
+  always_comb begin
+    for (int a = 0; a <= 3; a++) gone[a] = discarded[a] || 32'(cycle_r) < a;
+  end
+
   // Follow one covered-state report that comes alone
-  // A tag report about a discarded cycle names the next one, unless that
-  // cycle is discarded as well.
+  // A tag report about a gone cycle names the next one, unless that cycle is
+  // gone as well. A read report about a cycle before cycle 0 is kept and
+  // escalates, so it is followed by a property of its own.
   assign store_alone = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid && !i_tcm_valid
       && i_link_valid == '0 && !i_overflow && !i_data_fault && !i_store_fault;
   assign pri_alone = store_alone && i_pri_store_valid && !i_chk_store_valid;
   assign chk_alone = store_alone && i_chk_store_valid && !i_pri_store_valid;
-  assign pri_kept = !discarded[1] || (i_pri_store_tag && !discarded[0]);
-  assign chk_kept = !discarded[3] || (i_chk_store_tag && !discarded[2]);
+  assign pri_kept = i_pri_store_tag ? !gone[1] || !gone[0] : !discarded[1];
+  assign chk_kept = i_chk_store_tag ? !gone[3] || !gone[2] : !discarded[3];
+  assign pri_early = !i_pri_store_tag && cycle_r < 2'd1;
+  assign chk_early = !i_chk_store_tag && cycle_r < 2'd3;
 
   always_comb begin
     store_distance = '0;
-    if (pri_alone) store_distance = discarded[1] ? DIST_W'(1) : DIST_W'(2);
-    if (chk_alone) store_distance = discarded[3] ? DIST_W'(3) : DIST_W'(4);
+    if (pri_alone) store_distance = gone[1] ? DIST_W'(1) : DIST_W'(2);
+    if (chk_alone) store_distance = gone[3] ? DIST_W'(3) : DIST_W'(4);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       store_kept_r     <= 1'b0;
       store_dropped_r  <= 1'b0;
+      store_reset_r    <= 1'b0;
       store_distance_r <= '0;
     end else begin
-      store_kept_r     <= (pri_alone && pri_kept) || (chk_alone && chk_kept);
-      store_dropped_r  <= (pri_alone && !pri_kept) || (chk_alone && !chk_kept);
+      store_kept_r     <= (pri_alone && pri_kept && !pri_early)
+          || (chk_alone && chk_kept && !chk_early);
+      store_dropped_r <= (pri_alone && !pri_kept) || (chk_alone && !chk_kept);
+      store_reset_r <= (pri_alone && pri_kept && pri_early) || (chk_alone && chk_kept && chk_early);
       store_distance_r <= store_distance;
     end
   end
@@ -200,11 +219,15 @@ module pml_coord_check
   assert property (@(posedge i_clk) !i_rst_n || !live_r || o_rollback_valid
       || o_retry_count == (open_r ? count_r : '0));
   a_store_kept :
-  assert property (@(posedge i_clk) !i_rst_n || !store_kept_r || o_escalate_valid
+  assert property (@(posedge i_clk) !i_rst_n || !store_kept_r
+      || (o_escalate_valid && o_escalate_cause == ESC_RETRY)
       || (o_rollback_valid && o_rollback_distance == store_distance_r));
   a_store_dropped :
   assert property (@(posedge i_clk) !i_rst_n || !store_dropped_r
       || (!o_rollback_valid && !o_escalate_valid));
+  a_store_reset :
+  assert property (@(posedge i_clk) !i_rst_n || !store_reset_r
+      || (!o_rollback_valid && o_escalate_valid && o_escalate_cause == ESC_RESET));
 `else
   logic checks_on;
 
@@ -282,11 +305,13 @@ module pml_coord_check
 
   a_store_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      store_kept_r |-> o_escalate_valid || (o_rollback_valid && o_rollback_distance == store_distance_r))
+      store_kept_r |-> (o_escalate_valid && o_escalate_cause == ESC_RETRY)
+      || (o_rollback_valid && o_rollback_distance == store_distance_r))
   else
     $error(
-        "kept covered-state report gave distance %0d, expected %0d",
+        "kept covered-state report gave distance %0d or cause %0d, expected distance %0d",
         o_rollback_distance,
+        o_escalate_cause,
         store_distance_r
     );
 
@@ -294,6 +319,11 @@ module pml_coord_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       store_dropped_r |-> !o_rollback_valid && !o_escalate_valid)
   else $error("covered-state report about discarded work was acted on");
+
+  a_store_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      store_reset_r |-> !o_rollback_valid && o_escalate_valid && o_escalate_cause == ESC_RESET)
+  else $error("read report about a cycle before cycle 0 gave cause %0d", o_escalate_cause);
 `endif
 
 endmodule
@@ -328,5 +358,6 @@ bind pml_coord pml_coord_check #(
     .o_safe_request      (o_safe_request),
     .o_retry_count       (o_retry_count),
     .o_escalate_valid    (o_escalate_valid),
+    .o_escalate_cause    (o_escalate_cause),
     .safe_elapsed_r      (safe_elapsed_r)
 );

@@ -651,9 +651,10 @@ class RefModel:
                 if earlier in self.broadcasts:
                     escalate = escalate or "state after a restore names a broadcast cycle"
                 kept.append((source, earlier, groups))
-            elif source.startswith("stored_") and groups == ("tag",) and self.discarded(named, r):
-                # The reads of the next cycle used the flipped tag too
-                if not self.discarded(named + 1, r):
+            elif source.startswith("stored_") and groups == ("tag",) and (named < 0 or self.discarded(named, r)):
+                # The reads of the next cycle used the flipped tag too. A tag report counts a cycle
+                # before cycle 0 as discarded, so a checker that has not started drops it.
+                if named + 1 >= 0 and not self.discarded(named + 1, r):
                     kept.append((source, named + 1, groups))
             elif self.discarded(named, r):
                 continue

@@ -1,9 +1,12 @@
 # Check bits on covered state
 
 import cocotb
+from cocotb.triggers import ReadWrite, RisingEdge
 
+from pmltb.core import read_int
 from pmltb.cover import cover
 from pmltb.env import make_env
+from pmltb.refmodel import Entry
 from pmltb.store import (COUNT_CHK_SINGLES, COUNT_PRI_SINGLES, DOUBLE_CODES, SCRUB_INTERVAL, SLICE_W, Store,
                          codeword_bit)
 
@@ -510,6 +513,95 @@ async def test_tag_after_broadcast(dut):
                 break
     await env.finish(check=False)
     cover(env.log, "Tag single after a broadcast and after a re-strobe, in each channel", not problems)
+    finish_problems(env, problems)
+
+
+async def reset_with_tag_flip(env, store, channel, cycle, bit, port):
+    """Reset, then flip one tag bit of a cleared ring entry at the start of the given cycle.
+
+    The model holds no entry from before cycle 0, so the cleared entry of cycle -1 is added to it.
+    """
+    dut = env.dut
+    armed = []
+    flipped = []
+
+    async def watch():
+        count = None
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadWrite()
+            if not armed:
+                continue
+            if count is None:
+                if read_int(dut.i_rst_n) != 1 or read_int(dut.o_pri_stall) != 0:
+                    continue
+                count = 0
+            else:
+                count += 1
+            if count < cycle:
+                continue
+
+            # Flip the stored bit and tell the model
+            location = (-1, port)
+            files = env.ref.stores[channel].rf
+            files.entries.insert(0, Entry(-1, port, 0, 0, 0))
+            for path, index, width, offset, _ in store.paths(channel, "ring_tag", location, cycle):
+                store._vector(path, index, width, [bit - offset])
+            env.ref.upset(cycle, channel, "ring_tag", location, [bit])
+            env.log.info("cycle %d: %s ring_tag %s bit %d flipped", cycle, channel, location, bit)
+            flipped.append(cycle)
+            return
+
+    task = cocotb.start_soon(watch())
+    await env.reset(during=lambda edge: armed.append(edge))
+    await env.wait_cycle(cycle)
+    if not flipped:
+        task.cancel()
+        raise AssertionError(f"{channel} tag flip for cycle {cycle} not made")
+
+
+@cocotb.test()
+async def test_tag_before_start(dut):
+    """A tag single in the first cycles after reset names cycle 0 or is dropped: C = 1 for the primary
+    in cycle 0, nothing for the checker in cycles 0 and 1, C = 3 for the checker in cycle 2."""
+    env = await make_env(dut, seed=81, program_ops=160, budget=4000, profile="traffic")
+    env.ref.store_strict = True
+    store = Store(env)
+    problems = []
+    cases = [("pri", 0, [(1, 1)]), ("chk", 0, []), ("chk", 1, []), ("chk", 2, [(3, 3)])]
+    for index, (channel, cycle, expected) in enumerate(cases):
+        bit = codeword_bit("ring_tag", env.params, "tag", index + 1)
+        port = index % env.params["ISSUE"]
+        await reset_with_tag_flip(env, store, channel, cycle, bit, port)
+        what = f"{channel} tag flip in cycle {cycle}"
+
+        # Expect the spec's broadcasts, which the model predicts as well
+        await env.wait_cycle(cycle + 2 * env.params["WINDOW"] + 6)
+        seen = list(env.broadcasts)
+        model = [(rollback.cycle, rollback.distance) for rollback in env.ref.rollbacks]
+        env.log.info("%s: broadcasts %s, model %s, expected %s", what, seen, model, expected)
+        if seen != expected:
+            problems.append(f"{what}: broadcasts {seen}, expected {expected}")
+        if model != expected:
+            problems.append(f"{what}: model predicts {model}, expected {expected}")
+
+        # Check no escalation and the single counted. A block in the safe state never ends its program,
+        # so go on with the next reset.
+        value = await status(env)
+        if value & 1 or env.ref.safe_from is not None:
+            problems.append(f"{what}: STATUS 0x{value:08x}, model safe state from {env.ref.safe_from}")
+            continue
+        counts = await counters(env)
+        model_counts = (len(env.ref.single_cycles["pri"]), len(env.ref.single_cycles["chk"]))
+        env.log.info("%s: COUNT[9], COUNT[10] = %s, model %s", what, counts, model_counts)
+        if counts != model_counts:
+            problems.append(f"{what}: COUNT[9], COUNT[10] = {counts}, expected {model_counts}")
+
+        # Run to the end against the golden run
+        await env.finish(check=False)
+        env.log.info("%s: program ended in cycle %d, %d model mismatches so far", what, env.cycle,
+                     len(env.ref.all_failures()))
+    cover(env.log, "Tag single before the checker starts and in the primary's cycle 0", not problems)
     finish_problems(env, problems)
 
 

@@ -8,6 +8,17 @@ import cocotb
 from sva_bench import Run, start
 
 
+def drive_store(dut, rng, rate):
+    """Drive covered-state reports, half of them with the tag flag."""
+    pri_store = rng.random() < rate
+    chk_store = rng.random() < rate
+    dut.i_pri_store_valid.value = int(pri_store)
+    dut.i_pri_store_tag.value = int(pri_store and rng.random() < 0.5)
+    dut.i_chk_store_valid.value = int(chk_store)
+    dut.i_chk_store_tag.value = int(chk_store and rng.random() < 0.5)
+    return pri_store or chk_store
+
+
 @cocotb.test()
 async def random_reports(dut):
     rng = random.Random(cocotb.RANDOM_SEED)
@@ -28,6 +39,7 @@ async def random_reports(dut):
     reset_left = 0
     wait_left = 0
     restrobe_due = False
+    early = 0
     async for cycle in run.cycles():
         # Reset some time after each escalation, with a new time-out
         # Re-strobe now and then in the cycle after a broadcast
@@ -38,6 +50,12 @@ async def random_reports(dut):
             reset_left -= 1
             dut.i_rst_n.value = int(reset_left == 0)
             restrobe_due = False
+            # Crowd covered-state reports into cycles 0 to 2, where a report
+            # can name a cycle before cycle 0
+            if reset_left == 0:
+                early = 2
+                if drive_store(dut, rng, 0.3):
+                    run.count("covered-state reports in cycles 0 to 2")
             continue
         if int(dut.o_safe_state.value) and rng.random() < 1 / 40:
             dut.i_rst_n.value = 0
@@ -73,12 +91,8 @@ async def random_reports(dut):
         dut.i_link_age.value = link_age
         dut.i_overflow.value = int(rng.random() < 0.0005)
         dut.i_data_fault.value = int(rng.random() < 0.0005)
-        # Half of the covered-state reports carry the tag flag
-        pri_store = rng.random() < 0.005
-        chk_store = rng.random() < 0.005
-        dut.i_pri_store_valid.value = int(pri_store)
-        dut.i_pri_store_tag.value = int(pri_store and rng.random() < 0.5)
-        dut.i_chk_store_valid.value = int(chk_store)
-        dut.i_chk_store_tag.value = int(chk_store and rng.random() < 0.5)
+        if drive_store(dut, rng, 0.3 if early else 0.005) and early:
+            run.count("covered-state reports in cycles 0 to 2")
+        early = max(early - 1, 0)
         dut.i_store_fault.value = int(rng.random() < 0.0002)
         dut.i_egress_idle.value = int(rng.random() < 0.2)

@@ -133,6 +133,10 @@ module pml_coord
   logic      [  REACH_W-1:0]             oldest;
   logic                                  any_kept;
   logic                                  before_reset;
+  logic                                  pri_named_gone;
+  logic                                  pri_own_gone;
+  logic                                  chk_named_gone;
+  logic                                  chk_own_gone;
   logic                                  local_too_far;
   logic                                  link_too_far;
   logic                                  retry;
@@ -186,6 +190,12 @@ module pml_coord
   assign state_age = restore_seen ? remap_age : AGE_W'(CMP_AGE);
   assign state_orphan = restore_seen && restored_now[remap_age];
 
+  // Find tag reports about discarded cycles or cycles before reset
+  assign pri_named_gone = discarded_now[STORE_AGE] || (AGE_W'(STORE_AGE) > cycle_r);
+  assign pri_own_gone = discarded_now[STORE_AGE-1];
+  assign chk_named_gone = discarded_now[CHK_STORE_AGE] || (AGE_W'(CHK_STORE_AGE) > cycle_r);
+  assign chk_own_gone = discarded_now[CHK_STORE_AGE-1] || (AGE_W'(CHK_STORE_AGE - 1) > cycle_r);
+
   // Collect the report slots
   always_comb begin
     slot_valid = '0;
@@ -207,15 +217,18 @@ module pml_coord
     // Move a tag report about a discarded cycle to the channel's own cycle
     // The reads of that cycle used the flipped tag too. It is dropped only
     // when that cycle is discarded as well, as in the checker's stalls.
+    // Cycles before cycle 0 count as discarded here, because no work was
+    // done in them and a tag can flip in the first cycle.
     slot_valid[SLOT_PRI_STORE] = i_pri_store_valid;
-    slot_keep[SLOT_PRI_STORE] = !discarded_now[STORE_AGE]
-        || (i_pri_store_tag && !discarded_now[STORE_AGE-1]);
-    slot_age[SLOT_PRI_STORE] = discarded_now[STORE_AGE] ? AGE_W'(STORE_AGE - 1) : AGE_W'(STORE_AGE);
+    slot_keep[SLOT_PRI_STORE] = i_pri_store_tag ? (!pri_named_gone || !pri_own_gone)
+        : !discarded_now[STORE_AGE];
+    slot_age[SLOT_PRI_STORE] = (pri_named_gone && i_pri_store_tag) ? AGE_W'(STORE_AGE - 1)
+        : AGE_W'(STORE_AGE);
 
     slot_valid[SLOT_CHK_STORE] = i_chk_store_valid;
-    slot_keep[SLOT_CHK_STORE] = !discarded_now[CHK_STORE_AGE]
-        || (i_chk_store_tag && !discarded_now[CHK_STORE_AGE-1]);
-    slot_age[SLOT_CHK_STORE] = discarded_now[CHK_STORE_AGE] ? AGE_W'(CHK_STORE_AGE - 1)
+    slot_keep[SLOT_CHK_STORE] = i_chk_store_tag ? (!chk_named_gone || !chk_own_gone)
+        : !discarded_now[CHK_STORE_AGE];
+    slot_age[SLOT_CHK_STORE] = (chk_named_gone && i_chk_store_tag) ? AGE_W'(CHK_STORE_AGE - 1)
         : AGE_W'(CHK_STORE_AGE);
 
     for (int p = 0; p < LINK_PORTS; p++) begin

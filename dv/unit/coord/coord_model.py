@@ -129,10 +129,16 @@ class CoordModel:
         """Cycle named by a covered-state report about cycle x, or None when dropped.
 
         A tag report about a discarded cycle moves to the channel's own cycle,
-        x + 1, whose reads used the flipped tag as well."""
-        if not self._discarded_now(x, restrobe):
+        x + 1, whose reads used the flipped tag as well. For a tag report a
+        cycle before cycle 0 counts as discarded, while a read report about
+        one is kept and escalates."""
+
+        def gone(cycle):
+            return self._discarded_now(cycle, restrobe) or (tag and cycle < 0)
+
+        if not gone(x):
             return x
-        if tag and not self._discarded_now(x + 1, restrobe):
+        if tag and not gone(x + 1):
             return x + 1
         return None
 

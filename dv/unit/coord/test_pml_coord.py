@@ -332,6 +332,48 @@ async def reports_after_reset(dut):
     dut._log.info("%d reset cases checked", len(cases))
 
 
+@cocotb.test()
+async def store_reports_after_reset(dut):
+    """Covered-state reports in the first cycles: a tag report treats a cycle
+    before cycle 0 as discarded, a read report about one escalates."""
+    h = await setup(dut)
+    pri_tag = Reports(pri_store=True, pri_store_tag=True)
+    chk_tag = Reports(chk_store=True, chk_store_tag=True)
+    cases = [
+        # (cycle, report, C or None when dropped, escalation cause)
+        (0, pri_tag, 1, None),
+        (1, pri_tag, 2, None),
+        (0, chk_tag, None, None),
+        (1, chk_tag, None, None),
+        (2, chk_tag, 3, None),
+        (3, chk_tag, 4, None),
+        (0, Reports(pri_store=True), None, ESC_RESET),
+        (1, Reports(pri_store=True), 2, None),
+        (0, Reports(chk_store=True), None, ESC_RESET),
+        (2, Reports(chk_store=True), None, ESC_RESET),
+    ]
+    for at, rep, want, cause in cases:
+        await h.reset()
+        await h.run_to(at)
+        await h.cycle(rep)
+        seen = await h.cycle()
+        label = (at, rep.pri_store, rep.chk_store, rep.pri_store_tag or rep.chk_store_tag)
+        if cause is not None:
+            assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == cause, (label, seen)
+            assert seen["o_rollback_valid"] == 0
+        elif want is None:
+            assert seen["o_rollback_valid"] == 0 and seen["o_escalate_valid"] == 0, (label, seen)
+        else:
+            assert seen["o_escalate_valid"] == 0, (label, seen)
+            assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want, (label, seen)
+            assert seen["o_chk_rollback_valid"] == int(want >= 2)
+        await h.idle_cycles(4)
+        dut._log.info("%s %s report in cycle %d: %s", "primary" if rep.pri_store else "checker",
+                      "tag" if label[3] else "read", at,
+                      f"cause {cause}" if cause is not None
+                      else "dropped" if want is None else f"C = {want}")
+
+
 async def periodic_reports(h, period, count, rep_fn):
     """Give a report every period cycles and collect broadcasts and escalations."""
     events = []
