@@ -421,9 +421,9 @@ Detectors and distances
        report whose named cycle is discarded)
      - 4 (3)
    * - Restore check of either channel, restore in cycle k with distance C
-     - k + 1 (k + 2 after a re-strobe)
-     - C + 1 (C + 2), naming the restore's target k - C
-     - C + 2 (C + 3)
+     - k + 2 (k + 3 after a re-strobe)
+     - C + 2 (C + 3), naming the restore's target k - C
+     - C + 3 (C + 4)
 
 The comparator groups are the state list, register writes, control-register
 writes, AXI4 requests and readies, TCM requests, the interrupt acknowledge,
@@ -541,9 +541,11 @@ Escalation record
 
 Every escalation leaves a record for the system controller: the cause, a
 signature of the fault, the suspect channel and a permanent mark. It is on
-the outputs below from the escalation cycle (the first cycle of the safe
-state) until core reset, zero before, and it is also in ``STATUS``,
-``ESCALATION_SIGNATURE`` and the escalation's log entry.
+the outputs below from the second cycle of the safe state until core reset,
+so it is there before ``o_safe_state_req`` can rise, and zero before. It is in
+``STATUS``, ``ESCALATION_SIGNATURE`` and the escalation's log entry from the
+cycle after. The record is worked out a cycle after the escalation is
+decided, to keep the classification off the coordinator's decision path.
 
 .. list-table::
    :header-rows: 1
@@ -922,12 +924,15 @@ in the core's load. In the first cycle after each restore strobe that a
 running channel gets (cycle k + 1 after the broadcast in k, k + 2 after a
 re-strobe in k + 1), the channel encodes the state list it presents and
 compares the check bits with those of the state the restore loaded,
-registered in the restore or re-strobe cycle. These are the stored check bits
+registered in the restore or re-strobe cycle. The result is registered, so a
+difference is reported in the cycle after the check (k + 2, or k + 3 after a
+re-strobe), because the encoder on the state port and the coordinator's
+decision do not fit in one cycle. These are the stored check bits
 corrected by the slice's syndrome, so a check-bit single in the snapshot, or a
 data single about to be re-strobed, raises nothing, and after a re-strobe
 they are the corrected slices' check bits. Any difference is a restore-check report of that channel. It
 names cycle k - C, the target of the restore it checks, for either channel,
-so it gives a distance of C + 2 after a broadcast and C + 3 after a
+so it gives a distance of C + 3 after a broadcast and C + 4 after a
 re-strobe, and above N it escalates with cause 1 like any other report. A
 checker rolled back by distance 0, or not rolled back (C = 1), has no restore
 to check. In split mode the restore check is the only check of the restore
