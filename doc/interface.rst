@@ -685,9 +685,10 @@ AR channels, its TCM request, its interrupt acknowledge, its coprocessor
 requests and response readies and its control-register writes.
 
 The fenced channel is stalled from the first cycle after reset. Every valid
-presented to it is low, every data field presented to it is zero (read data,
-restore state and rollback distance included), it gets no rollback and no
-restore, and everything it drives is ignored. Its covered-state
+presented to it is low, every data field presented to it is zero (restore
+state and rollback distance included, and its register-file and
+control-register read data, because its files take no write), it gets no
+rollback and no restore, and everything it drives is ignored. Its covered-state
 checks, scrubber and reports are off, so it raises no report and no count. In
 split mode the comparator is off, so no comparator report, compare-tree
 disagreement or latent-fault count can arise, and the self-tests are TCM

@@ -946,21 +946,13 @@ module pml_top
   assign o_chk_rollback_distance = chk_rollback_distance;
   assign o_chk_stall = chk_stall;
 
-  // Zero a fenced channel's read and restore data
-  // The fence is a register that is constant after reset, so each gate adds
-  // one AND at the end of the read and restore paths.
-  logic [READ_PORTS-1:0][XLEN-1:0] pri_chan_rf_rd_data;
-  logic [      XLEN-1:0]           pri_chan_csr_rd_data;
-  logic [   STATE_W-1:0]           pri_chan_restore_state;
-  logic [READ_PORTS-1:0][XLEN-1:0] chk_chan_rf_rd_data;
-  logic [      XLEN-1:0]           chk_chan_csr_rd_data;
-  logic [   STATE_W-1:0]           chk_chan_restore_state;
+  // Zero a fenced channel's restore data
+  // Its read data needs no gate: its files take no write while it is stalled,
+  // so every read returns zero, and the read path stays as it is.
+  logic [STATE_W-1:0] pri_chan_restore_state;
+  logic [STATE_W-1:0] chk_chan_restore_state;
 
-  assign o_pri_rf_rd_data = pri_fence ? '0 : pri_chan_rf_rd_data;
-  assign o_pri_csr_rd_data = pri_fence ? '0 : pri_chan_csr_rd_data;
   assign o_pri_restore_state = pri_fence ? '0 : pri_chan_restore_state;
-  assign o_chk_rf_rd_data = chk_fence ? '0 : chk_chan_rf_rd_data;
-  assign o_chk_csr_rd_data = chk_fence ? '0 : chk_chan_csr_rd_data;
   assign o_chk_restore_state = chk_fence ? '0 : chk_chan_restore_state;
 
   // Primary covered state
@@ -982,14 +974,14 @@ module pml_top
       .i_rf_wr_addr       (i_pri_rf_wr_addr),
       .i_rf_wr_data       (i_pri_rf_wr_data),
       .i_rf_rd_addr       (i_pri_rf_rd_addr),
-      .o_rf_rd_data       (pri_chan_rf_rd_data),
+      .o_rf_rd_data       (o_pri_rf_rd_data),
       .i_csr_wr_valid     (i_pri_csr_wr_valid),
       .i_csr_wr_grant     (o_pri_csr_wr_ready),
       .o_csr_wr_ready     (pri_csr_wr_ready),
       .i_csr_wr_addr      (i_pri_csr_wr_addr),
       .i_csr_wr_data      (i_pri_csr_wr_data),
       .i_csr_rd_addr      (i_pri_csr_rd_addr),
-      .o_csr_rd_data      (pri_chan_csr_rd_data),
+      .o_csr_rd_data      (o_pri_csr_rd_data),
       .i_state            (i_pri_state),
       .o_restore_valid    (pri_restore_valid),
       .o_restore_state    (pri_chan_restore_state),
@@ -1034,14 +1026,14 @@ module pml_top
       .i_rf_wr_addr       (i_chk_rf_wr_addr),
       .i_rf_wr_data       (i_chk_rf_wr_data),
       .i_rf_rd_addr       (i_chk_rf_rd_addr),
-      .o_rf_rd_data       (chk_chan_rf_rd_data),
+      .o_rf_rd_data       (o_chk_rf_rd_data),
       .i_csr_wr_valid     (i_chk_csr_wr_valid),
       .i_csr_wr_grant     (o_chk_csr_wr_ready),
       .o_csr_wr_ready     (chk_csr_wr_ready),
       .i_csr_wr_addr      (i_chk_csr_wr_addr),
       .i_csr_wr_data      (i_chk_csr_wr_data),
       .i_csr_rd_addr      (i_chk_csr_rd_addr),
-      .o_csr_rd_data      (chk_chan_csr_rd_data),
+      .o_csr_rd_data      (o_chk_csr_rd_data),
       .i_state            (i_chk_state),
       .o_restore_valid    (chk_restore_valid),
       .o_restore_state    (chk_chan_restore_state),
