@@ -41,6 +41,7 @@ module pml_coord_check
     input logic       [RETRY_W-1:0] o_retry_count,
     input logic                     o_escalate_valid,
     input escalate_e                o_escalate_cause,
+    input escalate_e                o_record_cause,
     input signature_t               o_escalate_signature,
     input suspect_e                 o_escalate_suspect,
     input logic                     o_escalate_permanent,
@@ -80,10 +81,13 @@ module pml_coord_check
   logic                             live_r;
   logic                             restore_alone;
   logic [     DIST_W:0]             restore_distance;
+  logic                             restore_undone;
   logic                             restore_kept_r;
+  logic                             restore_dropped_r;
   logic [     DIST_W:0]             restore_distance_r;
-  logic [    SIG_W+2:0]             record;
-  logic [    SIG_W+2:0]             record_r;
+  logic [    SIG_W+5:0]             record;
+  logic [    SIG_W+5:0]             record_r;
+  logic                             escalated_r;
 
   // Remember the last broadcasts and the time in the safe state
   always_ff @(posedge i_clk) begin
@@ -162,29 +166,42 @@ module pml_coord_check
   end
 
   // Follow one restore-check report that comes alone
-  // It names the target of the broadcast one cycle back, or of the broadcast
-  // two cycles back when the channel re-strobed in between.
+  // It names the target of the broadcast two cycles back, or of the broadcast
+  // three cycles back when the channel re-strobed in between. A broadcast in
+  // the report cycle or the one before that reaches the target drops it.
   assign restore_alone = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid && !i_tcm_valid
       && i_link_valid == '0 && !i_overflow && !i_data_fault && !i_store_fault
-      && !i_pri_store_valid && !i_chk_store_valid && !o_rollback_valid
+      && !i_pri_store_valid && !i_chk_store_valid
       && (i_lead_restore_fail || i_check_restore_fail);
-  assign restore_distance = broadcast_r[1] ? (DIST_W + 1)'(distance_r[1]) + 2'd2
-      : (DIST_W + 1)'(distance_r[2]) + 2'd3;
+  assign restore_distance = (distance_r[2] != '0) ? (DIST_W + 1)'(distance_r[2]) + 3'd3
+      : (DIST_W + 1)'(distance_r[3]) + 3'd4;
+  assign restore_undone = (o_rollback_valid
+      && (DIST_W + 1)'(o_rollback_distance) + 1'b1 >= restore_distance)
+      || (distance_r[1] != '0 && (DIST_W + 1)'(distance_r[1]) + 2'd2 >= restore_distance);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       restore_kept_r     <= 1'b0;
+      restore_dropped_r  <= 1'b0;
       restore_distance_r <= '0;
     end else begin
-      restore_kept_r     <= restore_alone;
+      restore_kept_r     <= restore_alone && !restore_undone;
+      restore_dropped_r  <= restore_alone && restore_undone;
       restore_distance_r <= restore_distance;
     end
   end
 
   // Keep the escalation record of the last cycle
-  assign record = {o_escalate_permanent, o_escalate_suspect, o_escalate_signature};
+  assign record = {o_record_cause, o_escalate_permanent, o_escalate_suspect, o_escalate_signature};
 
-  always_ff @(posedge i_clk) record_r <= record;
+  always_ff @(posedge i_clk) begin
+    record_r <= record;
+    if (!i_rst_n) begin
+      escalated_r <= 1'b0;
+    end else begin
+      escalated_r <= o_escalate_valid;
+    end
+  end
 
   // Count the cycles without a link wait since the last broadcast
   assign window_open = o_rollback_valid || counted_r < COUNTED_W'(WINDOW + 1);
@@ -217,11 +234,11 @@ module pml_coord_check
     if (safe_r && i_rst_n) assume (i_safe_timeout == timeout_r);
   end
 
-  // Re-strobe only in the cycle after a broadcast, restore checks in the two after
+  // Re-strobe only in the cycle after a broadcast, restore checks two or three after
   always_comb begin
     if (i_rst_n && i_restrobe) assume (broadcast_r[1] && !o_rollback_valid);
     if (i_rst_n && (i_lead_restore_fail || i_check_restore_fail)) begin
-      assume (broadcast_r != '0);
+      assume (distance_r[2] != '0 || distance_r[3] != '0);
     end
   end
 
@@ -271,12 +288,17 @@ module pml_coord_check
   a_restore_escalates :
   assert property (@(posedge i_clk) !i_rst_n || !restore_kept_r
       || 32'(restore_distance_r) <= WINDOW || o_escalate_valid);
+  a_restore_dropped :
+  assert property (@(posedge i_clk) !i_rst_n || !restore_dropped_r
+      || (!o_rollback_valid && !o_escalate_valid));
   a_record_quiet :
-  assert property (@(posedge i_clk) !i_rst_n || o_safe_state || record == '0);
+  assert property (@(posedge i_clk) !i_rst_n || (o_safe_state && !o_escalate_valid) || record == '0);
   a_record_held :
-  assert property (@(posedge i_clk) !i_rst_n || !safe_r || record == record_r);
+  assert property (@(posedge i_clk) !i_rst_n || !safe_r || escalated_r || record == record_r);
+  a_record_cause :
+  assert property (@(posedge i_clk) !i_rst_n || !escalated_r || o_record_cause == o_escalate_cause);
   a_permanent_retry :
-  assert property (@(posedge i_clk) !i_rst_n || !o_escalate_permanent || o_escalate_cause == ESC_RETRY);
+  assert property (@(posedge i_clk) !i_rst_n || !o_escalate_permanent || o_record_cause == ESC_RETRY);
   a_store_reset :
   assert property (@(posedge i_clk) !i_rst_n || !store_reset_r
       || (!o_rollback_valid && o_escalate_valid && o_escalate_cause == ESC_RESET));
@@ -386,18 +408,31 @@ module pml_coord_check
       restore_kept_r && 32'(restore_distance_r) > WINDOW |-> o_escalate_valid)
   else $error("restore check beyond the window did not escalate");
 
+  a_restore_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      restore_dropped_r |-> !o_rollback_valid && !o_escalate_valid)
+  else $error("restore check about an undone target was acted on");
+
   a_record_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !o_safe_state |-> record == '0)
-  else $error("escalation record before an escalation");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      !o_safe_state || o_escalate_valid |-> record == '0)
+  else $error("escalation record before the second cycle of the safe state");
 
   a_record_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) safe_r |-> record == record_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      safe_r && !escalated_r |-> record == record_r)
   else $error("escalation record changed in the safe state");
+
+  a_record_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      escalated_r |-> o_record_cause == o_escalate_cause)
+  else $error("record cause %0d, escalation cause %0d", o_record_cause, o_escalate_cause);
 
   a_permanent_retry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_escalate_permanent |-> o_escalate_cause == ESC_RETRY)
+      o_escalate_permanent |-> o_record_cause == ESC_RETRY)
   else $error("permanent mark on an escalation that is not a retry limit");
+
   a_store_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       store_reset_r |-> !o_rollback_valid && o_escalate_valid && o_escalate_cause == ESC_RESET)
@@ -439,6 +474,7 @@ bind pml_coord pml_coord_check #(
     .o_retry_count       (o_retry_count),
     .o_escalate_valid    (o_escalate_valid),
     .o_escalate_cause    (o_escalate_cause),
+    .o_record_cause      (o_record_cause),
     .o_escalate_signature(o_escalate_signature),
     .o_escalate_suspect  (o_escalate_suspect),
     .o_escalate_permanent(o_escalate_permanent),

@@ -42,16 +42,16 @@ async def random_reports(dut):
     reset_left = 0
     wait_left = 0
     restrobe_due = False
-    broadcasts = [False, False]
+    broadcasts = [False, False, False]
     early = 0
     async for cycle in run.cycles():
         # Reset some time after each escalation, with a new time-out
         # Re-strobe now and then in the cycle after a broadcast
         broadcast = bool(int(dut.o_rollback_valid.value))
         dut.i_restrobe.value = int(restrobe_due and not broadcast)
-        # Fail a restore check now and then in the two cycles after a broadcast
-        checkable = any(broadcasts)
-        broadcasts = [broadcast, broadcasts[0]]
+        # Fail a restore check now and then two or three cycles after a broadcast
+        checkable = broadcasts[1] or broadcasts[2]
+        broadcasts = [broadcast, broadcasts[0], broadcasts[1]]
         dut.i_lead_restore_fail.value = int(checkable and rng.random() < 0.05)
         dut.i_check_restore_fail.value = int(checkable and rng.random() < 0.05)
         restrobe_due = broadcast and rng.random() < 0.3

@@ -57,6 +57,7 @@ module pml_shadow
   logic [SYNDROME_W-1:0] restored_check;
   logic [SYNDROME_W-1:0] restored_check_r;
   logic                  compare_r;
+  logic                  restore_fail_r;
 
   logic [    SLOT_W-1:0] pending_slot_r;
   logic [SYNDROME_W-1:0] syndrome_r;
@@ -249,7 +250,18 @@ module pml_shadow
     end
   end
 
-  assign o_restore_fail = compare_r & (presented_check != restored_check_r);
+  // Register the result of the check
+  // The encoders on the state port and the compare fill the cycle, so the
+  // report leaves from a flop one cycle after the check.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_fail_r <= 1'b0;
+    end else begin
+      restore_fail_r <= compare_r & (presented_check != restored_check_r);
+    end
+  end
+
+  assign o_restore_fail = restore_fail_r;
 
   // Select the restore data
   always_comb begin

@@ -66,7 +66,8 @@ module pml_coord
     output escalate_e               o_escalate_cause,
     output logic      [RETRY_W-1:0] o_retry_count,
 
-    // Escalation record
+    // Escalation record, from the second cycle of the safe state
+    output escalate_e  o_record_cause,
     output signature_t o_escalate_signature,
     output suspect_e   o_escalate_suspect,
     output logic       o_escalate_permanent
@@ -149,7 +150,8 @@ module pml_coord
   logic                                  state_orphan;
 
   // Restore-check reports
-  logic                                  restore_last_cycle;
+  logic                                  restore_checked_broadcast;
+  logic                                  broadcast_last_cycle;
   logic      [    AGE_W-1:0]             restore_fail_age;
   logic                                  restore_fail_keep;
 
@@ -223,14 +225,19 @@ module pml_coord
   assign state_orphan = restore_seen && restored_now[remap_age];
 
   // Age a restore-check report from the restore it checks
-  // The report names the restore's target k - C. A restore in the cycle
-  // before is a broadcast, otherwise the check follows a re-strobe of the
-  // broadcast two cycles before, which is one cycle older. The checker's
-  // re-strobe is not seen here, so both channels are aged from the broadcasts.
-  assign restore_last_cycle = restored_r[1] && !restrobe_r[0];
-  assign restore_fail_age = restore_last_cycle ? AGE_W'(restore_distance_r[1]) + AGE_W'(1)
-      : AGE_W'(restore_distance_r[2]) + AGE_W'(2);
-  assign restore_fail_keep = !(rollback_r && AGE_W'(distance_r) >= restore_fail_age);
+  // The report names the restore's target k - C and leaves the channel two
+  // cycles after a broadcast. Without a broadcast then, it checks a re-strobe
+  // of the broadcast three cycles before, which is one cycle older. The
+  // checker's re-strobe is not seen here, so both channels are aged from the
+  // broadcasts.
+  assign restore_checked_broadcast = restored_r[2] && !restrobe_r[1];
+  assign restore_fail_age = restore_checked_broadcast ?
+      AGE_W'(restore_distance_r[2]) + AGE_W'(2) : AGE_W'(restore_distance_r[3]) + AGE_W'(3);
+
+  // Drop it when a broadcast in this cycle or the one before undid its target
+  assign broadcast_last_cycle = restored_r[1] && !restrobe_r[0];
+  assign restore_fail_keep = !(rollback_r && AGE_W'(distance_r) >= restore_fail_age) &&
+      !(broadcast_last_cycle && AGE_W'(restore_distance_r[1]) + AGE_W'(1) >= restore_fail_age);
 
   // Find tag reports about discarded cycles or cycles before reset
   assign pri_named_gone = discarded_now[STORE_AGE] || (AGE_W'(STORE_AGE) > cycle_r);
@@ -347,8 +354,8 @@ module pml_coord
   end
 
   // Classify the escalation
-  // The classifier takes the kept slots beside the decision and registers its
-  // record with the escalation, so it adds no logic before the decision.
+  // The classifier registers the kept slots beside the decision and works on
+  // them a cycle later, so it adds no logic before or after the decision.
   logic       [CLASSES-1:0] class_kept;
   signature_t [CLASSES-1:0] class_signature;
 
@@ -382,6 +389,7 @@ module pml_coord
       .i_retry         (retry),
       .i_escalate      (escalate),
       .i_escalate_cause(escalate_cause),
+      .o_cause         (o_record_cause),
       .o_signature     (o_escalate_signature),
       .o_suspect       (o_escalate_suspect),
       .o_permanent     (o_escalate_permanent)
@@ -562,11 +570,11 @@ module pml_coord
   a_restore_fail_after_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_lead_restore_fail || i_check_restore_fail |-> $past(
-      o_rollback_valid
-  ) || $past(
       o_rollback_valid, 2
+  ) || $past(
+      o_rollback_valid, 3
   ))
-  else $error("restore-check report without a broadcast in the two cycles before");
+  else $error("restore-check report without a broadcast two or three cycles before");
 
   a_window_paused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

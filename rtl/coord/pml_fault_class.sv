@@ -20,7 +20,8 @@ module pml_fault_class
     input logic      i_escalate,
     input escalate_e i_escalate_cause,
 
-    // Escalation record, from the escalation cycle on
+    // Escalation record, from the cycle after the escalation cycle on
+    output escalate_e  o_cause,
     output signature_t o_signature,
     output suspect_e   o_suspect,
     output logic       o_permanent
@@ -49,17 +50,28 @@ module pml_fault_class
     endcase
   endfunction
 
+  // Report cycle, registered
+  logic       [SLOTS-1:0] kept_r;
+  signature_t [SLOTS-1:0] signature_r;
+  logic       [      1:0] store_double_r;
+  logic       [      1:0] repair_written_r;
+  logic                   broadcast_r;
+  logic                   retry_r;
+  logic                   escalate_r;
+  escalate_e              escalate_cause_r;
+
   // Run state
   logic       [SLOTS-1:0] candidate_r;
   signature_t [SLOTS-1:0] candidate_signature_r;
   logic       [      1:0] repair_seen_r;
 
   // Record
-  signature_t             signature_r;
-  suspect_e               suspect_r;
-  logic                   permanent_r;
+  escalate_e              record_cause_r;
+  signature_t             record_signature_r;
+  suspect_e               record_suspect_r;
+  logic                   record_permanent_r;
 
-  // Report-cycle terms
+  // Classification terms
   logic       [      1:0] repair_seen;
   logic       [SLOTS-1:0] survive;
   logic       [SLOTS-1:0] reported;
@@ -68,13 +80,40 @@ module pml_fault_class
   signature_t             report_signature;
   signature_t             record_signature;
 
+  // Register the report cycle
+  // The classification runs one cycle behind the decision, so that no path
+  // leads from a report through the decision into the record. Report cycles
+  // are classified in order, one a cycle, so back-to-back broadcasts still see
+  // the candidates of the one before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_r           <= '0;
+      signature_r      <= '0;
+      store_double_r   <= '0;
+      repair_written_r <= '0;
+      broadcast_r      <= 1'b0;
+      retry_r          <= 1'b0;
+      escalate_r       <= 1'b0;
+      escalate_cause_r <= ESC_NONE;
+    end else begin
+      kept_r           <= i_kept;
+      signature_r      <= i_signature;
+      store_double_r   <= i_store_double;
+      repair_written_r <= i_repair_written;
+      broadcast_r      <= i_broadcast;
+      retry_r          <= i_retry;
+      escalate_r       <= i_escalate;
+      escalate_cause_r <= i_escalate_cause;
+    end
+  end
+
   // Count the repairs written since the last report cycle of the run
-  assign repair_seen = repair_seen_r | i_repair_written;
+  assign repair_seen = repair_seen_r | repair_written_r;
 
   // Match every candidate against the report cycle
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      survive[s] = candidate_r[s] && i_kept[s] && i_signature[s] == candidate_signature_r[s];
+      survive[s] = candidate_r[s] && kept_r[s] && signature_r[s] == candidate_signature_r[s];
       if (s <= SLOT_CHECK && takes_repair(candidate_signature_r[s]) && !repair_seen[s]) begin
         survive[s] = 1'b0;
       end
@@ -83,9 +122,9 @@ module pml_fault_class
 
   // Take a covered-state double as a report of its channel
   always_comb begin
-    reported = i_kept;
-    reported[SLOT_LEAD] = i_kept[SLOT_LEAD] || i_store_double[0];
-    reported[SLOT_CHECK] = i_kept[SLOT_CHECK] || i_store_double[1];
+    reported = kept_r;
+    reported[SLOT_LEAD] = kept_r[SLOT_LEAD] || store_double_r[0];
+    reported[SLOT_CHECK] = kept_r[SLOT_CHECK] || store_double_r[1];
   end
 
   // Pick the first survivor and the first report
@@ -93,12 +132,12 @@ module pml_fault_class
     survivor_signature = '0;
     report_signature   = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (survive[s]) survivor_signature = i_signature[s];
-      if (reported[s]) report_signature = i_signature[s];
+      if (survive[s]) survivor_signature = signature_r[s];
+      if (reported[s]) report_signature = signature_r[s];
     end
   end
 
-  assign permanent = i_escalate_cause == ESC_RETRY && |survive;
+  assign permanent = escalate_cause_r == ESC_RETRY && |survive;
   assign record_signature = permanent ? survivor_signature : report_signature;
 
   // Start a run or narrow it at each retry
@@ -107,9 +146,9 @@ module pml_fault_class
       candidate_r <= '0;
       candidate_signature_r <= '0;
       repair_seen_r <= '0;
-    end else if (i_broadcast) begin
-      candidate_r <= i_retry ? survive : i_kept;
-      if (!i_retry) candidate_signature_r <= i_signature;
+    end else if (broadcast_r) begin
+      candidate_r <= retry_r ? survive : kept_r;
+      if (!retry_r) candidate_signature_r <= signature_r;
       repair_seen_r <= '0;
     end else begin
       repair_seen_r <= repair_seen;
@@ -119,19 +158,22 @@ module pml_fault_class
   // Keep the record of the escalation until reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      signature_r <= '0;
-      suspect_r   <= SUSPECT_NONE;
-      permanent_r <= 1'b0;
-    end else if (i_escalate) begin
-      signature_r <= record_signature;
-      suspect_r   <= suspect_of(record_signature.source);
-      permanent_r <= permanent;
+      record_cause_r     <= ESC_NONE;
+      record_signature_r <= '0;
+      record_suspect_r   <= SUSPECT_NONE;
+      record_permanent_r <= 1'b0;
+    end else if (escalate_r) begin
+      record_cause_r     <= escalate_cause_r;
+      record_signature_r <= record_signature;
+      record_suspect_r   <= suspect_of(record_signature.source);
+      record_permanent_r <= permanent;
     end
   end
 
-  assign o_signature = signature_r;
-  assign o_suspect   = suspect_r;
-  assign o_permanent = permanent_r;
+  assign o_cause     = record_cause_r;
+  assign o_signature = record_signature_r;
+  assign o_suspect   = record_suspect_r;
+  assign o_permanent = record_permanent_r;
 
 `ifndef SYNTHESIS
   logic checks_on;
@@ -149,7 +191,7 @@ module pml_fault_class
 
   a_permanent_only_retry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_escalate && i_escalate_cause != ESC_RETRY |=> !o_permanent)
+      i_escalate && i_escalate_cause != ESC_RETRY |=> ##1 !o_permanent)
   else $error("permanent mark on an escalation that is not a retry limit");
 
   a_suspect_follows_signature :

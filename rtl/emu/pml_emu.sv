@@ -216,21 +216,28 @@ module pml_emu
   assign latent = tree_fault | cmp_selftest_fail | tcm_selftest_fail;
 
   // Error log
-  logic                       log_write;
-  logic     [      LOG_W-1:0] log_record;
-  logic     [LOG_INDEX_W-1:0] log_head_r;
-  logic     [  LOG_INDEX_W:0] log_fill_r;
-  logic     [LOG_INDEX_W-1:0] log_read_addr;
-  logic                       record_permanent;
-  suspect_e                   record_suspect;
-  logic     [      SIG_W-1:0] record_signature;
+  logic                   log_write;
+  logic [      LOG_W-1:0] log_record;
+  logic [LOG_INDEX_W-1:0] log_head_r;
+  logic [  LOG_INDEX_W:0] log_fill_r;
+  logic [LOG_INDEX_W-1:0] log_read_addr;
+  logic [      LOG_W-1:0] log_read;
+  logic                   record_write_r;
+  logic [LOG_INDEX_W-1:0] record_index_r;
+  logic [      SIG_W+2:0] record_read;
 
   assign log_write = i_rollback_valid | i_escalate_valid;
 
-  // Add the escalation record to an escalation's entry only
-  assign record_permanent = i_escalate_valid & i_escalate_permanent;
-  assign record_suspect = i_escalate_valid ? i_escalate_suspect : SUSPECT_NONE;
-  assign record_signature = i_escalate_valid ? i_escalate_signature : '0;
+  // Note the escalation's entry for its record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      record_write_r <= 1'b0;
+      record_index_r <= '0;
+    end else begin
+      record_write_r <= i_escalate_valid;
+      if (i_escalate_valid) record_index_r <= log_head_r;
+    end
+  end
 
   assign log_record = {
     stamp_r,
@@ -250,8 +257,8 @@ module pml_emu
     store_double_r,
     store_double_chk_r,
     store_where_r,
-    record_permanent,
-    record_suspect,
+    1'b0,
+    SUSPECT_NONE,
     LOG_PAD_W'(0)
   };
 
@@ -276,21 +283,35 @@ module pml_emu
       .i_wr_addr(log_head_r),
       .i_wr_data(log_record),
       .i_rd_addr(log_read_addr),
-      .o_rd_data(o_log_entry)
+      .o_rd_data(log_read)
   );
 
-  // Keep the signatures beside the entries
+  // Keep the escalation records beside the entries
+  // A new entry clears its record on port 0, and the record of the last
+  // escalation lands on port 1 a cycle after its entry. The two never share a
+  // row, so a log write in the record's cycle goes ahead as well.
   pml_ram_ar #(
-      .WIDTH(SIG_W),
-      .DEPTH(LOG_DEPTH)
-  ) u_log_signature (
-      .i_clk    (i_clk),
-      .i_wr_en  (log_write),
-      .i_wr_addr(log_head_r),
-      .i_wr_data(record_signature),
+      .WIDTH (SIG_W + 3),
+      .DEPTH (LOG_DEPTH),
+      .WRITES(2)
+  ) u_log_record (
+      .i_clk(i_clk),
+      .i_wr_en({record_write_r, log_write}),
+      .i_wr_addr({record_index_r, log_head_r}),
+      .i_wr_data({
+        {i_escalate_permanent, i_escalate_suspect, i_escalate_signature}, (SIG_W + 3)'(0)
+      }),
       .i_rd_addr(log_read_addr),
-      .o_rd_data(o_log_signature)
+      .o_rd_data(record_read)
   );
+
+  // Merge the record into the entry
+  always_comb begin
+    o_log_entry = log_read;
+    o_log_entry[LOG_PAD_W+:3] = record_read[SIG_W+:3];
+  end
+
+  assign o_log_signature = record_read[SIG_W-1:0];
 
   assign o_log_fill = log_fill_r;
   assign o_log_head = log_head_r;
@@ -386,6 +407,11 @@ module pml_emu
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !(o_cmp_selftest_valid && o_tcm_selftest_valid))
   else $error("two self-tests started in one cycle");
+
+  a_record_own_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      record_write_r && log_write |-> record_index_r != log_head_r)
+  else $error("escalation record and a new entry in one log row");
 
   a_log_head_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

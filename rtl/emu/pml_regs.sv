@@ -191,14 +191,23 @@ module pml_regs
     else irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
   end
 
-  // Escalation cause and record
+  // Mark the cycle in which the record arrives
+  // The record comes a cycle after the escalation pulse.
+  logic record_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) record_valid_r <= 1'b0;
+    else record_valid_r <= i_escalate_valid;
+  end
+
+  // Keep the escalation cause and record
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       escalate_cause_r     <= ESC_NONE;
       escalate_signature_r <= '0;
       escalate_suspect_r   <= SUSPECT_NONE;
       escalate_permanent_r <= 1'b0;
-    end else if (i_escalate_valid) begin
+    end else if (record_valid_r) begin
       escalate_cause_r     <= i_escalate_cause;
       escalate_signature_r <= i_escalate_signature;
       escalate_suspect_r   <= i_escalate_suspect;

@@ -367,6 +367,7 @@ module pml_top
   // Error management and registers
   logic                                                 escalate_valid;
   escalate_e                                            escalate_cause;
+  escalate_e                                            record_cause;
   signature_t                                           escalate_signature;
   suspect_e                                             escalate_suspect;
   logic                                                 escalate_permanent;
@@ -1296,13 +1297,14 @@ module pml_top
       .o_escalate_valid(escalate_valid),
       .o_escalate_cause(escalate_cause),
       .o_retry_count(retry_count),
+      .o_record_cause(record_cause),
       .o_escalate_signature(escalate_signature),
       .o_escalate_suspect(escalate_suspect),
       .o_escalate_permanent(escalate_permanent)
   );
 
   assign o_safe_state_req = safe_request;
-  assign o_escalate_cause = escalate_cause;
+  assign o_escalate_cause = record_cause;
   assign o_escalate_signature = escalate_signature;
   assign o_escalate_suspect = escalate_suspect;
   assign o_escalate_permanent = escalate_permanent;

@@ -591,8 +591,8 @@ async def restore(bench, rng, distance, differ=False, snapshot_flips=()):
 @cocotb.test()
 async def restore_check_signatures(dut):
     """A presented state one bit off the restored snapshot fails the restore
-    check once; a clean load and distance 0 do not; a snapshot double comes
-    first and names its slice."""
+    check once, in the cycle after the check; a clean load and distance 0 do
+    not; a snapshot double comes first and names its slice."""
     bench = FindingBench(dut)
     await bench.start()
     bench.quiet()
@@ -601,7 +601,9 @@ async def restore_check_signatures(dut):
         dut.i_state.value = rng.getrandbits(bench.state_w)
         await bench.step()
     for distance, differ in ((2, False), (2, True), (0, True), (bench.window, True)):
-        seen = await restore(bench, rng, distance, differ)
+        check = await restore(bench, rng, distance, differ)
+        assert check["restore fail"] == 0 and check["signature"] == 0, f"cycle of the check: {check}"
+        seen = await bench.step()
         fail = int(differ and distance > 0)
         assert seen["restore fail"] == fail, f"distance {distance}, differ {differ}: {seen}"
         assert seen["signature"] == (bench.signature("restore check") if fail else 0), seen

@@ -107,6 +107,8 @@ class CoordModel:
         self.candidates = {}  # classifier slot -> signature of the retry run
         self.repaired = {"lead": False, "check": False}
         self.record = (0, SUSPECT_NONE, 0)
+        self.record_cause = ESC_NONE
+        self.record_next = None  # classified in the cycle after the decision
 
     # Outputs presented in the current cycle, given this cycle's re-strobe input
     def outputs(self, restrobe=False):
@@ -127,6 +129,7 @@ class CoordModel:
             "o_escalate_valid": int(self.escalate_pulse),
             "o_escalate_cause": self.escalate_cause,
             "o_retry_count": self.retry_count,
+            "o_record_cause": self.record_cause,
             "o_escalate_signature": self.record[0],
             "o_escalate_suspect": self.record[1],
             "o_escalate_permanent": self.record[2],
@@ -190,12 +193,12 @@ class CoordModel:
     def _restore_target(self, restrobe=False):
         """Cycle named by a restore-check report, or None when dropped.
 
-        The check follows the broadcast of the cycle before, or a re-strobe in
-        the cycle before of the broadcast two cycles back, and names the
-        broadcast's target either way. A later broadcast that reaches the
-        target drops it."""
+        The check result is registered, so the report follows the broadcast
+        two cycles back, or a re-strobe two cycles back of the broadcast three
+        cycles back, and names the broadcast's target either way. A later
+        broadcast that reaches the target drops it."""
         r = self.cycle
-        k = r - 1 if (r - 1) in self.broadcasts else r - 2
+        k = r - 2 if (r - 2) in self.broadcasts else r - 3
         if k not in self.broadcasts:
             return None
         target = k - self.broadcasts[k]
@@ -302,7 +305,9 @@ class CoordModel:
                 reported["check"] = rep.check_sig
             pool = survivors if permanent else reported
             first = next((pool[s] for s in self._order() if s in pool), 0)
-            self.record = (first, suspect_of(first), int(permanent))
+            record = (cause, (first, suspect_of(first), int(permanent)))
+        else:
+            record = None
 
         # Safe-state request, from the state of this cycle
         if self.safe and (egress_idle or r - self.escalated_at >= safe_timeout):
@@ -325,6 +330,11 @@ class CoordModel:
             self.retry_count = 0
         if rep.link_wait:
             self.waits.add(r)
+
+        # Show the record from the second cycle of the safe state
+        if self.record_next is not None:
+            self.record_cause, self.record = self.record_next
+        self.record_next = record
 
         self.escalate_pulse = escalate
         if escalate:

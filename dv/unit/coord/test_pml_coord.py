@@ -1106,8 +1106,8 @@ async def random_traffic_restrobes(dut):
         )
         rep.pri_store_tag = rep.pri_store and rng.random() < 0.5
         rep.chk_store_tag = rep.chk_store and rng.random() < 0.5
-        random_signatures(rng, rep, (h.now - 1) in h.model.broadcasts
-                          or (h.now - 2) in h.model.broadcasts)
+        random_signatures(rng, rep, (h.now - 2) in h.model.broadcasts
+                          or (h.now - 3) in h.model.broadcasts)
         seen = await h.cycle(rep)
         rollbacks += seen["o_rollback_valid"]
         restrobes += int(rep.restrobe)
@@ -1118,7 +1118,8 @@ async def random_traffic_restrobes(dut):
 
 @cocotb.test()
 async def restore_check_reports(dut):
-    """A restore check names the restore's target: C + 2 after a broadcast, C + 3 after a re-strobe."""
+    """A restore check, reported in the cycle after the check, names the restore's
+    target: C + 3 after a broadcast, C + 4 after a re-strobe."""
     h = await setup(dut)
     n = h.window
     for channel in ("lead", "check"):
@@ -1129,33 +1130,37 @@ async def restore_check_reports(dut):
                 await h.cycle()
                 if restrobe:
                     await h.cycle(Reports(restrobe=True))
+                await h.cycle()
                 await h.cycle(Reports(**{f"{channel}_restore": True}))
                 seen = await h.cycle()
-                want = c + 3 if restrobe else c + 2
+                want = c + 4 if restrobe else c + 3
                 if want <= n:
                     assert seen["o_rollback_valid"] == 1, (channel, restrobe, c)
                     assert seen["o_rollback_distance"] == want, (channel, restrobe, c)
                 else:
                     assert seen["o_escalate_valid"] == 1, (channel, restrobe, c)
                     assert seen["o_escalate_cause"] == ESC_DISTANCE, (channel, restrobe, c)
-                assert h.now == k + (4 if restrobe else 3)
+                assert h.now == k + (5 if restrobe else 4)
             dut._log.info("%s restore check, re-strobe %s: distances checked", channel, restrobe)
 
-    # A broadcast in the report cycle reaches the target and drops the report
-    for with_broadcast in (False, True):
+    # Drop the report when a broadcast in the check or report cycle reaches the target
+    for later in (None, 1, 2):
         await h.reset()
-        await broadcast_at(h, 1)
-        await h.cycle(Reports(tcm=True, tcm_age=2) if with_broadcast else None)
+        k = await broadcast_at(h, 1)
+        await h.cycle(Reports(tcm=True, tcm_age=2) if later == 1 else None)
+        seen = await h.cycle(Reports(tcm=True, tcm_age=3) if later == 2 else None)
+        assert seen["o_rollback_valid"] == int(later == 1)
         seen = await h.cycle(Reports(lead_restore=True))
-        assert seen["o_rollback_valid"] == int(with_broadcast)
+        assert seen["o_rollback_valid"] == int(later == 2)
         seen = await h.cycle()
-        assert seen["o_rollback_valid"] == int(not with_broadcast)
+        assert seen["o_rollback_valid"] == int(later is None), later
+        assert seen["o_rollback_distance"] == (4 if later is None else 0), later
         assert seen["o_escalate_valid"] == 0
-    dut._log.info("restore check dropped by a broadcast in its report cycle")
+        dut._log.info("restore check, later broadcast in k + %s: kept %s", later, later is None)
 
 
 async def report_run(h, reports, period=5):
-    """Give one report cycle a period and return the record seen after the last."""
+    """Give one report cycle a period and return the record seen after the escalation."""
     h.limit = len(reports) - 2
     await h.reset()
     await h.run_to(40)
@@ -1168,11 +1173,12 @@ async def report_run(h, reports, period=5):
                 break
             seen = await h.cycle()
     assert seen["o_escalate_valid"] == 1, "run did not escalate"
-    return seen
+    assert record_of(seen) == (0, 0, 0, 0), "record in the escalation cycle"
+    return await h.cycle()
 
 
 def record_of(seen):
-    return (seen["o_escalate_cause"], seen["o_escalate_signature"], seen["o_escalate_suspect"],
+    return (seen["o_record_cause"], seen["o_escalate_signature"], seen["o_escalate_suspect"],
             seen["o_escalate_permanent"])
 
 
@@ -1214,6 +1220,7 @@ async def permanent_runs(dut):
             break
         await h.cycle()
     assert seen["o_escalate_valid"] == 1
+    seen = await h.cycle()
     assert record_of(seen) == (ESC_RETRY, word, SUSPECT_PRI, 1), record_of(seen)
     dut._log.info("repaired words classified")
 
@@ -1268,6 +1275,8 @@ async def escalation_records(dut):
         assert record_of(seen) == (0, 0, 0, 0), (name, record_of(seen))
         seen = await h.cycle()
         assert seen["o_escalate_valid"] == 1, name
+        assert record_of(seen) == (0, 0, 0, 0), (name, "record in the escalation cycle")
+        seen = await h.cycle()
         assert record_of(seen) == want, (name, record_of(seen), want)
         await h.idle_cycles(5)
         seen = await h.cycle()

@@ -121,6 +121,7 @@ class EmuModel:
         self.head = 0
         self.fill = 0
         self.evidence = Inputs()
+        self.record_row = None
 
         # Scheduler: cycles since the last test, next kind, walk positions
         self.waited = 0
@@ -172,8 +173,6 @@ class EmuModel:
         value |= field(int(report.store_double), STORE_DOUBLE)
         value |= field(int(report.store_double and report.store_double_chk), STORE_DOUBLE_CHK)
         value |= field(report.store_where if report.store_double else 0, STORE_WHERE)
-        value |= field(int(inputs.escalate and inputs.permanent), PERMANENT)
-        value |= field(inputs.suspect if inputs.escalate else 0, SUSPECT)
         return value
 
     @staticmethod
@@ -226,10 +225,18 @@ class EmuModel:
         if inputs.log_read:
             self.unread[inputs.log_index] = False
 
-        # Log every broadcast and escalation
+        # Add the record to the last escalation's entry, a cycle after the entry
+        if self.record_row is not None:
+            row = self.record_row
+            self.ring[row] &= ~(field_mask(PERMANENT) | field_mask(SUSPECT))
+            self.ring[row] |= field(int(inputs.permanent), PERMANENT) | field(inputs.suspect, SUSPECT)
+            self.signatures[row] = inputs.signature
+        self.record_row = self.head if inputs.escalate else None
+
+        # Log every broadcast and escalation, with the record fields clear
         if write:
             self.ring[self.head] = self.entry(inputs)
-            self.signatures[self.head] = inputs.signature if inputs.escalate else 0
+            self.signatures[self.head] = 0
             self.unread[self.head] = True
             self.head = (self.head + 1) % LOG_DEPTH
             self.fill = min(LOG_DEPTH, self.fill + 1)

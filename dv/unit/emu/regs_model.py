@@ -131,6 +131,7 @@ class RegsModel:
         self.pslverr = 0
         self.copy = 0
         self.signature_copy = 0
+        self.record_due = False
 
     def read_value(self, inputs):
         address = inputs.paddr
@@ -192,9 +193,12 @@ class RegsModel:
         if write and inputs.paddr == IRQ_STATUS:
             clear = inputs.pwdata & mask & 0x7
         self.irq_status = (self.irq_status & ~clear) | inputs.events
-        if inputs.escalate:
+
+        # Load the record that arrives a cycle after the escalation pulse
+        if self.record_due:
             self.cause = inputs.cause
             self.signature = inputs.signature
             self.suspect = inputs.suspect
             self.permanent = inputs.permanent
+        self.record_due = bool(inputs.escalate)
         return out

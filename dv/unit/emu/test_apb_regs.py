@@ -59,6 +59,7 @@ class Harness:
                        "late counter clears": set(), "cause 7 read": 0, "records read": set()}
         self.last_copy_index = None
         self.next_cause = None
+        self.record_cause = None
 
     async def start(self):
         self.dut.i_rst_n.value = 0
@@ -121,14 +122,25 @@ class Harness:
         inputs.log_lost = self.status.log_lost
         inputs.scrub_index = self.status.scrub_index
         inputs.scrub_sweeps = self.status.scrub_sweeps
-        inputs.escalate = int(rng.random() < 0.05)
-        inputs.cause = rng.randint(1, 7) if inputs.escalate else 0
-        if self.next_cause is not None:
-            inputs.escalate, inputs.cause, self.next_cause = 1, self.next_cause, None
+
+        # Hold the cause into the next cycle, which carries the record, and start
+        # no escalation in that cycle, as the coordinator never escalates twice
+        record_cause, self.record_cause = self.record_cause, None
+        if record_cause is not None:
+            inputs.escalate, inputs.cause = 0, record_cause
+        else:
+            inputs.escalate = int(rng.random() < 0.05)
+            inputs.cause = rng.randint(1, 7) if inputs.escalate else 0
+            if self.next_cause is not None:
+                inputs.escalate, inputs.cause, self.next_cause = 1, self.next_cause, None
+        if inputs.escalate:
+            self.record_cause = inputs.cause
         inputs.events = rng.getrandbits(3) if rng.random() < 0.1 else 0
         if rng.random() < 0.01:
             self.status = replace(self.status, mode=rng.randrange(3))
         inputs.mode = self.status.mode
+
+        # Drive a record in every cycle, which the block must take only in the cycle after an escalation
         inputs.signature = rng.getrandbits(24)
         inputs.suspect = rng.randrange(4)
         inputs.permanent = int(rng.random() < 0.5)

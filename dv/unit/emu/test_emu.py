@@ -40,12 +40,14 @@ class Harness:
         self.safe = False
         self.split = False
         self.clear_rate = 0.0
+        self.record_due = False
         self.started = []
         self.covers = {"two self-tests end": 0, "two latent faults": 0, "log index read": set(),
                        "clear with a step": set(), "clear with a step of two": 0,
                        "clear of a saturated counter": 0, "read and overwrite of one entry": 0,
                        "read of one entry, overwrite of another": 0, "entry lost": 0,
-                       "store double logged": set(), "store reports logged": set()}
+                       "store double logged": set(), "store reports logged": set(),
+                       "record beside an entry": 0}
 
     async def start(self):
         self.dut.i_rst_n.value = 0
@@ -103,6 +105,7 @@ class Harness:
             self.drive(Inputs())
             self.tick()
         self.model.reset()
+        self.record_due = False
 
     async def cycle(self, inputs=None, log_index=None):
         """Present one cycle of inputs, check the outputs, advance the model."""
@@ -118,6 +121,7 @@ class Harness:
         self.record(inputs)
 
         started = self.model.step(inputs)
+        self.record_due = inputs.escalate
         if started is not None:
             self.started.append((self.model.cycle - 1, inputs.period, started))
         return started
@@ -139,6 +143,8 @@ class Harness:
                 if model.counts[index] == COUNT_MAX:
                     self.covers["clear of a saturated counter"] += 1
         if inputs.rollback or inputs.escalate:
+            if model.record_row is not None:
+                self.covers["record beside an entry"] += 1
             if inputs.log_read and inputs.log_index == model.head:
                 self.covers["read and overwrite of one entry"] += 1
             elif inputs.log_read:
@@ -160,6 +166,7 @@ class Harness:
             started = self.model.step(inputs)
             if started is not None:
                 self.started.append((self.model.cycle - 1, inputs.period, started))
+        self.record_due = inputs.escalate
         if count > 1:
             await ClockCycles(self.dut.i_clk, count - 1, rising=False)
         self.tick(count)
@@ -222,8 +229,9 @@ class Harness:
         if rng.random() < rate / 3:
             inputs.escalate = True
             inputs.cause = rng.randint(1, 7)
-        # Drive a record in every cycle, where the log must take it only with an escalation
-        if rng.random() < rate:
+        # Give the record a cycle after each escalation, as the coordinator does
+        # Stray records in other cycles check that the log takes it in that cycle only.
+        if self.record_due or rng.random() < rate:
             inputs.signature = rng.getrandbits(24)
             inputs.suspect = rng.randrange(4)
             inputs.permanent = rng.random() < 0.5
@@ -626,16 +634,28 @@ async def split_mode(dut):
 
 @cocotb.test()
 async def escalation_record_log(dut):
-    """An escalation entry holds the permanent mark, the suspect channel and the signature."""
+    """An escalation entry holds the permanent mark, the suspect channel and the
+    signature from two cycles after it is written."""
     h = await setup(dut, 8)
     await h.run(0, 10, rate=0.2)
     records = [(0x412345, 1, True), (0x600001, 2, False), (0x200081, 3, True), (0, 0, False)]
     for signature, suspect, permanent in records:
-        await h.cycle(Inputs(rollback=True, distance=3, signature=signature, suspect=suspect,
-                             permanent=permanent))
-        await h.cycle(Inputs(escalate=True, cause=2, signature=signature, suspect=suspect,
-                             permanent=permanent, safe=True))
+        record = {"signature": signature, "suspect": suspect, "permanent": permanent}
+        await h.cycle(Inputs(rollback=True, distance=3, **record))
+        row = h.model.head
+        await h.cycle(Inputs(escalate=True, cause=2, safe=True), log_index=row)
+
+        # Hold the record from the next cycle, and read the entry before and after it lands
+        for _ in range(2):
+            await h.cycle(Inputs(safe=True, **record), log_index=row)
         for index in range(LOG_DEPTH):
-            await h.cycle(Inputs(safe=True), log_index=index)
+            await h.cycle(Inputs(safe=True, **record), log_index=index)
+        dut._log.info("cycle %d: record 0x%06x, suspect %d, permanent %d in entry %d",
+                      h.model.cycle, signature, suspect, permanent, row)
         await h.reset()
+
+    # Records beside new entries under traffic
+    await h.run(0, 600, rate=0.6)
+    dut._log.info("cover: %d records written beside a new entry", h.covers["record beside an entry"])
+    assert h.covers["record beside an entry"]
     dut._log.info("escalation records logged and rollback entries left clear")

@@ -123,6 +123,7 @@ class ShadowModel:
         self.slot = 0
         self.pending = None
         self.restored_checks = None
+        self.restore_fail = False
 
     def reset_edge(self):
         """A clock edge under reset, which writes an all-zero snapshot unless it re-strobes."""
@@ -162,12 +163,13 @@ class ShadowModel:
             restore = self.layout.raw(row)
         elif restrobe:
             restore = self.layout.repair(self.ring[pending[0]], pending[1])
-        restore_fail = self.restored_checks is not None and self.layout.checks(state) != self.restored_checks
-        return Expected(rollback is not None or restrobe, restore, restrobe, single, double, restore_fail)
+        return Expected(rollback is not None or restrobe, restore, restrobe, single, double, self.restore_fail)
 
     def step(self, state, rollback):
         """The clock edge at the end of the cycle."""
         expected = self.expect(state, rollback)
+        # Register the check of the presented state, so it shows a cycle later
+        self.restore_fail = self.restored_checks is not None and self.layout.checks(state) != self.restored_checks
         self.restored_checks = None
         if rollback and not self.fence:
             self.restored_checks = self.layout.checks(expected.state)

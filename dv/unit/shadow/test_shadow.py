@@ -404,8 +404,8 @@ async def random_upsets(dut):
 @cocotb.test()
 async def restore_check(dut):
     """The state presented after a restore is checked against the restored
-    snapshot: a one-bit difference fails once, a clean load and distance 0
-    never fail."""
+    snapshot and the result shows in the next cycle: a one-bit difference
+    fails once, a clean load and distance 0 never fail."""
     bench = ShadowBench(dut)
     await bench.start()
     rng = random.Random(38)
@@ -415,23 +415,26 @@ async def restore_check(dut):
             restored = await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
             presented = restored.state ^ (1 << rng.randrange(bench.state_w) if differ else 0)
             check = await bench.cycle(presented)
-            assert check.restore_fail == (differ and distance > 0), f"distance {distance}, differ {differ}"
-            after = await bench.cycle(presented)
-            assert not after.restore_fail
+            assert not check.restore_fail, f"distance {distance}: fail in the cycle of the check"
+            result = await bench.cycle(presented)
+            assert result.restore_fail == (differ and distance > 0), f"distance {distance}, differ {differ}"
+            assert not (await bench.cycle(presented)).restore_fail
             await bench.fill(rng)
         dut._log.info("restore check at distance %d: clean and one-bit cases", distance)
 
-    # A re-strobe is checked in the cycle after it, against the corrected state
+    # Check a re-strobe in the cycle after it, against the corrected state
     slices = len(bench.layout.slices)
     for differ in (False, True):
         distance = rng.randrange(1, bench.window + 1)
         bench.flip(bench.model.target_slot(distance), bench.data_positions(rng, rng.randrange(slices), 1))
         restored = await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
         second = await bench.cycle(restored.state)
-        assert second.restrobe and not second.restore_fail, "the raw load before the re-strobe failed"
+        assert second.restrobe and not second.restore_fail
         presented = second.state ^ (1 << rng.randrange(bench.state_w) if differ else 0)
         third = await bench.cycle(presented)
-        assert third.restore_fail == differ, f"re-strobe check, differ {differ}"
+        assert not third.restore_fail, "the raw load before the re-strobe failed"
+        fourth = await bench.cycle(presented)
+        assert fourth.restore_fail == differ, f"re-strobe check, differ {differ}"
         assert not (await bench.cycle(presented)).restore_fail
         await bench.fill(rng)
         dut._log.info("re-strobe checked, differ %s", differ)
