@@ -234,12 +234,14 @@ Top-level tests
      - ``test_rollback_of_exactly_n``
      - Small: comparator rollbacks of C = N = 4. Both builds: a TCM single
        error (C = 3) whose restore is flipped in one bit is found by the
-       restore check in k + 1, which names the target k - 3. That is a
-       rollback of C = 5 in k + 2 in Large and an escalation by distance from
-       k + 2 in Small. Large: a restore flip of four bits that leaves the
-       check bits unchanged passes the restore check, and the state group
+       restore check in k + 1 and reported in k + 2, naming the target
+       k - 3. That is an escalation by distance from k + 3 in Small. In
+       Large it is a rollback of C = 6 in k + 3, and because the checker
+       runs in k + 3 the state group also sees the bad restore there and
        names the cycle before the snapshot, a rollback of exactly 8 = N in
-       k + 4.
+       k + 4. Large: a restore flip of four bits that leaves the check bits
+       unchanged passes the restore check, and the state group alone gives
+       the rollback of 8 in k + 4.
    * - ``test_rollback``
      - ``test_register_written_twice``
      - A register written twice within the window (in Large also by both
@@ -261,8 +263,10 @@ Top-level tests
      - ``test_restored_state_mismatch``
      - A restore flipped in one bit, in either channel, after a comparator
        rollback (C = 4) is found by that channel's restore check in k + 1,
-       which names k - 4. C = 6 is a rollback in k + 2 in Large and an
-       escalation from k + 2 in Small. A restore flipped in four bits that
+       reported in k + 2 and naming k - 4. C = 7 escalates from k + 3 in
+       Small. In Large it is a rollback in k + 3, where the checker runs
+       and the state group names the cycle before the snapshot, k - 5, so
+       C = 9 escalates from k + 4. A restore flipped in four bits that
        leave the check bits unchanged passes the restore check. The state
        group then names the cycle before the snapshot, C = 9 escalates, the
        block stalls from k + 4, and ``STATUS`` gives the distance cause.
@@ -591,14 +595,19 @@ run to its end, and gives the escalation record that the block must show. It
 runs the restore check of each running channel in the first cycle after each
 restore strobe, comparing the check bits of the state list presented in that
 cycle with those of the restored snapshot, and it adds a difference as a
-covered-state report of that channel that names the restore target. The
-record (cause, signature, suspect channel and permanent mark) is checked on
+covered-state report of that channel in the next cycle, naming the restore
+target. The record (cause, signature, suspect channel and permanent mark) is checked on
 ``o_escalate_cause``, ``o_escalate_signature``, ``o_escalate_suspect`` and
 ``o_escalate_permanent`` at the end of every cycle: zero before the
-escalation, the record from the escalation cycle on, and zero again after the
-core reset. After each escalation the test reads ``STATUS``,
-``ESCALATION_SIGNATURE``, the escalation's log entry with ``LOG_DATA3``, and
-the log entry before it, which must carry no record.
+escalation and in the escalation cycle, the record from the second cycle of
+the safe state on, and zero again after the core reset. While it waits for an
+escalation the test reads ``STATUS`` and ``ESCALATION_SIGNATURE`` back to
+back, with one idle cycle in five so that both parities of the setup cycle
+occur. ``STATUS`` [15:13] and the signature must be zero in every read set up
+before the third cycle of the safe state and give the record from then on.
+After each escalation the test reads ``STATUS``, ``ESCALATION_SIGNATURE``, the
+escalation's log entry with ``LOG_DATA3``, and the log entry before it, which
+must carry no record.
 
 A stuck bit is held from outside through the fault-injection points of the
 specification. At the start of every cycle the test puts the bit back in the
@@ -633,10 +642,13 @@ test.
        re-strobe finds the state right, and no report or escalation follows.
    * - ``test_stuck_restore_path``
      - A bit of ``o_pri_restore_state`` and then of ``o_chk_restore_state``
-       held at a value in every restore cycle after a comparator rollback
-       (C = 4). Each restore check reports the channel and names the same
-       target, so the distance grows by 2 with every rollback until it
-       exceeds N, and the escalation by distance names that channel.
+       held at a value in every restore cycle after a TCM rollback (C = 3).
+       The restore check reports the channel, in Small with C = 6 above N.
+       In Large it gives C = 6, the state group then a rollback of 8, and
+       the restore check of that rollback C = 11, so the escalation by
+       distance names that channel in both builds. A comparator rollback
+       would let the state group escalate first in Large, with the channel
+       unknown.
    * - ``test_stuck_state_bit``
      - Bit 7 of the program counter in one channel's ``i_X_state``, driven at
        0 by the testbench, in each channel. The program first sets the bit at
@@ -656,8 +668,8 @@ test.
        the read ports, the run reaches the limit with a different signature
        in each report cycle and is not marked permanent.
    * - ``test_record_causes``
-     - The record of an escalation by distance (a restore flip on each of
-       three rollbacks in a row), by a target before cycle 0 (the primary's
+     - The record of an escalation by distance (a restore flip on every
+       rollback after a comparator report), by a target before cycle 0 (the primary's
        state of cycle 0 differs), by a double in a register-file word and by
        held data (two address bits of an AR entry waiting behind a presented
        one), each held through the safe state until the core reset.

@@ -175,7 +175,7 @@ class Classifier:
         return None, None
 
     def restore_checks(self, t, views):
-        """Run the restore checks of cycle t on the state lists presented in t; add the findings."""
+        """Run the restore checks of cycle t on the state lists presented in t; add the findings of t + 1."""
         ref = self.ref
         found = []
         for name, target, named, kind, k in self.pending.pop(t, []):
@@ -185,23 +185,27 @@ class Classifier:
             # A broadcast in k + 1 replaces the re-strobe of k, and so its check
             if view is None or expected is None or (kind == "re-strobe" and (t - 1) in ref.broadcasts):
                 continue
+
+            # Report a difference in the cycle after the check, where the registered result arrives
             width = self.params["STATE_W"]
             if slice_checks(view.state, width) != slice_checks(expected, width):
-                finding = self.finding(t, name, "restore_check", "restore", "single", named)
-                ref.findings.setdefault(t, []).append(finding)
+                finding = self.finding(t + 1, name, "restore_check", "restore", "single", named)
+                ref.findings.setdefault(t + 1, []).append(finding)
                 found.append(finding)
                 if ref.log is not None:
                     ref.log.info("reference model: %s restore check of cycle %d finds the state of %d wrong "
-                                 "(%s in %d)", name, t, target, kind, k if kind == "broadcast" else k + 1)
+                                 "(%s in %d), report in %d", name, t, target, kind,
+                                 k if kind == "broadcast" else k + 1, t + 1)
         for old in [c for c in self.pending if c < t]:
             del self.pending[old]
         return found
 
     def target_dropped(self, target, r):
         """Whether a broadcast after the one that restored target has discarded it, by cycle r."""
-        # The check of cycle r follows the broadcast in r - 1, or the re-strobe of the one in r - 2
+        # The report of cycle r comes from the check of r - 1, which follows the broadcast in r - 2 or
+        # the re-strobe of the one in r - 3
         broadcasts = self.ref.broadcasts
-        checked = r - 1 if broadcasts.get(r - 1) is not None and r - 1 - broadcasts[r - 1] == target else r - 2
+        checked = r - 2 if broadcasts.get(r - 2) is not None and r - 2 - broadcasts[r - 2] == target else r - 3
         return any(checked < k <= r and k - distance <= target <= k for k, distance in broadcasts.items())
 
     # Signatures of the covered-state findings of one report cycle
@@ -395,10 +399,16 @@ class Classifier:
 
     def expected_outputs(self, t):
         """(cause, signature, suspect, permanent) on the outputs in cycle t."""
+        # The record is worked out in the first cycle of the safe state and driven from the second
         record = self.record
-        if record is None or self.ref.safe_from is None or t < self.ref.safe_from:
+        if record is None or self.ref.safe_from is None or t < self.ref.safe_from + 1:
             return (0, 0, 0, 0)
         return record.outputs()
+
+    def record_registered(self, s):
+        """Whether a register read with its setup phase in cycle s sees the record (STATUS, the signature
+        and the escalation's log entry take it a cycle after the outputs)."""
+        return self.record is not None and self.ref.safe_from is not None and s >= self.ref.safe_from + 2
 
     def status_bits(self):
         """STATUS [15:11]: mode, suspect channel and the permanent mark."""

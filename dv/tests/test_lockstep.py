@@ -180,28 +180,29 @@ async def test_restored_state_mismatch(dut):
     for channel in ("pri", "chk"):
         core = env.pri if channel == "pri" else env.chk
 
-        # Flip one bit of the load, which the restore check in k + 1 finds and names k - 4 (C = 6)
+        # Flip one bit of the load, which the restore check in k + 1 finds and reports in k + 2, naming
+        # k - 4 (C = 7)
         await env.quiet()
         await env.run(env.rng.randint(5, 20))
         core.inject_restore_flip(env.rng.randrange(env.params["STATE_W"]))
         injection = await env.expect(env.inject("pri", "output", "rf_write"))
         k = injection.broadcast
         assert injection.ok, injection.row()
-        env.log.info("%s restore flipped in broadcast cycle %d; the restore check names cycle %d, C = 6, N = %d",
+        env.log.info("%s restore flipped in broadcast cycle %d; the restore check names cycle %d, C = 7, N = %d",
                      channel, k, k - 4, n)
-        if n >= 6:
-            await env.wait_cycle(k + 3 * n)
+        if n >= 7:
+            # The checker runs in k + 3, so the state group sees the bad restore of k there too. It names
+            # the cycle before the snapshot, k - 5, which the rollback of k + 3 keeps: C = 9 escalates.
+            causes.append(await expect_escalation(env, k + 4, CAUSE_DISTANCE, f"{channel} restore check"))
             seen = [b for b in env.broadcasts if b[0] >= k]
-            expected = [(k, 4), (k + 2, 6)]
+            expected = [(k, 4), (k + 3, 7)]
             assert seen == expected, f"{channel} restore check: expected {expected}, seen {seen}"
-            assert env.ref.safe_from is None, f"{channel} restore check: escalation from {env.ref.safe_from}"
             outcomes.append("rollback")
-            env.check()
         else:
-            causes.append(await expect_escalation(env, k + 2, CAUSE_DISTANCE, f"{channel} restore check"))
+            causes.append(await expect_escalation(env, k + 3, CAUSE_DISTANCE, f"{channel} restore check"))
             outcomes.append("escalation")
-            env.check()
-            await env.reset()
+        env.check()
+        await env.reset()
 
         # Flip four bits that keep the check bits, so that only the state group sees it and names k - 5 (C = 9)
         await env.quiet()

@@ -58,6 +58,11 @@ def word_script(ops, control):
     return script
 
 
+# Register and setup cycle, counted from the first cycle of the safe state, of the reads after each escalation
+EDGE_PLANS = (((STATUS, 1), (ESCALATION_SIGNATURE, 3)), ((STATUS, 2), (ESCALATION_SIGNATURE, 4)),
+              ((ESCALATION_SIGNATURE, 1), (STATUS, 3)), ((ESCALATION_SIGNATURE, 2), (STATUS, 4)))
+
+
 class Bench:
     """The environment with the record checked on the outputs in every cycle, and the problems kept."""
 
@@ -70,6 +75,8 @@ class Bench:
         self.missing = [name for name in RECORD_PORTS if not hasattr(env.dut, name)]
         self.seen_records = 0
         self.mismatches = 0
+        self.edge_reads = set()
+        self.escalations = 0
         if self.missing:
             self.problems.append(f"the top has no {', '.join(self.missing)}")
         env.ref.store_strict = True
@@ -91,6 +98,12 @@ class Bench:
             if self.mismatches <= 4:
                 self.fail(f"cycle {cycle}: escalation record on the outputs (cause, signature, suspect, "
                           f"permanent)", fmt(expected), fmt(seen))
+
+        # The record is on the outputs before the safe-state request can rise
+        safe_from = self.env.ref.safe_from
+        if safe_from is not None and cycle == safe_from and read_int(self.dut.o_safe_state_req) != 0:
+            self.fail(f"cycle {cycle}: o_safe_state_req in the first cycle of the safe state, before the record",
+                      0, read_int(self.dut.o_safe_state_req))
 
     def fail(self, what, expected, seen):
         text = f"{what}: expected {expected}, seen {seen}"
@@ -157,17 +170,112 @@ class Bench:
 
     async def wait_escalation(self, limit, what):
         env = self.env
+        samples = []
+        running = [True]
+        reader = cocotb.start_soon(self._edge_reads(samples, running))
         await env.run_until(lambda: env.ref.safe_from is not None, limit, what)
         await env.run(4)
+        running[0] = False
+        await reader
         record = self.classifier.record
         self.log.info("%s: %s, broadcasts %s", what, record, env.broadcasts[-6:])
+        self._check_edge_reads(what, samples)
         return record
+
+    # Register reads across the escalation, with the cycle of each setup phase
+    async def _timed_read(self, address):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_paddr.value = address
+        dut.i_apb_pwrite.value = 0
+        dut.i_apb_psel.value = 1
+        dut.i_apb_penable.value = 0
+        await RisingEdge(dut.i_clk)
+        setup = self.env.cycle
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_penable.value = 1
+        await Timer(1, "ps")
+        ready, error, data = read_int(dut.o_apb_pready), read_int(dut.o_apb_pslverr), read_int(dut.o_apb_prdata)
+        await RisingEdge(dut.i_clk)
+        return setup, ready, error, data
+
+    async def _bus_idle(self):
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_apb_psel.value = 0
+        self.dut.i_apb_penable.value = 0
+
+    async def _safe_start(self, found, running):
+        # Take the lead's stall without a restore strobe as the first cycle of the safe state, for timing only
+        env = self.env
+        stall = getattr(self.dut, f"o_{env.lead}_stall")
+        restore = getattr(self.dut, f"o_{env.lead}_restore_valid")
+        while running[0] and not found:
+            await RisingEdge(self.dut.i_clk)
+            await Timer(SETTLE_PS, "ps")
+            if env.cycle is not None and read_int(stall) == 1 and read_int(restore) == 0:
+                found.append(env.cycle + 1)
+
+    async def _edge_reads(self, samples, running):
+        env = self.env
+        plan = EDGE_PLANS[self.escalations % len(EDGE_PLANS)]
+        self.escalations += 1
+        found = []
+        watcher = cocotb.start_soon(self._safe_start(found, running))
+
+        # Read the two registers in turn, one read every three cycles, until the safe state begins
+        turn = 0
+        while running[0] and not found:
+            address = (STATUS, ESCALATION_SIGNATURE)[turn % 2]
+            turn += 1
+            setup, ready, error, data = await self._timed_read(address)
+            samples.append((setup, address, ready, error, data))
+            await self._bus_idle()
+
+        # Then set up each planned read in its cycle of the safe state, or as soon after as the bus allows
+        for address, offset in plan:
+            if not found or env.cycle is None:
+                break
+            while env.cycle + 1 < found[0] + offset:
+                await RisingEdge(self.dut.i_clk)
+            setup, ready, error, data = await self._timed_read(address)
+            samples.append((setup, address, ready, error, data))
+        await self._bus_idle()
+        running[0] = False
+        await watcher
+
+    def _check_edge_reads(self, what, samples):
+        """STATUS [15:13] and ESCALATION_SIGNATURE zero until the cycle after the outputs take the record."""
+        classifier = self.classifier
+        safe_from = self.env.ref.safe_from
+        record = classifier.record
+        if safe_from is None or record is None:
+            return
+        edges = set()
+        for setup, address, ready, error, data in samples:
+            if setup is None or setup < safe_from - 4:
+                continue
+            where = f"{what}: read of 0x{address:03x} set up in cycle {setup} (safe state from {safe_from})"
+            if not self.check(f"{where}: PREADY and PSLVERR", (1, 0), (ready, error)) or data is None:
+                continue
+            present = classifier.record_registered(setup)
+            if address == STATUS:
+                expected = ((record.suspect << 13) | (record.permanent << 15)) if present else 0
+                self.check(f"{where}: STATUS [15:13] (suspect, permanent)", hex(expected), hex(data & 0xE000))
+                self.log.info("%s: STATUS 0x%08x, cause %d", where, data, (data >> 8) & 7)
+            else:
+                self.check(f"{where}: ESCALATION_SIGNATURE", hex(record.signature if present else 0), hex(data))
+            if setup - safe_from in (1, 2):
+                edges.add((address, setup - safe_from))
+        self.edge_reads |= edges
 
     async def hold_record(self, cycles=40):
         """Run on in the safe state, with the record checked on the outputs, then check the registers."""
         await self.env.run(cycles)
 
     def finish(self):
+        cover(self.log, "STATUS and ESCALATION_SIGNATURE read set up in the second and third cycles of the safe "
+                        "state", {(STATUS, 1), (STATUS, 2)} <= self.edge_reads
+              or {(ESCALATION_SIGNATURE, 1), (ESCALATION_SIGNATURE, 2)} <= self.edge_reads)
         failures = [str(f) for f in self.env.ref.all_failures()]
         for text in failures[:12]:
             self.log.error("model: %s", text)
@@ -412,9 +520,15 @@ class RestoreForce:
         valid = getattr(dut, f"o_{self.channel}_restore_valid")
         data = getattr(dut, f"o_{self.channel}_restore_state")
         self.running = True
+        forced = False
         while self.running and env.ref.safe_from is None:
-            await RisingEdge(dut.i_clk)
-            await Timer(SETTLE_PS, "ps")
+            # Look at the cycle that a release has just entered as well, for back-to-back restores
+            if forced:
+                await Timer(SETTLE_PS - SETTLE_PS // 2, "ps")
+            else:
+                await RisingEdge(dut.i_clk)
+                await Timer(SETTLE_PS, "ps")
+            forced = False
             if read_int(valid) != 1:
                 continue
             cycle = env.cycle + 1
@@ -431,6 +545,7 @@ class RestoreForce:
             await RisingEdge(dut.i_clk)
             await Timer(SETTLE_PS // 2, "ps")
             data.value = Release()
+            forced = True
 
     def stop(self):
         self.running = False
@@ -442,13 +557,21 @@ async def test_stuck_restore_path(dut):
     """A bit stuck on each channel's restore data: the restore check reports it, and the escalation names
     that channel."""
     env, bench = await start(dut, seed=144, ops=500, budget=8000, profile=None)
-    bit = env.params["STATE_W"] - 5
+
+    # Hold program counter bit 16, which is 0 in every state of the run, so that every restore target
+    # differs from the forced value. The rollbacks of a run restore several targets here.
+    offset = next(start for name, start, _ in env.pri.layout.fields if name == "pc")
+    bit = offset + 16
     for channel in ("pri", "chk"):
         await env.quiet()
         await env.run(env.rng.randint(4, 12))
         force = RestoreForce(bench, channel, bit)
         task = cocotb.start_soon(force.run())
-        env.inject("pri", "output", "rf_write")
+
+        # Start from a TCM rollback (C = 3). After a comparator rollback the checker runs in k + 3, and in
+        # Large the state group escalates there by C = 9 before any restore check can.
+        env.soc.inject_flip(bits=(9,))
+        env.log.info("cycle %d: single-bit TCM flip armed with the %s restore bit %d held", env.cycle, channel, bit)
         record = await bench.wait_escalation(400, f"{channel} restore data bit {bit} stuck")
         force.stop()
         await task
@@ -599,7 +722,8 @@ async def test_record_causes(dut):
     env, bench = await start(dut, seed=148, ops=400, budget=9000, profile=None)
     seen = {}
 
-    # Distance: the restore flips of three rollbacks in a row, each found by the restore check
+    # Distance: a restore flip on every rollback, found by the restore check (in Large the state group
+    # escalates first)
     await env.quiet()
     flips = {"left": 3}
 

@@ -85,14 +85,16 @@ async def test_rollback_of_exactly_n(dut):
         env.pri.inject_restore_flip(bit)
         return [bit]
 
-    # Expect the restore check of k + 1 to name the target k - 3 (C = 5)
+    # Expect the restore check of k + 1 to report in k + 2 and name the target k - 3 (C = 6). In Large the
+    # checker is not stalled in k + 3, so the state group then sees the bad restore of k and names the
+    # cycle before its snapshot, k - 4 (C = 8 = N).
     k, later = await tcm_with_bad_restore(one_bit, "one-bit")
-    if n >= 5:
-        expected = [(k, 3), (k + 2, 5)]
-        assert later == expected, f"restore check: expected {expected}, seen {later}"
+    if n >= 8:
+        expected = [(k, 3), (k + 3, 6), (k + 4, 8)]
+        assert later == expected, f"restore check and state group: expected {expected}, seen {later}"
     else:
         assert later == [(k, 3)], f"restore check: expected one rollback of C = 3, seen {later}"
-        await expect_escalation(env, k + 2, CAUSE_DISTANCE, "restore check after the TCM rollback")
+        await expect_escalation(env, k + 3, CAUSE_DISTANCE, "restore check after the TCM rollback")
         env.check()
 
     # Keep the check bits, so that the state group names the cycle before the snapshot (C = 3 + 5 = N in Large)
