@@ -768,7 +768,7 @@ time limit is raised:
        FILTER="test_stress_[012]" TEST_TIMEOUT=3000 BUILD=$PWD/build/campaign/$0/s$1'
 
 A job of three seeds takes 3 to 11 minutes, depending on the load. The
-campaign ran four times. The first run used the stress test before the
+campaign ran five times. The first run used the stress test before the
 counter and ``STATUS`` checks, on the design before uncorrectable replay
 entries and link payloads were held back. The second used the counter checks
 on the design with both held back, on the job seeds 21 to 30. The third ran
@@ -777,6 +777,21 @@ covered state. The fourth ran on the design with check bits on covered state,
 on the job seeds 36 to 40, two jobs at a time beside the layouts. Its jobs
 started with the stress test before the four fixes described below its table,
 except the last Small jobs, which had the first.
+
+The fifth run was made on the design that holds the TCM history and
+correction entries as codewords with voted poison. It used the job seeds 41 to
+55 in Large and 41 to 58 in Small, two jobs at a time (one per build), each job
+in a build folder of its own:
+
+.. code-block:: sh
+
+   export PATH=$PWD/build/venv/bin:$PATH
+   STRESS_CYCLES=20000 make job JOB=top/small/test_stress SEED=41 \
+     FILTER="test_stress_[012]" TEST_TIMEOUT=3000 BUILD=$PWD/build/campaign/41
+
+Its jobs took 2.3 to 5 minutes each. The jobs up to Large seed 50 and Small
+seed 53 ran with the stress test before the fix described below the table,
+and the later ones had it.
 
 .. list-table:: Long campaign, 20,000 cycles per seed
    :header-rows: 1
@@ -862,6 +877,24 @@ except the last Small jobs, which had the first.
      - 546
      - 228
      - 3
+   * - Fifth
+     - Large
+     - 45
+     - 919,908
+     - 18,809
+     - 9,431, 201
+     - 1,502
+     - 653
+     - 0
+   * - Fifth
+     - Small
+     - 54
+     - 1,102,594
+     - 25,345
+     - 11,669, 16
+     - 1,926
+     - 813
+     - 1
 
 The three failures of the first run (Small, seeds 12,002, 15,002 and 18,001)
 were one case. In each, an uncorrectable link or held entry had been placed a
@@ -919,6 +952,29 @@ cases:
 
 Each failing test of the fourth run passes when run again with these fixes
 (``STRESS_CYCLES=20000``, same seed and test).
+
+The failure of the fifth run (Small, seed 51,000, cycle 264 of its 45th
+program) was a fault of the testbench. Port 0 went into reset two cycles after
+broadcast 254 with a request outstanding, and a report in cycle 262 led to
+broadcast 263. ``STATUS`` read in cycle 264 showed a retry count of 1 where
+the model allowed only 0. Nine cycles apart, broadcast 263 is a retry only
+when at least four of the cycles 254 to 261 were not counted. The retry window
+leaves out the cycles in which the link awaited the answer to the cut of
+broadcast 254, from cycle 255 until the hub saw the port reset through its
+synchronizer, so the count of 1 follows the specification. The test took a
+link that was down when the model asked as one that had carried no cut, and
+counted every cycle. It now keeps the cycles in which each link was up and
+takes the cut of broadcast k on every link that was up in cycle k or went down
+within eight cycles before it. Because the ports do not show when the hub sees
+a port reset, the cycles from k + 1 until the link is up again are then
+possible waits. The job passes when run again with the fix, with all three
+seeds, and so do both CI jobs of ``test_stress`` at their default length.
+
+The fifth run checked the counters 4,894 times and read ``STATUS`` in traffic
+23,835 times. It saw the voided consumed response in Small 16 times in 54
+seeds. The stress places no upsets in the TCM history or correction entries,
+so this run reached their codewords only through flipped TCM reads, and their
+own upsets are left to the directed TCM tests.
 
 The second and third runs checked the counters 4,621 times and read
 ``STATUS`` in traffic 22,083 times. No run showed a coprocessor that took none

@@ -109,6 +109,7 @@ class LinkWatch:
         self.ready = {}
         self.unsure = {}
         self.up = {}
+        self.spans = {}
         self.own = []
 
     def _hub(self, t, stall, rb_valid, rb_distance, samples, drive):
@@ -119,6 +120,7 @@ class LinkWatch:
             mask |= (sample["req_ready"] or 0) << port
             if sample["req_ready"] == 1 and port not in self.up:
                 self.up[port] = t
+                self.spans.setdefault(port, []).append([t, None])
             if stall != 1 and rb_valid != 1 and drive[port]["rsp_ready"] and sample["rsp_valid"] == 1:
                 self.deliveries.setdefault(t, []).append((port, sample["rsp_data"]))
         self.ready[t] = mask
@@ -135,7 +137,8 @@ class LinkWatch:
                                   "rsp_valid rb_valid pending %s", port, p, cycle, row)
         if sample["rst_n"] != 1 and cycle is not None:
             self.unsure[port] = cycle
-            self.up.pop(port, None)
+            if self.up.pop(port, None) is not None:
+                self.spans[port][-1][1] = cycle
         if not drive["rb_valid"] or cycle is None:
             return
         cop = self.bench.port.cops[port]
@@ -176,6 +179,10 @@ class LinkWatch:
                     return True
         return False
 
+    # Find whether a link was up in cycle k, or went down at most 8 cycles before it
+    def _up_at(self, port, k):
+        return any(start <= k and (end is None or end >= k - 8) for start, end in self.spans.get(port, ()))
+
     # Cycles of first to last in which a link awaits the answer to a hub cut, at least and at most
     def wait(self, first, last):
         definite = set()
@@ -183,8 +190,9 @@ class LinkWatch:
         now = self.env.cycle
         for k in [k for k in self.env.ref.broadcasts if first - 64 <= k <= last]:
             for port in range(self.bench.ports):
-                # A link that is not up carries no cut
-                if port not in self.up or self.up[port] > k:
+                # Skip a link that was not up in cycle k, because it carries no cut. A port reset
+                # after k does not cancel the cut, and the link awaits the answer until it goes down.
+                if not self._up_at(port, k):
                     continue
                 c = k + 1
                 while c <= now and self._ready(c, port) == 0:
