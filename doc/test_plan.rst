@@ -560,6 +560,13 @@ outputs is not injected, because no comparator would find it.
        mode inputs changed in running cycles with no effect on ``STATUS`` or
        on the checks.
 
+The cross-domain bound with the checker leading is measured by
+``test_link_hub_phases_checker_250`` and
+``test_link_crossing_phases_checker_250``, which are described in the
+coprocessor link tests, section "Clock phases and port frequencies". They run
+the lockstep phase sweeps at 250 MHz with a ring tag flip of the lead in place
+of the state-list flip.
+
 .. list-table:: Split-mode cover points
    :header-rows: 1
    :widths: 60 40

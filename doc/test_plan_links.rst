@@ -312,12 +312,28 @@ rollback must complete within 8 cycles of the port clock in use.
        holding for the answer, and from the start of each broadcast that
        sent an asking cut until the hub stops holding, the broadcast of the
        hub's link report included
+   * - ``test_link_hub_phases_checker_250``
+     - As ``test_link_hub_phases_250`` in split mode with the checker
+       leading. The hub rollback comes from a flipped tag bit of a held ring
+       entry of the lead (C = 2), because split mode has no comparator. As
+       in lockstep, the hub sends a request in half of the core cycles,
+       which is below the coprocessor's rate of one request per port cycle.
+       A faster stream backs up in the request FIFO, and the two voided
+       cycles of requests then never reach the coprocessor ahead of the cut.
+     - As above
+   * - ``test_link_crossing_phases_checker_250``
+     - As ``test_link_crossing_phases_250`` in split mode with the checker
+       leading, at every second phase (i even), with a ring tag flip of the
+       lead in place of the state-list flip. The flip is made 2 cycles
+       later than the state-list flip, so that its broadcast falls in the
+       same cycle.
+     - As above
 
 You run both builds with ``make test``, or one build with::
 
     make job JOB=top/large/test_link_phases
 
-A run takes about 35 seconds in Small and 60 seconds in Large. At 250 MHz the
+A run takes about 60 seconds in Small and 95 seconds in Large. At 250 MHz the
 hub phases include the eight of ``test_link_port_answer_behind_command``. With
 ``PML_LINK_PHASES=full`` in the environment, the hub tests take 32 phases and
 the crossing tests 40, which include the five of

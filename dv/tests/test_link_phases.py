@@ -3,11 +3,13 @@
 import os
 
 import cocotb
+from cocotb.triggers import RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from pmltb.cop import LinkReports
 from pmltb.core import read_int
-from pmltb.env import CLOCK_PS
+from pmltb.env import CLOCK_PS, Injection
+from pmltb.store import TAG_WIDTH, Store, codeword_bit
 from test_links import CROSS_LIMIT, Bench, CrossWatch, HoldWatch, hub_rollback, resolve_late, trace_bit
 
 # Sweep finer phases when PML_LINK_PHASES=full, at about twice the run time
@@ -23,6 +25,14 @@ SEEDS = {"hub": 40, "crossing": 41}
 
 # Keep the worst figure of each kind per build and port clock for the summary table
 WORST = {}
+
+# A state flip in lockstep is broadcast 4 cycles after the current one, a lead tag flip in split mode 2
+BROADCAST_AFTER = {"lockstep": 4, "split": 2}
+
+# Send requests below the coprocessor's one take per port cycle (0.5 x 400 MHz against 250 MHz). A faster
+# stream backs up in the request FIFO, and the voided requests of a C = 2 rollback then wait behind older
+# ones until the cut arrives, so none is ever taken.
+HUB_RATE = 0.5
 
 
 class PhaseBench(Bench):
@@ -43,6 +53,20 @@ class PhaseBench(Bench):
     @property
     def mhz(self):
         return round(1e6 / self.period_ps)
+
+    @property
+    def lead_text(self):
+        return "" if not self.env.split else f"{self.env.mode} leading, "
+
+    def _watch_checker(self, *args):
+        # In split mode the fence checks the other channel's presentations instead
+        if not self.env.split:
+            super()._watch_checker(*args)
+
+    def finish(self, allowed_broadcasts=()):
+        for text in self.env.fence.failures[:10]:
+            self.error(f"fenced channel: {text}")
+        super().finish(allowed_broadcasts)
 
     def port_cycles(self, start_ps, end_ps):
         return (end_ps - start_ps) / self.period_ps
@@ -85,36 +109,70 @@ async def delay_port_clock(bench, delay_ps):
 
 
 def case_text(bench, kind, phase, cycle, seen):
-    return (f"{bench.env.build}, {bench.mhz} MHz, {kind} phase {phase}, seed {bench.env.seed} "
+    return (f"{bench.env.build}, {bench.mhz} MHz, {bench.lead_text}{kind} phase {phase}, seed {bench.env.seed} "
             f"(make SEED {os.environ.get('COCOTB_RANDOM_SEED', '?')}), cycle {cycle}: expected at most "
             f"{CROSS_LIMIT} port cycles, seen {seen:.2f}")
 
 
 def print_summary(log):
     log.info("worst cross-domain rollback, in port cycles (limit %d):", CROSS_LIMIT)
-    log.info("  %-6s %-8s %-28s %-8s %s", "build", "port", "figure", "worst", "at")
+    log.info("  %-6s %-8s %-45s %-8s %s", "build", "port", "figure", "worst", "at")
     for (build, mhz, name), (value, where) in sorted(WORST.items()):
-        log.info("  %-6s %-8s %-28s %-8s %s", build, f"{mhz} MHz", name, f"{value:.2f}", where)
+        log.info("  %-6s %-8s %-45s %-8s %s", build, f"{mhz} MHz", name, f"{value:.2f}", where)
 
 
 def record_worst(bench, name, value, where):
-    key = (bench.env.build, bench.mhz, name)
+    key = (bench.env.build, bench.mhz, bench.lead_text + name)
     if value is not None and (key not in WORST or value > WORST[key][0]):
         WORST[key] = (value, where)
 
 
-# Hub rollback over requests that the coprocessor took, one broadcast per port phase
-async def hub_sweep(dut, period_ps):
-    bench = await PhaseBench.at_period(dut, SEEDS["hub"], period_ps, budget=12000, cop={"latency": 3, "depth": 8},
-                                       hub={"total": None, "rate": 0.5, "ready": 1.0})
+async def tag_rollback(bench, store, index, tries=1):
+    """Flip a tag bit of a held ring entry of the lead at the start of the coming cycle.
+
+    The cycle must not itself be a broadcast, which would drop the tag report. Returns None
+    when no cycle of the tries qualifies.
+    """
     env = bench.env
+    rollback_valid = getattr(bench.dut, f"o_{env.lead}_rollback_valid")
+    for attempt in range(tries):
+        if attempt:
+            await RisingEdge(bench.dut.i_clk)
+        await Timer(1, "ps")
+        cycle = env.cycle + 1
+        if read_int(rollback_valid) == 1:
+            env.log.info("  tag flip moved past the broadcast of cycle %d", cycle)
+            continue
+        entries = [e for e in env.ref.held_entries("pri", "rf")
+                   if e.valid and cycle - bench.window < e.cycle <= cycle - 2]
+        if not entries:
+            continue
+        entry = entries[index % len(entries)]
+        bit = codeword_bit("ring_tag", env.params, "tag", index % TAG_WIDTH["rf"])
+        store.deposit("pri", "ring_tag", (entry.cycle, entry.port), [bit])
+
+        # A tag report names its own cycle when the cycle before is discarded, so C = 1
+        discarded = any(k - c <= cycle - 1 <= k for k, c in env.broadcasts)
+        return Injection("pri", "tag", "ring_tag", bit, cycle, cycle + 1, 1 if discarded else 2)
+    return None
+
+
+# Hub rollback over requests that the coprocessor took, one broadcast per port phase
+async def hub_sweep(dut, period_ps, mode="lockstep", step=1):
+    split = mode != "lockstep"
+    bench = await PhaseBench.at_period(dut, SEEDS["hub"], period_ps, budget=12000, cop={"latency": 3, "depth": 8},
+                                       hub={"total": None, "rate": HUB_RATE, "ready": 1.0}, mode=mode)
+    env = bench.env
+    store = Store(env)
+    flip_after = BROADCAST_AFTER["split" if split else "lockstep"]
     watch = CrossWatch(bench)
     missed = []
     rows = []
     await bench.run(60)
-    env.log.info("hub rollback: phase is the time from the start of the broadcast cycle to the next port edge")
+    env.log.info("hub rollback%s: phase is the time from the start of the broadcast cycle to the next port edge",
+                 f" with the {mode} leading" if split else "")
     env.log.info("  %-5s %-9s %-6s %-6s %-9s %s", "phase", "at ps", "k", "taken", "command", "reopened")
-    for phase in range(HUB_PHASES):
+    for phase in range(0, HUB_PHASES, step):
         target = round(phase * period_ps / HUB_PHASES)
         for attempt in range(6):
             # Move the port clock so that the coming broadcast meets the phase
@@ -128,8 +186,21 @@ async def hub_sweep(dut, period_ps):
             await env.run_until(lambda: env.cycle >= start + HUB_LEAD, HUB_LEAD, "the injection cycle")
 
             # Inject with both cut pointers resolving late
+            await env.run(4 - flip_after)
             bench.late_cuts()
-            injection = await hub_rollback(bench, 48 + (4 * phase + attempt) % 16)
+            if split:
+                injection = await tag_rollback(bench, store, 4 * phase + attempt)
+                if injection is None:
+                    env.log.info("  phase %d: no ring entry of the lead to flip in cycle %d", phase, env.cycle + 1)
+                    await bench.run(40)
+                    continue
+                env.log.info("ring tag flip in cycle %d, broadcast expected in cycle %d with C = %d",
+                             injection.cycle, injection.broadcast, injection.distance)
+                await env.expect(injection)
+                if not injection.ok:
+                    bench.error(f"phase {phase}: {injection.row()}")
+            else:
+                injection = await hub_rollback(bench, 48 + (4 * phase + attempt) % 16)
             await bench.run(40)
             begin = bench.hub.cycle_time[injection.broadcast - 1]
             seen = bench.next_port_edge(begin) - begin
@@ -170,10 +241,13 @@ async def hub_sweep(dut, period_ps):
 
 
 # Coprocessor rollback over a consumed response, crossed by a hub rollback
-async def crossing_sweep(dut, period_ps):
+async def crossing_sweep(dut, period_ps, mode="lockstep", step=1):
+    split = mode != "lockstep"
     bench = await PhaseBench.at_period(dut, SEEDS["crossing"], period_ps, budget=30000,
-                                       cop={"latency": 2, "depth": 4}, hub={"total": None, "rate": 0.9, "ready": 1.0})
+                                       cop={"latency": 2, "depth": 4}, hub={"total": None, "rate": 0.9, "ready": 1.0},
+                                       mode=mode)
     env = bench.env
+    store = Store(env)
     holds = HoldWatch(bench)
     reports = LinkReports(env, bench.hub, bench.port)
     hub_end = dut.u_top.g_link[0].u_xdom.u_hub.u_end
@@ -184,11 +258,11 @@ async def crossing_sweep(dut, period_ps):
     worst = {}
     escalated = False
     await bench.run(60)
-    env.log.info("crossing: phase is the time from the port edge of the own rollback to the next core edge, "
-                 "delay is the hub injection in core cycles after the response")
+    env.log.info("crossing%s: phase is the time from the port edge of the own rollback to the next core edge, "
+                 "delay is the hub injection in core cycles after the response", f" with the {mode} leading" if split else "")
     env.log.info("  %-5s %-7s %-5s %-7s %-7s %-6s %-7s %s", "phase", "at ps", "delay", "p", "k", "C", "port",
                  "hub")
-    for phase in range(PORT_PHASES):
+    for phase in range(0, PORT_PHASES, step):
         if escalated:
             break
         target = round(phase * CLOCK_PS / PORT_PHASES)
@@ -223,14 +297,23 @@ async def crossing_sweep(dut, period_ps):
             await bench.run(delay)
 
             # Keep the flip out of the first cycle after a restore, where its report escalates
-            if env.broadcasts and env.broadcasts[-1][0] == env.cycle:
+            if not split and env.broadcasts and env.broadcasts[-1][0] == env.cycle:
                 env.log.info("  flip moved past the first cycle after the broadcast of cycle %d", env.cycle)
                 await bench.run(1)
             before = len(env.broadcasts)
             accepted = len(reports.accepted)
-            bit = trace_bit(env, 48 + (phase + delay) % 16)
-            injection = env.inject("pri", "state", bit=bit)
-            env.ref.state_flips[("pri", injection.cycle)] = 1 << bit
+            if split:
+                # Flip later by the shorter report path, so the broadcast falls where the lockstep's does
+                await bench.run(BROADCAST_AFTER["lockstep"] - BROADCAST_AFTER["split"])
+                injection = await tag_rollback(bench, store, phase + delay, tries=8)
+                if injection is None:
+                    bench.error(f"phase {phase} delay {delay}: no ring entry of the lead to flip")
+                    await env.quiet()
+                    continue
+            else:
+                bit = trace_bit(env, 48 + (phase + delay) % 16)
+                injection = env.inject("pri", "state", bit=bit)
+                env.ref.state_flips[("pri", injection.cycle)] = 1 << bit
             await bench.run(bench.window + 8)
             await env.quiet()
             new = env.broadcasts[before:]
@@ -241,7 +324,7 @@ async def crossing_sweep(dut, period_ps):
             # A link rollback decided by the report cycle that covers the flip's named cycle restores the state
             # from before the flip, so the flip's report is dropped and the flip leaves no trace.
             named = injection.cycle - 1
-            erased = [(k, c) for k, c in links if k < injection.broadcast and k - c <= named <= k]
+            erased = [(k, c) for k, c in links if k < injection.broadcast and k - c <= named <= k and not split]
             if erased:
                 env.log.info("  the link rollback k=%d C=%d discards the flipped cycle %d", *erased[0],
                              injection.cycle)
@@ -326,6 +409,12 @@ async def test_link_hub_phases_260(dut):
 
 
 @cocotb.test()
+async def test_link_hub_phases_checker_250(dut):
+    """A hub rollback with the checker leading in split mode completes within 8 port cycles, 250 MHz."""
+    await hub_sweep(dut, 4000, mode="checker")
+
+
+@cocotb.test()
 async def test_link_crossing_phases_250(dut):
     """A port rollback crossed by a hub rollback completes within 8 port cycles at every swept phase, 250 MHz."""
     await crossing_sweep(dut, 4000)
@@ -341,3 +430,12 @@ async def test_link_crossing_phases_240(dut):
 async def test_link_crossing_phases_260(dut):
     """As above with a 260 MHz port clock."""
     await crossing_sweep(dut, 3846)
+
+
+@cocotb.test()
+async def test_link_crossing_phases_checker_250(dut):
+    """A port rollback crossed by a hub rollback with the checker leading completes within 8 port cycles, 250 MHz.
+
+    Every second phase is run to keep the run time down.
+    """
+    await crossing_sweep(dut, 4000, mode="checker", step=2)
