@@ -1978,6 +1978,14 @@ up to four cycles later.
 Limitations
 -----------
 
+- The restore check compares check bits, so a restore error that leaves them
+  unchanged (an even number of flips in one slice whose code columns cancel)
+  passes it. In lockstep the state comparison still finds it, with the earlier
+  distance plus 5, and in split mode nothing does.
+- A bit stuck in one snapshot slot is corrected by the re-strobe on every
+  restore from that slot, so it never escalates and is never marked
+  permanent. Only ``COUNT[9]`` or ``COUNT[10]`` shows it.
+
 - Covered state is protected word by word: three or more flips in one
   codeword can be miscorrected, and two words of one channel with a single
   each, read in the same cycle, take one rollback each.
