@@ -388,6 +388,42 @@ async def reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def reset_writes_no_entry(dut):
+    """A reset and the idle cycles after it write no buffer entry, so a word
+    stored before the reset is still there."""
+    bench = CsrBench(dut)
+    await bench.start()
+    rng = random.Random(26)
+    slots = int(dut.SLOTS.value)
+    for _ in range(bench.window + 3):
+        await bench.cycle(write=(rng.randrange(4), bench.random_data(rng)))
+
+    # Store a known codeword in every slot while reset is held
+    await FallingEdge(dut.i_clk)
+    bench.drive_idle()
+    dut.i_rst_n.value = 0
+    await FallingEdge(dut.i_clk)
+    stored = []
+    for slot in range(slots):
+        word = bench.code.encode(bench.random_data(rng))
+        dut.u_data.mem_r[slot].value = word & ((1 << bench.xlen) - 1)
+        dut.u_check.mem_r[slot].value = word >> bench.xlen
+        stored.append(word)
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    bench.model.reset()
+
+    # Check the stored words after the first edges out of reset
+    for _ in range(3):
+        await bench.cycle()
+    for slot in range(slots):
+        got = bench.entry_word(slot)
+        assert got == stored[slot], f"entry {slot} changed to {got:#x} after reset, expected {stored[slot]:#x}"
+    await bench.read_all()
+    dut._log.info("%d buffer entries kept across reset", slots)
+
+
+@cocotb.test()
 async def random_stream(dut):
     """Random writes, reads, stalls and rollbacks on fixed seeds."""
     bench = CsrBench(dut)

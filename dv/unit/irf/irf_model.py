@@ -18,6 +18,8 @@ class IrfModel:
         # cycle -> list of (address, data) in port order, absent when discarded
         self.pending = {}
         self.start_images = {}
+        # Reported repairs as (cycles to landing, target)
+        self.repairs = []
 
     def read(self, address):
         """Value at the start of the current cycle."""
@@ -30,11 +32,70 @@ class IrfModel:
     def image(self):
         return [self.read(address) for address in range(REG_COUNT)]
 
+    def source(self, address):
+        """Where a read of the current cycle finds its word: ("entry",
+        cycle, index) for a pending write, ("file", address) otherwise."""
+        for cycle in range(self.cycle - 1, self.cycle - self.window - 1, -1):
+            writes = self.pending.get(cycle, [])
+            for index in range(len(writes) - 1, -1, -1):
+                if writes[index][0] == address:
+                    return ("entry", cycle, index)
+        return ("file", address)
+
+    def report_repair(self, address):
+        """Note a read of this cycle whose data single is reported, so its
+        repair lands two cycles later."""
+        self.repairs.append((2, self.source(address)))
+
+    def _retire_winner(self, address, rollback):
+        """Index of the last retiring write to an address, None if none."""
+        winner = None
+        if rollback == self.window:
+            return None
+        for index, (write_address, _) in enumerate(self.pending.get(self.cycle - self.window, [])):
+            if write_address == address:
+                winner = index
+        return winner
+
+    def _entry_cleared(self, cycle, rollback):
+        return cycle not in self.pending or (rollback is not None and cycle >= self.cycle - rollback)
+
+    def repair_written(self, rollback=None):
+        """Whether a reported repair lands in the current cycle."""
+        return any(left == 0 and self._lands(target, rollback) for left, target in self.repairs)
+
+    def _lands(self, target, rollback):
+        if target is None:
+            return False
+        if target[0] == "file":
+            return self._retire_winner(target[1], rollback) is None
+        _, cycle, index = target
+        if cycle == self.cycle - self.window:
+            return self._retire_winner(self.pending[cycle][index][0], rollback) == index
+        return not self._entry_cleared(cycle, rollback)
+
+    def _follow(self, target, rollback):
+        """Target of a repair after the edge that ends the current cycle."""
+        if target is None:
+            return None
+        if target[0] == "file":
+            return None if self._retire_winner(target[1], rollback) is not None else target
+        _, cycle, index = target
+        if cycle == self.cycle - self.window:
+            address = self.pending[cycle][index][0]
+            return ("file", address) if self._retire_winner(address, rollback) == index else None
+        return None if self._entry_cleared(cycle, rollback) else target
+
     def step(self, writes, hold=False, rollback=None):
         """Close the current cycle. writes holds (address, data) in port
         order, rollback is a distance or None."""
         self.start_images[self.cycle] = self.image()
         self.start_images.pop(self.cycle - self.window - 2, None)
+
+        # Follow the repair target across the edge
+        self.repairs = [
+            (left - 1, self._follow(target, rollback)) for left, target in self.repairs if left > 0
+        ]
 
         if rollback is not None:
             assert 0 <= rollback <= self.window, rollback

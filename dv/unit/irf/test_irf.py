@@ -44,6 +44,7 @@ class IrfBench:
         self.window = int(dut.WINDOW.value)
         self.model = IrfModel(self.window)
         self.reads_checked = 0
+        self.repairs_written = 0
         dut._log.info(
             "build: XLEN %d, ISSUE %d, READ_PORTS %d, WINDOW %d",
             self.xlen,
@@ -94,12 +95,14 @@ class IrfBench:
         scrub=None,
         check_reads=True,
         expect=None,
+        reported=None,
     ):
         """Run one cycle. writes is a list of (port, address, data), reads a
         list of addresses, one a read port, checked against the model unless
         check_reads is false. scrub is an address to scrub. expect holds the
         check results of the cycle (all clear when None, unchecked when
-        False). Returns the read data and the check results."""
+        False). reported is the address of a read whose data single the
+        check will report. Returns the read data and the check results."""
         dut = self.dut
         valid = [0] * self.issue
         addresses = [0] * self.issue
@@ -130,6 +133,16 @@ class IrfBench:
                     f"gave {got[port]:#x}, expected {expected:#x}"
                 )
             self.reads_checked += len(reads)
+
+        # Check the repair-written flag in every cycle
+        written = int(dut.o_repair_written.value)
+        landing = self.model.repair_written(rollback)
+        assert written == landing, (
+            f"cycle {self.model.cycle}: repair written is {written}, expected {int(landing)}"
+        )
+        self.repairs_written += written
+        if reported is not None:
+            self.model.report_repair(reported)
 
         flags = self.flags()
         if expect is not False:
@@ -479,6 +492,7 @@ async def ring_single_case(bench, rng, where, read_age, port, register):
         writes=young_writes(bench, rng, register, every_port=True),
         reads=[register] * bench.read_ports,
         check_reads=where == "check",
+        reported=register if where == "data" else None,
     )
     if where == "data":
         assert got[0] == value ^ (1 << bit), "the read path must return the raw word"
@@ -544,7 +558,7 @@ async def ring_entry_cleared(dut):
         data = bench.ring_data(0, slot)
         flipped = int(data.value) ^ 1
         bench.flip(data, 0)
-        await bench.cycle(reads=[register] * bench.read_ports, check_reads=False)
+        await bench.cycle(reads=[register] * bench.read_ports, check_reads=False, reported=register)
         if delay == 2:
             await bench.cycle(expect=REPORT)
         distance = bench.model.cycle - write_cycle
@@ -554,6 +568,47 @@ async def ring_entry_cleared(dut):
         assert int(data.value) == flipped, "a repair landed on a cleared entry"
         await bench.read_all()
         dut._log.info("entry cleared by a rollback of %d, repair dropped", distance)
+
+
+@cocotb.test()
+async def repair_written_kinds(dut):
+    """The repair-written flag rises in the landing cycle of a reported
+    read's repair into a file word, into a ring entry and through a retire,
+    and stays low for a repair that a rollback drops."""
+    bench = IrfBench(dut)
+    await bench.start()
+    rng = random.Random(41)
+
+    # Repair a file word
+    before = bench.repairs_written
+    await file_single_case(bench, rng, 6, [rng.randrange(bench.xlen)], False)
+    await bench.cycle(expect=REPORT)
+    await bench.cycle(rollback=2)
+    assert bench.repairs_written == before + 1, "no flag for the file word repair"
+    await bench.read_all()
+    dut._log.info("repair written flagged for a file word")
+
+    # Repair a ring entry, then one whose entry retires as the repair lands
+    for read_age, wanted in ((1, "entry"), (bench.window - 2, "file")):
+        before = bench.repairs_written
+        place = await ring_single_case(bench, rng, "data", read_age, 0, 7)
+        assert place == wanted, f"read at age {read_age} repaired the {place}"
+        assert bench.repairs_written == before + 1, f"no flag for the repair read at age {read_age}"
+        dut._log.info("repair written flagged for a read at age %d, landing in the %s", read_age, place)
+
+    # Drop a repair whose entry a rollback clears
+    before = bench.repairs_written
+    slot = bench.slot()
+    write_cycle = bench.model.cycle
+    await bench.cycle(writes=[(0, 9, bench.random_data(rng))])
+    bench.flip(bench.ring_data(0, slot), 2)
+    await bench.cycle(reads=[9] * bench.read_ports, check_reads=False, reported=9)
+    await bench.cycle(expect=REPORT)
+    await bench.cycle(rollback=bench.model.cycle - write_cycle)
+    await bench.idle(2)
+    assert bench.repairs_written == before, "flag for a dropped repair"
+    await bench.read_all()
+    dut._log.info("no repair written flag for a dropped repair")
 
 
 @cocotb.test()
@@ -654,7 +709,9 @@ async def file_single_case(bench, rng, register, bits, scrub):
         await bench.cycle(scrub=register)
     else:
         await bench.cycle(
-            reads=[register] + [0] * (bench.read_ports - 1), check_reads=not data_flipped
+            reads=[register] + [0] * (bench.read_ports - 1),
+            check_reads=not data_flipped,
+            reported=register if data_flipped and len(bits) == 1 else None,
         )
     return word, good
 
@@ -744,14 +801,18 @@ async def two_singles_one_cycle(dut):
             goods[register] = int(bench.file_word(register).value)
             bench.flip(bench.file_word(register), bit)
         reads = [10, 11] + [0] * (bench.read_ports - 2)
-        await bench.cycle(reads=reads, scrub=12, check_reads=not reported)
+        await bench.cycle(reads=reads, scrub=12, check_reads=not reported, reported=10 if reported else None)
         await bench.cycle(expect=expect)
         await bench.cycle(rollback=2 if reported else None)
         assert int(bench.file_word(10).value) == goods[10]
         assert int(bench.file_word(11).value) != goods[11]
         assert int(bench.file_word(12).value) != goods[12]
         for register in (11, 12):
-            await bench.cycle(reads=[register] * bench.read_ports, check_reads=not reported)
+            await bench.cycle(
+                reads=[register] * bench.read_ports,
+                check_reads=not reported,
+                reported=register if reported else None,
+            )
             await bench.cycle(expect=expect)
             await bench.cycle(rollback=2 if reported else None)
             assert int(bench.file_word(register).value) == goods[register]
@@ -800,6 +861,7 @@ async def flip_after_write(dut):
                 check_reads=read_clean,
                 rollback=1 if broadcast else None,
                 expect=expect,
+                reported=register if name == "ring data" else None,
             )
 
             # Cycle s + 2: the read check, or the rollback for a tag report

@@ -58,6 +58,13 @@ class SnapshotLayout:
             double |= two
         return single, double
 
+    def lowest_double(self, syndromes):
+        """Index of the lowest slice that holds a double, 0 if none does."""
+        for index, ((_, _, code), syndrome) in enumerate(zip(self.slices, syndromes)):
+            if code.classify(syndrome)[2]:
+                return index
+        return 0
+
     def checks(self, state):
         """Check bits of every slice of a state, lowest slice first."""
         return [code.check((state >> low) & ((1 << code.width) - 1)) for low, _, code in self.slices]
@@ -94,14 +101,15 @@ class SnapshotLayout:
 
 
 class Expected:
-    __slots__ = ("valid", "state", "restrobe", "corrected", "double", "restore_fail")
+    __slots__ = ("valid", "state", "restrobe", "corrected", "double", "double_slice", "restore_fail")
 
-    def __init__(self, valid, state, restrobe, corrected, double, restore_fail):
+    def __init__(self, valid, state, restrobe, corrected, double, double_slice, restore_fail):
         self.valid = valid
         self.state = state
         self.restrobe = restrobe
         self.corrected = corrected
         self.double = double
+        self.double_slice = double_slice
         self.restore_fail = restore_fail
 
 
@@ -154,6 +162,7 @@ class ShadowModel:
         pending = self.pending
         restrobe = pending is not None and pending[2] and rollback is None
         single, double = self.layout.classes(pending[1]) if pending else (False, False)
+        double_slice = self.layout.lowest_double(pending[1]) if pending else 0
         restore = None
         if rollback == 0:
             restore = state
@@ -163,7 +172,9 @@ class ShadowModel:
             restore = self.layout.raw(row)
         elif restrobe:
             restore = self.layout.repair(self.ring[pending[0]], pending[1])
-        return Expected(rollback is not None or restrobe, restore, restrobe, single, double, self.restore_fail)
+        return Expected(
+            rollback is not None or restrobe, restore, restrobe, single, double, double_slice, self.restore_fail
+        )
 
     def step(self, state, rollback):
         """The clock edge at the end of the cycle."""

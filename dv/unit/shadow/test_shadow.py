@@ -27,6 +27,7 @@ class ShadowBench:
         self.restrobes = 0
         self.restore_fails = 0
         self.stale = 0
+        self.doubles_named = 0
         self.check_rows = True
         dut._log.info(
             "build: STATE_W %d, WINDOW %d, %d slices, %d banks of %d bits",
@@ -105,6 +106,12 @@ class ShadowBench:
         }
         self.restore_fails += expected.restore_fail
         assert got == wanted, f"cycle {model.cycle}, rollback {rollback}: got {got}, expected {wanted}"
+        if expected.double:
+            named = int(dut.o_double_slice.value)
+            assert named == expected.double_slice, (
+                f"cycle {model.cycle}: double named in slice {named}, expected the lowest, {expected.double_slice}"
+            )
+            self.doubles_named += 1
         if expected.valid:
             restored = int(dut.o_restore_state.value)
             wrong = restored ^ expected.state
@@ -317,6 +324,39 @@ async def double_restrobes(dut):
     second = await bench.cycle(rng.getrandbits(bench.state_w))
     assert second.restrobe and second.double and not second.corrected
     dut._log.info("double in check bits flagged")
+
+
+@cocotb.test()
+async def double_slice_named(dut):
+    """The double names the lowest slice that holds one, for a double in any
+    one slice and for doubles in two slices of the restored snapshot."""
+    bench = ShadowBench(dut)
+    await bench.start()
+    rng = random.Random(40)
+    await bench.fill(rng)
+    slices = len(bench.layout.slices)
+
+    # Pick every single slice, then every pair
+    cases = [(index,) for index in range(slices)]
+    cases += [(low, rng.randrange(low + 1, slices)) for low in range(slices - 1)]
+    for chosen in cases:
+        distance = rng.randrange(1, bench.window + 1)
+        slot = bench.model.target_slot(distance)
+        for slice_index in chosen:
+            bench.flip(slot, bench.any_positions(rng, slice_index, 2))
+        if rng.random() < 0.5:
+            spare = [index for index in range(slices) if index not in chosen]
+            if spare:
+                bench.flip(slot, bench.data_positions(rng, rng.choice(spare), 1))
+        await bench.cycle(rng.getrandbits(bench.state_w), rollback=distance)
+        second = await bench.cycle(rng.getrandbits(bench.state_w))
+        assert second.double and second.double_slice == min(chosen)
+        await bench.fill(rng)
+    assert bench.doubles_named == len(cases)
+    dut._log.info(
+        "lowest double slice named for %d single-slice and %d two-slice cases",
+        slices, len(cases) - slices,
+    )
 
 
 @cocotb.test()
