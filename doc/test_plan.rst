@@ -567,6 +567,9 @@ coprocessor link tests, section "Clock phases and port frequencies". They run
 the lockstep phase sweeps at 250 MHz with a ring tag flip of the lead in place
 of the state-list flip.
 
+Cover points
+~~~~~~~~~~~~
+
 .. list-table:: Split-mode cover points
    :header-rows: 1
    :widths: 60 40
@@ -587,8 +590,7 @@ of the state-list flip.
    * - Checker leading: throttle under 1% and restore in the cycle after the
        report
      - ``test_split_targets``
-   * - Split mode, primary leading: random stress run, and the same with the
-       checker leading
+   * - Split mode, random stress run with each lead
      - ``test_split_stress_primary``, ``test_split_stress_checker``
    * - Mode changed by a core reset in mid-traffic, inputs outside reset
        ignored
@@ -686,6 +688,9 @@ The escalation record of a retry-limit escalation is also checked by
 comparator signature on every replay, and that of a covered-state double by
 ``test_store_double``, where the log entry and ``LOG_DATA3`` name the channel
 of the double.
+
+Cover points
+~~~~~~~~~~~~
 
 .. list-table:: Permanent-fault cover points
    :header-rows: 1

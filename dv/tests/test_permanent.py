@@ -423,7 +423,8 @@ async def stuck_word_case(bench, channel, control):
     bench.check(f"{what}: design repaired after each rollback of the run", True, stuck.deposits > rollbacks > 0)
     await bench.hold_record()
     await bench.check_registers(what)
-    cover(env.log, f"{what}: escalation by the retry limit, marked permanent, suspect {channel}",
+    cover(env.log, "Retry-limit escalation marked permanent with each channel as the suspect, for a "
+                   f"register-file and a control-file word: {what}, suspect {channel}",
           record is not None and record.cause == CAUSES["retry"] and record.permanent == 1
           and record.suspect == SUSPECT[channel])
     return record
@@ -458,8 +459,8 @@ async def test_stuck_words(dut):
         await env.finish(check=False)
         bench.problems += [f"fenced channel: {text}" for text in env.fence.failures[fenced:]]
         await bench.check_registers(f"end of the {mode} mode run")
-        cover(env.log, f"core reset into split mode with the {mode} channel leading, clean run with the egress "
-                       f"checked", not bench.problems)
+        cover(env.log, "Core reset into split mode with each channel leading after a permanent fault, clean run "
+                       f"with the egress checked: {mode} leading", not bench.problems)
     await bench.reset(mode="lockstep")
     bench.finish()
 
@@ -497,7 +498,7 @@ async def test_stuck_snapshot(dut):
                      restrobes[-6:], record or "no escalation")
         await bench.hold_record(16)
         await bench.check_registers(f"{channel} shadow ring")
-        cover(env.log, f"{channel} shadow-ring bit stuck, restores from its slot re-strobed", bool(restrobes))
+        cover(env.log, f"Stuck shadow-ring bit re-strobed on restore, in each channel: {channel}", bool(restrobes))
         await bench.reset()
     bench.finish()
 
@@ -578,7 +579,7 @@ async def test_stuck_restore_path(dut):
         env.log.info("%s restore path: forced in %s", channel, force.forced)
         await bench.hold_record()
         await bench.check_registers(f"{channel} restore path")
-        cover(env.log, f"{channel} restore data bit stuck: escalation naming the {channel}",
+        cover(env.log, f"Stuck restore data bit named by the restore check, in each channel: {channel}",
               record is not None and record.suspect == SUSPECT[channel])
         await bench.reset()
     bench.finish()
@@ -635,7 +636,7 @@ async def test_stuck_state_bit(dut):
         release()
         await bench.hold_record()
         await bench.check_registers(f"{channel} state list")
-        cover(env.log, f"{channel} state-list bit stuck: permanent, suspect unknown",
+        cover(env.log, f"Stuck state-list input bit, permanent with the channel unknown: {channel}",
               record is not None and record.permanent == 1 and record.suspect == SUSPECT_UNKNOWN)
         await bench.reset()
     bench.finish()
@@ -677,7 +678,7 @@ async def test_transient_tcm_in_run(dut):
     env.log.info("report cycles with a TCM and a checker report: %s", tcm_cycles)
     await bench.hold_record()
     await bench.check_registers("stuck word with a TCM report")
-    cover(env.log, "transient TCM report in a retry of a stuck-word run, still permanent",
+    cover(env.log, "Transient TCM report inside a permanent run",
           bool(tcm_cycles) and record is not None and record.permanent == 1)
     bench.finish()
 
@@ -709,7 +710,7 @@ async def test_transient_run(dut):
     record = await bench.wait_escalation(400, f"one single in each of {ports} words read together")
     await bench.hold_record()
     await bench.check_registers("transient run")
-    cover(env.log, f"retry limit of {limit} reached by different words, not marked permanent",
+    cover(env.log, f"Retry limit reached by different words, not marked: limit {limit}",
           record is not None and record.cause == CAUSES["retry"] and record.permanent == 0)
     env.ref.retry_limit = env.params["RETRY_LIMIT"]
     bench.finish()
@@ -791,6 +792,6 @@ async def test_record_causes(dut):
     await bench.reset()
     for name, record in seen.items():
         env.log.info("cause %s: %s", name, record)
-    cover(env.log, "escalation record for the causes distance, target before reset, held data and stored state",
+    cover(env.log, "Record of causes 1, 4, 6 and 7 held until reset",
           all(seen.get(name) is not None and seen[name].cause == CAUSES[name] for name in seen))
     bench.finish()

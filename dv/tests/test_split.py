@@ -208,7 +208,7 @@ async def split_stress(dut, mode, index):
     failures = bench.failures() + list(env.fence.failures)
     for text in failures[:12]:
         bench.log.error("split stress: %s", text)
-    cover(bench.log, f"Split mode, {mode} leading: random stress run", not failures and bench.injections > 0)
+    cover(bench.log, f"Split mode, random stress run with each lead: {mode} leading", not failures and bench.injections > 0)
     assert not failures, f"{len(failures)} failure(s), first: {failures[0]}"
 
 
