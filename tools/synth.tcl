@@ -113,5 +113,7 @@ if {[llength [get_ports -quiet i_chk_state*]]} {
   named_path $summary $out read_cam [get_ports -quiet {i_pri_rf_rd_addr* i_chk_rf_rd_addr*}] \
       [get_ports -quiet {o_pri_rf_rd_data* o_chk_rf_rd_data*}]
   named_path $summary $out egress_valid $coord_regs [get_ports -quiet {o_m_axi_awvalid o_m_axi_wvalid o_m_axi_arvalid}]
+  named_path $summary $out lead_select [get_ports -quiet {i_chk_axi_* i_chk_tcm_* i_chk_irq_ack* i_chk_cop_*}] \
+      [get_pins -quiet {*u_commit.*/D *u_replay.*/D *u_tcm.*/D *g_link*/D}]
 }
 close $summary
