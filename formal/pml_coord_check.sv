@@ -16,6 +16,7 @@ module pml_coord_check
     input logic                 i_egress_idle,
     input logic                 i_link_wait,
     input logic                 i_restrobe,
+    input logic                 i_check_restrobe,
 
     input logic                  i_cmp_state_valid,
     input logic                  i_cmp_output_valid,
@@ -235,8 +236,13 @@ module pml_coord_check
   end
 
   // Re-strobe only in the cycle after a broadcast, restore checks two or three after
+  // The check role re-strobes only after a restore of its own (C of 3 or more)
+  // and not when a broadcast of C = 2 or more rolls it back again.
   always_comb begin
     if (i_rst_n && i_restrobe) assume (broadcast_r[1] && !o_rollback_valid);
+    if (i_rst_n && i_check_restrobe) begin
+      assume (distance_r[1] >= DIST_W'(3) && !(o_rollback_valid && o_rollback_distance >= DIST_W'(2)));
+    end
     if (i_rst_n && (i_lead_restore_fail || i_check_restore_fail)) begin
       assume (distance_r[2] != '0 || distance_r[3] != '0);
     end
@@ -451,6 +457,7 @@ bind pml_coord pml_coord_check #(
     .i_egress_idle       (i_egress_idle),
     .i_link_wait         (i_link_wait),
     .i_restrobe          (i_restrobe),
+    .i_check_restrobe    (i_check_restrobe),
     .i_cmp_state_valid   (i_cmp_state_valid),
     .i_cmp_output_valid  (i_cmp_output_valid),
     .i_tcm_valid         (i_tcm_valid),

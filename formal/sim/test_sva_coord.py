@@ -30,7 +30,8 @@ async def random_reports(dut):
     for port in ("i_cmp_state_valid", "i_cmp_output_valid", "i_tcm_valid", "i_tcm_age",
                  "i_link_valid", "i_link_age", "i_overflow", "i_data_fault", "i_egress_idle",
                  "i_link_wait", "i_pri_store_valid", "i_pri_store_tag", "i_chk_store_valid",
-                 "i_chk_store_tag", "i_store_fault", "i_restrobe", "i_lead_restore_fail",
+                 "i_chk_store_tag", "i_store_fault", "i_restrobe", "i_check_restrobe",
+                 "i_lead_restore_fail",
                  "i_check_restore_fail", "i_cmp_groups", "i_tcm_addr", "i_lead_store_signature",
                  "i_check_store_signature", "i_lead_store_double", "i_check_store_double",
                  "i_lead_repair_written", "i_check_repair_written"):
@@ -42,23 +43,29 @@ async def random_reports(dut):
     reset_left = 0
     wait_left = 0
     restrobe_due = False
+    check_restrobe_due = False
     broadcasts = [False, False, False]
     early = 0
     async for cycle in run.cycles():
         # Reset some time after each escalation, with a new time-out
         # Re-strobe now and then in the cycle after a broadcast
         broadcast = bool(int(dut.o_rollback_valid.value))
+        distance = int(dut.o_rollback_distance.value)
         dut.i_restrobe.value = int(restrobe_due and not broadcast)
+        # The check role's re-strobe needs a restore of its own, C of 3 or more
+        dut.i_check_restrobe.value = int(check_restrobe_due and not (broadcast and distance >= 2))
         # Fail a restore check now and then two or three cycles after a broadcast
         checkable = broadcasts[1] or broadcasts[2]
         broadcasts = [broadcast, broadcasts[0], broadcasts[1]]
         dut.i_lead_restore_fail.value = int(checkable and rng.random() < 0.05)
         dut.i_check_restore_fail.value = int(checkable and rng.random() < 0.05)
         restrobe_due = broadcast and rng.random() < 0.3
+        check_restrobe_due = broadcast and distance >= 3 and rng.random() < 0.3
         if reset_left:
             reset_left -= 1
             dut.i_rst_n.value = int(reset_left == 0)
             restrobe_due = False
+            check_restrobe_due = False
             # Crowd covered-state reports into cycles 0 to 2, where a report
             # can name a cycle before cycle 0
             if reset_left == 0:

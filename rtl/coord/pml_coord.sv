@@ -38,8 +38,9 @@ module pml_coord
     input logic       i_lead_repair_written,
     input logic       i_check_repair_written,
 
-    // Primary re-strobe in the cycle after a broadcast
+    // Re-strobes of the lead and the check role in the cycle after a broadcast
     input logic i_restrobe,
+    input logic i_check_restrobe,
 
     // Links awaiting the answer to a hub cut
     input logic i_link_wait,
@@ -150,10 +151,16 @@ module pml_coord
   logic                                  state_orphan;
 
   // Restore-check reports
-  logic                                  restore_checked_broadcast;
   logic                                  broadcast_last_cycle;
-  logic      [    AGE_W-1:0]             restore_fail_age;
-  logic                                  restore_fail_keep;
+  logic                                  check_restrobe_r;
+  logic      [    AGE_W-1:0]             lead_restore_age_nxt;
+  logic      [    AGE_W-1:0]             check_restore_age_nxt;
+  logic      [    AGE_W-1:0]             lead_restore_age_r;
+  logic      [    AGE_W-1:0]             check_restore_age_r;
+  logic                                  lead_restore_undone_r;
+  logic                                  check_restore_undone_r;
+  logic                                  lead_restore_keep;
+  logic                                  check_restore_keep;
 
   // Report slots
   logic      [    SLOTS-1:0]             slot_valid;
@@ -224,20 +231,24 @@ module pml_coord
   assign state_age = restore_seen ? remap_age : AGE_W'(CMP_AGE);
   assign state_orphan = restore_seen && restored_now[remap_age];
 
-  // Age a restore-check report from the restore it checks
-  // The report names the restore's target k - C and leaves the channel two
-  // cycles after a broadcast. Without a broadcast then, it checks a re-strobe
-  // of the broadcast three cycles before, which is one cycle older. The
-  // checker's re-strobe is not seen here, so both channels are aged from the
-  // broadcasts.
-  assign restore_checked_broadcast = restored_r[2] && !restrobe_r[1];
-  assign restore_fail_age = restore_checked_broadcast ?
-      AGE_W'(restore_distance_r[2]) + AGE_W'(2) : AGE_W'(restore_distance_r[3]) + AGE_W'(3);
-
-  // Drop it when a broadcast in this cycle or the one before undid its target
+  // Age each channel's restore-check report from its own restore
+  // A report leaves the channel two cycles after the restore it checks and
+  // names its target k - C. After the channel's own re-strobe it names the
+  // target of the broadcast three cycles back. The ages, and the drops by the
+  // broadcast before the report, are registered a cycle ahead, so that the
+  // decision sees only flops here.
   assign broadcast_last_cycle = restored_r[1] && !restrobe_r[0];
-  assign restore_fail_keep = !(rollback_r && AGE_W'(distance_r) >= restore_fail_age) &&
-      !(broadcast_last_cycle && AGE_W'(restore_distance_r[1]) + AGE_W'(1) >= restore_fail_age);
+
+  assign lead_restore_age_nxt = broadcast_last_cycle ?
+      AGE_W'(restore_distance_r[1]) + AGE_W'(2) : AGE_W'(restore_distance_r[2]) + AGE_W'(3);
+  assign check_restore_age_nxt = (broadcast_last_cycle && !check_restrobe_r) ?
+      AGE_W'(restore_distance_r[1]) + AGE_W'(2) : AGE_W'(restore_distance_r[2]) + AGE_W'(3);
+
+  // Drop a report whose target a broadcast in this cycle or the one before undid
+  assign lead_restore_keep = !lead_restore_undone_r &&
+      !(rollback_r && AGE_W'(distance_r) >= lead_restore_age_r);
+  assign check_restore_keep = !check_restore_undone_r &&
+      !(rollback_r && AGE_W'(distance_r) >= check_restore_age_r);
 
   // Find tag reports about discarded cycles or cycles before reset
   assign pri_named_gone = discarded_now[STORE_AGE] || (AGE_W'(STORE_AGE) > cycle_r);
@@ -281,12 +292,12 @@ module pml_coord
         : AGE_W'(CHK_STORE_AGE);
 
     slot_valid[SLOT_LEAD_RESTORE] = i_lead_restore_fail;
-    slot_keep[SLOT_LEAD_RESTORE] = restore_fail_keep;
-    slot_age[SLOT_LEAD_RESTORE] = restore_fail_age;
+    slot_keep[SLOT_LEAD_RESTORE] = lead_restore_keep;
+    slot_age[SLOT_LEAD_RESTORE] = lead_restore_age_r;
 
     slot_valid[SLOT_CHECK_RESTORE] = i_check_restore_fail;
-    slot_keep[SLOT_CHECK_RESTORE] = restore_fail_keep;
-    slot_age[SLOT_CHECK_RESTORE] = restore_fail_age;
+    slot_keep[SLOT_CHECK_RESTORE] = check_restore_keep;
+    slot_age[SLOT_CHECK_RESTORE] = check_restore_age_r;
 
     for (int p = 0; p < LINK_PORTS; p++) begin
       slot_valid[SLOT_LINK+p] = i_link_valid[p];
@@ -422,6 +433,24 @@ module pml_coord
       discarded_r <= discarded_now[MAP_DEPTH-1:0];
       restored_r <= {restored_now[MAP_DEPTH-1:1], rollback_r || i_restrobe};
       restore_distance_r <= {distance_now[CMP_AGE-1:1], restore_distance_nxt};
+    end
+  end
+
+  // Register the restore-check ages and the targets that the broadcast undid
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_restrobe_r <= 1'b0;
+      lead_restore_age_r <= '0;
+      check_restore_age_r <= '0;
+      lead_restore_undone_r <= 1'b0;
+      check_restore_undone_r <= 1'b0;
+    end else begin
+      check_restrobe_r <= i_check_restrobe;
+      lead_restore_age_r <= lead_restore_age_nxt;
+      check_restore_age_r <= check_restore_age_nxt;
+      lead_restore_undone_r <= rollback_r && AGE_W'(distance_r) + AGE_W'(1) >= lead_restore_age_nxt;
+      check_restore_undone_r <= rollback_r &&
+          AGE_W'(distance_r) + AGE_W'(1) >= check_restore_age_nxt;
     end
   end
 
@@ -566,6 +595,12 @@ module pml_coord
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       i_restrobe |-> o_pri_stall && o_chk_stall ##1 o_chk_stall ##1 o_chk_stall)
   else $error("primary running in a re-strobe or checker not stalled for three cycles");
+
+  a_check_restrobe_after_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_check_restrobe |-> $past(
+      o_chk_rollback_valid && o_chk_rollback_distance != '0
+  ) && !o_chk_rollback_valid)
+  else $error("check-role re-strobe outside the cycle after a restore of its own");
 
   a_restore_fail_after_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -71,6 +71,7 @@ class Reports:
     store_fault: bool = False
     link_wait: bool = False
     restrobe: bool = False
+    check_restrobe: bool = False
     lead_restore: bool = False
     check_restore: bool = False
     cmp_groups: int = 0
@@ -94,6 +95,7 @@ class CoordModel:
         self.cycle = 0
         self.broadcasts = {}  # cycle -> C
         self.restores = {}  # cycle -> restore distance, of broadcasts and re-strobes
+        self.check_restores = {}  # the same for the check role, which a C below 3 does not restore
         self.restrobes = set()
         self.discarded = set()
         self.waits = set()  # cycles in which a link awaited a cut's answer
@@ -190,18 +192,19 @@ class CoordModel:
             return x + 1
         return None
 
-    def _restore_target(self, restrobe=False):
-        """Cycle named by a restore-check report, or None when dropped.
+    def _restore_target(self, channel):
+        """Cycle named by a restore-check report of one channel, or None when dropped.
 
-        The check result is registered, so the report follows the broadcast
-        two cycles back, or a re-strobe two cycles back of the broadcast three
-        cycles back, and names the broadcast's target either way. A later
-        broadcast that reaches the target drops it."""
+        The check result is registered, so the report follows a restore of
+        its own channel two cycles back, a broadcast or a re-strobe, and names
+        that restore's target. A re-strobe restores the snapshot of its
+        broadcast, one cycle later. A later broadcast that reaches the target
+        drops the report."""
         r = self.cycle
-        k = r - 2 if (r - 2) in self.broadcasts else r - 3
-        if k not in self.broadcasts:
-            return None
-        target = k - self.broadcasts[k]
+        restores = self.restores if channel == "lead" else self.check_restores
+        k = r - 2
+        assert k in restores, f"{channel} restore-check report in {r} without a restore in {k}"
+        target = k - restores[k]
         for b, c in self.broadcasts.items():
             if k < b <= r and b - c <= target:
                 return None
@@ -230,6 +233,9 @@ class CoordModel:
         strobe = rep.restrobe
         if strobe:
             assert (r - 1) in self.broadcasts and r not in self.broadcasts, "re-strobe off its place"
+        if rep.check_restrobe:
+            assert self.broadcasts.get(r - 1, 0) >= 3 and self.broadcasts.get(r, 0) < 2, \
+                "check-role re-strobe off its place"
 
         # Keep the reports about live work
         kept = []  # (source bit, target, is_link, classifier slot)
@@ -251,7 +257,7 @@ class CoordModel:
                 if target is not None:
                     kept.append((SRC_STORE, target, False, slot))
             for valid, slot in ((rep.lead_restore, "lead"), (rep.check_restore, "check")):
-                target = self._restore_target(strobe) if valid else None
+                target = self._restore_target(slot) if valid else None
                 if target is not None:
                     kept.append((SRC_STORE, target, False, slot))
             for port, (valid, age) in enumerate(rep.links):
@@ -321,9 +327,13 @@ class CoordModel:
             self.restrobes.add(r)
             self.discarded.add(r)
             self.restores[r] = self.broadcasts[r - 1] + 1
+        if rep.check_restrobe:
+            self.check_restores[r] = self.broadcasts[r - 1] + 1
         if rollback:
             self.broadcasts[r + 1] = r + 1 - oldest
             self.restores[r + 1] = r + 1 - oldest
+            if r + 1 - oldest >= 3:
+                self.check_restores[r + 1] = r + 1 - oldest
             self.retry_count = self.retry_count + 1 if retry else 0
             self.log.append(("rollback", r + 1, r + 1 - oldest))
         elif not window_open:

@@ -76,6 +76,7 @@ class Harness:
         dut.i_data_fault.value = int(rep.data_fault)
         dut.i_store_fault.value = int(rep.store_fault)
         dut.i_restrobe.value = int(rep.restrobe)
+        dut.i_check_restrobe.value = int(rep.check_restrobe)
         dut.i_lead_restore_fail.value = int(rep.lead_restore)
         dut.i_check_restore_fail.value = int(rep.check_restore)
         dut.i_cmp_groups.value = rep.cmp_groups
@@ -729,7 +730,7 @@ async def random_traffic(dut):
     assert rollbacks > 50 and escalations > 5
 
 
-def random_signatures(rng, rep, restore_checkable):
+def random_signatures(rng, rep, lead_checkable, check_checkable):
     """Signatures from a small set, so that runs repeat some of them."""
     rep.lead_sig = rng.choice([store_signature(False, 0, 5), store_signature(False, 1, 3),
                                store_signature(False, 8, 0)])
@@ -740,8 +741,8 @@ def random_signatures(rng, rep, restore_checkable):
     rep.check_repair = rng.random() < 0.3
     rep.lead_double = rep.store_fault and rng.random() < 0.5
     rep.check_double = rep.store_fault and not rep.lead_double
-    rep.lead_restore = restore_checkable and rng.random() < 0.1
-    rep.check_restore = restore_checkable and rng.random() < 0.1
+    rep.lead_restore = lead_checkable and rng.random() < 0.1
+    rep.check_restore = check_checkable and rng.random() < 0.1
 
 
 async def broadcast_at(h, distance, at=40):
@@ -1084,14 +1085,16 @@ async def random_traffic_restrobes(dut):
     """Seeded random reports with re-strobes, covered-state reports and faults, against the model."""
     h = await setup(dut)
     rng = random.Random(SEED + 11 * h.window)
-    rollbacks = restrobes = escalations = 0
+    rollbacks = restrobes = check_restrobes = escalations = 0
     for _ in range(6000):
         if h.model.safe and rng.random() < 0.05:
             await h.reset(rng.randint(1, 3))
             h.limit = rng.choice([1, 2, 2, 3, 15])
             continue
         p = 0.06 if rng.random() < 0.5 else 0.015
-        strobe = (h.now - 1) in h.model.broadcasts and h.now not in h.model.broadcasts
+        model = h.model
+        strobe = (h.now - 1) in model.broadcasts and h.now not in model.broadcasts
+        check_strobe = model.broadcasts.get(h.now - 1, 0) >= 3 and model.broadcasts.get(h.now, 0) < 2
         links = [(rng.random() < p / 2, rng.choice(range(0, h.window + 2))) for _ in range(h.link_ports)]
         rep = Reports(
             state=rng.random() < p,
@@ -1103,17 +1106,20 @@ async def random_traffic_restrobes(dut):
             chk_store=rng.random() < p,
             store_fault=rng.random() < 0.0005,
             restrobe=strobe and rng.random() < 0.5,
+            check_restrobe=check_strobe and rng.random() < 0.5,
         )
         rep.pri_store_tag = rep.pri_store and rng.random() < 0.5
         rep.chk_store_tag = rep.chk_store and rng.random() < 0.5
-        random_signatures(rng, rep, (h.now - 2) in h.model.broadcasts
-                          or (h.now - 3) in h.model.broadcasts)
+        random_signatures(rng, rep, (h.now - 2) in model.restores,
+                          (h.now - 2) in model.check_restores)
         seen = await h.cycle(rep)
         rollbacks += seen["o_rollback_valid"]
         restrobes += int(rep.restrobe)
+        check_restrobes += int(rep.check_restrobe)
         escalations += seen["o_escalate_valid"]
-    dut._log.info("%d rollbacks, %d re-strobes, %d escalations", rollbacks, restrobes, escalations)
-    assert rollbacks > 50 and restrobes > 20 and escalations > 2
+    dut._log.info("%d rollbacks, %d re-strobes of the lead and %d of the check role, %d escalations",
+                  rollbacks, restrobes, check_restrobes, escalations)
+    assert rollbacks > 50 and restrobes > 20 and check_restrobes > 5 and escalations > 2
 
 
 @cocotb.test()
@@ -1123,13 +1129,15 @@ async def restore_check_reports(dut):
     h = await setup(dut)
     n = h.window
     for channel in ("lead", "check"):
+        strobe = "restrobe" if channel == "lead" else "check_restrobe"
         for restrobe in (False, True):
-            for c in range(1, n + 1):
+            # The check role restores nothing below C = 3
+            for c in range(1 if channel == "lead" else 3, n + 1):
                 await h.reset()
                 k = await broadcast_at(h, c)
                 await h.cycle()
                 if restrobe:
-                    await h.cycle(Reports(restrobe=True))
+                    await h.cycle(Reports(**{strobe: True}))
                 await h.cycle()
                 await h.cycle(Reports(**{f"{channel}_restore": True}))
                 seen = await h.cycle()
