@@ -1167,6 +1167,60 @@ async def restore_check_reports(dut):
         dut._log.info("restore check, later broadcast in k + %s: kept %s", later, later is None)
 
 
+@cocotb.test()
+async def restore_check_then_short_broadcast(dut):
+    """A restore check of a re-strobe that a broadcast of C = 1 follows at once
+    names the target of its own channel's broadcast."""
+    h = await setup(dut)
+    n = h.window
+    h.limit = 15
+    tag = Reports(pri_store=True, pri_store_tag=True)
+
+    # Each case gives the reports of k + 1 to k + 3. A lead tag report in the
+    # first cycle after a broadcast or a re-strobe names its own cycle, C = 1.
+    cases = [
+        ("lockstep, check role re-strobes alone", 3, [
+            Reports(check_restrobe=True, pri_store=True, pri_store_tag=True),
+            Reports(),
+            Reports(check_restore=True),
+        ]),
+        ("lockstep, both channels re-strobe", 3, [
+            Reports(restrobe=True, check_restrobe=True),
+            tag,
+            Reports(check_restore=True),
+        ]),
+        ("checker leading, lead re-strobes", 1, [
+            Reports(restrobe=True),
+            tag,
+            Reports(lead_restore=True),
+        ]),
+    ]
+    for name, lowest, reports in cases:
+        for c in range(lowest, n + 1):
+            await h.reset()
+            k = await broadcast_at(h, c)
+            await h.cycle()
+            short = None
+            for rep in reports:
+                seen = await h.cycle(rep)
+                if seen["o_rollback_valid"] and h.now - 1 > k:
+                    short = (h.now - 1 - k, seen["o_rollback_distance"])
+            assert short is not None and short[1] == 1, (name, c, short)
+
+            # Expect the report of r = k + 3 to name the target k - C
+            r = k + 3
+            want = r + 1 - (k - c)
+            seen = await h.cycle()
+            if want <= n:
+                assert seen["o_rollback_valid"] == 1, (name, c, seen)
+                assert seen["o_rollback_distance"] == want, (name, c, seen)
+            else:
+                assert seen["o_escalate_valid"] == 1, (name, c, seen)
+                assert seen["o_escalate_cause"] == ESC_DISTANCE, (name, c, seen)
+            dut._log.info("%s, C = %d, C = 1 in k + %d: restore check gives %s", name, c, short[0],
+                          f"C = {want}" if want <= n else "an escalation by distance")
+
+
 async def report_run(h, reports, period=5):
     """Give one report cycle a period and return the record seen after the escalation."""
     h.limit = len(reports) - 2
