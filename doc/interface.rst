@@ -900,6 +900,11 @@ end of k with the snapshot's slot. In cycle k + 1:
   re-strobe is given for the earlier one, but a double found in the earlier
   snapshot still escalates.
 
+A broadcast in k + 1 always has a distance of 2 or more, because every report
+of cycle k that could give C = 1 names cycle k, which the broadcast in k
+discards. It therefore rolls the checker back as well, and neither channel
+re-strobes in k + 1.
+
 A re-strobe of the primary stalls the primary in cycle k + 1 (``o_pri_stall``
 high with ``o_pri_restore_valid``), and cycle k + 1 becomes a discarded cycle:
 no report may name it and no unit keeps its work. The primary replays cycle
