@@ -473,9 +473,11 @@ class RefModel:
             view = pri if name == "pri" else chk
             if view is None:
                 continue
+            # A restore flip injected as stimulus at the re-strobe is part of what the core loads
             expected = self.tracks[name].states.get(target)
+            loaded = self.tracks[name].views.get(t - 1)
             if expected is not None:
-                expected ^= self.restore_forced.get((name, t - 1), 0)
+                expected ^= self.restore_forced.get((name, t - 1), 0) ^ (getattr(loaded, "restore_flip", 0) or 0)
             if expected is not None and view.state != expected:
                 self.fail(t, f"i_{name}_state after the re-strobe against cycle {target}", "the snapshot",
                           "a different state")
