@@ -7,15 +7,18 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from pmltb.core import read_int
 from pmltb.cover import cover
 from pmltb.env import make_env
-from pmltb.faultclass import (CAUSES, SUSPECT_CHK, SUSPECT_PRI, SUSPECT_UNKNOWN, describe)
+from pmltb.faultclass import (CAUSES, SUSPECT_CHK, SUSPECT_PRI, SUSPECT_UNKNOWN, covered_signature, describe)
 from pmltb.held import flip, slot_of
 from pmltb.store import SCRUB_INTERVAL, Store, codeword_bit
+from test_store import tag_after_target
 
 CONTROL = 0x008
 STATUS = 0x014
 LOG_STATUS = 0x020
 LOG_INDEX = 0x024
 LOG_DATA0 = 0x028
+LOG_DATA1 = 0x02C
+LOG_DATA2 = 0x030
 LOG_DATA3 = 0x034
 ESCALATION_SIGNATURE = 0x0A0
 RECORD_PORTS = ("o_escalate_cause", "o_escalate_signature", "o_escalate_suspect", "o_escalate_permanent")
@@ -374,10 +377,12 @@ class Stuck:
         self.running = False
 
 
-async def start(dut, seed, ops=260, budget=8000, script=None, profile="noaxi"):
+async def start(dut, seed, ops=260, budget=8000, script=None, profile="noaxi", mode=None):
     options = {"script": script} if script else {}
     if profile is not None:
         options["profile"] = profile
+    if mode is not None:
+        options["mode"] = mode
     env = await make_env(dut, seed=seed, program_ops=ops, budget=budget, **options)
     bench = Bench(env)
     await bench.apb_write(SCRUB_INTERVAL, 0)
@@ -795,3 +800,236 @@ async def test_record_causes(dut):
     cover(env.log, "Record of causes 1, 4, 6 and 7 held until reset",
           all(seen.get(name) is not None and seen[name].cause == CAUSES[name] for name in seen))
     bench.finish()
+
+
+# Snapshot data bit that makes a restore re-strobe, and the state-list bit that a bad load flips
+SNAPSHOT_BIT = CODE_W * 2 + 17
+LOAD_BIT_FROM_TOP = 9
+
+# Log entry bits of the report that starts each case, and field [18:17] for each physical channel
+LOG_OUTPUT_REPORT = 20
+LOG_TCM_REPORT = 21
+LOG_COVERED = {"pri": 2, "chk": 1}
+
+
+def settled(env, cycle):
+    """No broadcast for 2N + 4 cycles, no escalation, and the lead well inside its program."""
+    n = env.params["WINDOW"]
+    last = env.broadcasts[-1][0] if env.broadcasts else -100
+    lead = env.pri
+    return cycle - last > 2 * n + 4 and env.ref.safe_from is None and cycle > 12 and lead.mode == 0 \
+        and lead.pc < lead.model.program_ops - 60
+
+
+async def log_next(bench):
+    """Index of the log entry that will be written next."""
+    return ((await bench.apb_read(LOG_STATUS)) >> 8) % 8
+
+
+async def log_entries(bench, first, count):
+    """Log entries from index first on, as (LOG_DATA0, cycle stamp)."""
+    entries = []
+    for index in range(first, first + count):
+        await bench.apb_write(LOG_INDEX, index % 8)
+        low = await bench.apb_read(LOG_DATA0)
+        stamp = await bench.apb_read(LOG_DATA2)
+        entries.append((low or 0, stamp or 0))
+    return entries
+
+
+def log_fields(low):
+    """C, escalation, cause and covered-state reports [18:17] of one entry."""
+    return (low >> 24) & 15, (low >> 28) & 1, low >> 29, (low >> 17) & 3
+
+
+async def first_rollback(env, store, source):
+    """Start a rollback from a calm cycle: a comparator report (C = 4) or a TCM single (C = 3).
+
+    Returns the distance, the broadcast cycle and the cycle that has just begun.
+    """
+    await env.run(env.rng.randint(20, 40))
+    cycle = await store.next_cycle()
+    while not settled(env, cycle):
+        cycle = await store.next_cycle()
+    if source == "tcm":
+        env.soc.inject_flip(bits=(9,))
+        cycle = await store.next_cycle()
+        while env.soc.sample["o_tcm_req"] != 1:
+            cycle = await store.next_cycle()
+        return 3, cycle + 2, cycle
+    env.inject("pri", "output", "rf_write")
+    return 4, cycle + 4, cycle
+
+
+async def short_rollback_case(bench, channel, restrobe, source):
+    """A wrong load after a restore of one role, with a broadcast of C = 1 from a lead tag report between the
+    restore and its restore-check report.
+
+    Returns whether every step fell in its cycle as specified, and the covered-state reports [18:17]
+    of the log entry that the restore-check report leaves.
+    """
+    env = bench.env
+    store = bench.store
+    n = env.params["WINDOW"]
+    core = env.pri if channel == "pri" else env.chk
+    physical = bench.classifier.physical(channel)
+    lead = bench.classifier.physical("pri")
+    what = f"{env.mode} mode, {'re-strobe' if restrobe else 'restore'} of the {channel} role ({physical}) after " \
+           f"a {source} rollback"
+    problems = len(bench.problems)
+    first_entry = await log_next(bench)
+    first, k, cycle = await first_rollback(env, store, source)
+    target = k - first + (2 if channel == "chk" else 0)
+    bit = env.params["STATE_W"] - LOAD_BIT_FROM_TOP
+    env.log.info("%s: broadcast expected in %d with C = %d, restoring %d", what, k, first, target)
+
+    # Upset the snapshot or spoil the load
+    if restrobe:
+        while cycle <= target:
+            cycle = await store.next_cycle()
+        store.deposit(channel, "snapshot", target, [SNAPSHOT_BIT])
+    else:
+        core.inject_restore_flip(bit)
+
+    # Arm the flip only now, so that it lands on the re-strobe in k + 1 and not on the restore of k.
+    while cycle < k + 1:
+        cycle = await store.next_cycle()
+    if restrobe:
+        core.inject_restore_flip(bit)
+
+    # Flip a lead tag for C = 1
+    tag_cycle = k + 2 if restrobe and channel == "pri" else k + 1
+    while cycle < tag_cycle:
+        cycle = await store.next_cycle()
+    location, tag_bit = tag_after_target(env, "pri", cycle)
+    if location is None:
+        bench.fail(f"{what}: lead ring entry held in {cycle}", "one", "none")
+        return False, None
+    store.deposit("pri", "ring_tag", location, [tag_bit])
+
+    # Expect the restore check to name k - C
+    c1_cycle = tag_cycle + 1
+    report = k + 2 + int(restrobe)
+    distance = first + 3 + int(restrobe)
+    expected = [(k, first), (c1_cycle, 1)]
+    if distance <= n:
+        expected.append((report + 1, distance))
+        await env.wait_cycle(report + 2 * n + 6)
+        record = None
+    else:
+        record = await bench.wait_escalation(4 * n + 20, what)
+    seen = [b for b in env.broadcasts if b[0] >= k]
+    env.log.info("%s: broadcasts %s, expected %s, restore-check report in %d with C = %d%s", what, seen, expected,
+                 report, distance, "" if distance <= n else f" above N, escalation from {report + 1}")
+    bench.check(f"{what}: broadcasts (cycle, C)", expected, seen)
+    if distance > n:
+        bench.check(f"{what}: first cycle of the safe state", report + 1, env.ref.safe_from)
+        bench.check(f"{what}: record (cause, signature, suspect)",
+                    (CAUSES["distance"], hex(covered_signature(physical, "restore", 0)), SUSPECT[physical]),
+                    None if record is None else (record.cause, hex(record.signature), record.suspect))
+
+    # Check the re-strobe and the reports
+    view = env.ref.tracks[channel].views.get(k + 1)
+    restrobed = view is not None and bool(view.restore_valid) and not view.rollback_valid
+    bench.check(f"{what}: o_{physical}_restore_valid without a rollback in {k + 1} (re-strobe)", restrobe, restrobed)
+    findings = [entry for entry in env.ref.stored_findings if entry[0] == "finding" and entry[1] >= k]
+    checks = [(entry[1], entry[6]) for entry in findings if entry[2] == channel and entry[3] == "restore_check"]
+    tags = [entry[1] for entry in findings if entry[2] == "pri" and entry[3] == "tag" and entry[5] == "single"]
+    bench.check(f"{what}: restore-check report (cycle, named cycle)", [(report, k - first)], checks)
+    bench.check(f"{what}: lead tag report cycles", [tag_cycle], tags)
+
+    # Check the case's log entries
+    count = (await log_next(bench) - first_entry) % 8
+    bench.check(f"{what}: log entries written", 3, count)
+    entries = await log_entries(bench, first_entry, 3)
+    fields = [log_fields(low) for low, _ in entries]
+    env.log.info("%s: log stamps %s, fields (C, escalation, cause, covered-state reports) %s", what,
+                 [stamp for _, stamp in entries], fields)
+    bench.check(f"{what}: log stamps", [k, c1_cycle, report + 1], [stamp for _, stamp in entries])
+    report_bit = LOG_TCM_REPORT if source == "tcm" else LOG_OUTPUT_REPORT
+    bench.check(f"{what}: first entry (C, escalation, report bit {report_bit})", (first, 0, 1),
+                fields[0][:2] + ((entries[0][0] >> report_bit) & 1,))
+    bench.check(f"{what}: C = 1 entry (C, escalation, cause, covered-state reports)", (1, 0, 0, LOG_COVERED[lead]),
+                fields[1])
+    if distance <= n:
+        bench.check(f"{what}: third entry (C, escalation, cause)", (distance, 0, 0), fields[2][:3])
+    else:
+        bench.check(f"{what}: escalation entry (escalation, cause)", (1, CAUSES["distance"]), fields[2][1:3])
+    return len(bench.problems) == problems and not env.ref.all_failures(), fields[2][3]
+
+
+async def after_case(bench, what):
+    """Check the record of an escalation and restart, in the same mode."""
+    if bench.env.ref.safe_from is not None:
+        await bench.hold_record()
+        await bench.check_registers(what)
+        await bench.reset()
+
+
+async def short_rollback_test(dut, seed, channel, restrobe, sources, mode="lockstep"):
+    """Run the case after each starting rollback, then the program to its end against the golden run."""
+    env, bench = await start(dut, seed=seed, ops=400, budget=8000, profile=None, mode=mode)
+    reached = []
+    for source in sources:
+        outcome, _ = await short_rollback_case(bench, channel, restrobe, source)
+        reached.append(outcome)
+        await after_case(bench, f"{mode} mode, restore check of the {channel} role after a {source} rollback")
+    fenced = len(env.fence.failures)
+    await env.finish(check=False)
+    bench.problems += [f"fenced channel: {text}" for text in env.fence.failures[fenced:]]
+    return env, bench, all(reached)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_restrobe_check_of_checker_with_c1(dut):
+    """The checker's re-strobe loads a wrong state, and a lead tag report gives a broadcast of C = 1 between
+    the re-strobe and its restore-check report, which must still name the first restore's target."""
+    env, bench, reached = await short_rollback_test(dut, 149, "chk", True, ("comparator", "tcm"))
+    cover(env.log, "Restore check of the checker's re-strobe followed at once by a broadcast of C = 1", reached)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_restrobe_check_of_lead_with_c1(dut):
+    """The same with the primary's own re-strobe, which the tag report follows in k + 2."""
+    env, bench, reached = await short_rollback_test(dut, 150, "pri", True, ("comparator",))
+    cover(env.log, "Restore check of the lead's re-strobe followed at once by a broadcast of C = 1: lockstep",
+          reached)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_restore_check_of_checker_with_c1(dut):
+    """A wrong load of the checker's restore, with no re-strobe, reported in the cycle of a broadcast of
+    C = 1."""
+    env, bench, reached = await short_rollback_test(dut, 151, "chk", False, ("comparator",))
+    cover(env.log, "Restore check without a re-strobe followed at once by a broadcast of C = 1: checker", reached)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_restore_check_of_lead_with_c1(dut):
+    """A wrong load of the primary's restore, with no re-strobe, reported in the cycle of a broadcast of
+    C = 1."""
+    env, bench, reached = await short_rollback_test(dut, 152, "pri", False, ("comparator",))
+    cover(env.log, "Restore check without a re-strobe followed at once by a broadcast of C = 1: lead", reached)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_restrobe_check_checker_leading_with_c1(dut):
+    """The lead's re-strobe case in split mode with the checker leading, after a TCM rollback."""
+    env, bench, reached = await short_rollback_test(dut, 153, "pri", True, ("tcm",), mode="checker")
+    cover(env.log, "Restore check of the lead's re-strobe followed at once by a broadcast of C = 1: checker "
+                   "leading", reached)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_restore_check_checker_leading_with_c1(dut):
+    """The lead's case without a re-strobe in split mode with the checker leading."""
+    env, bench, reached = await short_rollback_test(dut, 154, "pri", False, ("tcm",), mode="checker")
+    cover(env.log, "Restore check without a re-strobe followed at once by a broadcast of C = 1: checker leading",
+          reached)
+    bench.finish()
+
