@@ -1033,3 +1033,19 @@ async def test_restore_check_checker_leading_with_c1(dut):
           reached)
     bench.finish()
 
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_restore_check_in_log(dut):
+    """The log entry written for a restore-check report marks the physical channel that reported it in
+    [18:17], in lockstep for each role and with the checker leading."""
+    env, bench = await start(dut, seed=155, ops=400, budget=8000, profile=None)
+    for mode, channel, source in (("lockstep", "chk", "comparator"), ("lockstep", "pri", "comparator"),
+                                  ("checker", "pri", "tcm")):
+        if mode != env.mode:
+            await bench.reset(mode=mode)
+        physical = bench.classifier.physical(channel)
+        _, covered = await short_rollback_case(bench, channel, False, source)
+        bench.check(f"{mode} mode, restore check of the {physical} channel: log entry [18:17]", LOG_COVERED[physical],
+                    covered)
+        await after_case(bench, f"{mode} mode, restore check of the {channel} role")
+    bench.finish()
