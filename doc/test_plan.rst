@@ -50,7 +50,7 @@ all 32 registers and 64 control registers through the read ports.
        right value. A payload bit whose valid is low is replaced by the valid
        itself, so the comparator always sees the flip.
    * - Restore mismatch
-     - One channel loads its restore with one bit flipped.
+     - One channel loads its restore, or its re-strobe, with one bit flipped.
    * - Persistent fault
      - One channel computes a wrong value at one program point, on the first
        pass and on every replay, as a stuck bit in the core would make it.
@@ -682,6 +682,40 @@ test.
        state of cycle 0 differs), by a double in a register-file word and by
        held data (two address bits of an AR entry waiting behind a presented
        one), each held through the safe state until the core reset.
+   * - ``test_restrobe_check_of_checker_with_c1``
+     - The checker's restored snapshot holds a single, so the checker
+       re-strobes in k + 1, and it loads the re-strobe with one bit flipped.
+       A primary tag flip in k + 1 gives a broadcast of C = 1 in k + 2,
+       before the restore-check report in k + 3, which must still name the
+       target k - C. The case runs after a comparator rollback (C = 4) and
+       after a TCM rollback (C = 3). In Large it ends in a rollback of
+       C + 4 in k + 4, and in Small in an escalation by distance from
+       k + 4 whose record names the checker's restore check.
+   * - ``test_restrobe_check_of_lead_with_c1``
+     - The same with the primary's own re-strobe after a comparator
+       rollback. The primary is stalled in k + 1, so its tag flip in k + 2
+       gives the broadcast of C = 1 in k + 3, the cycle of the report.
+   * - ``test_restore_check_of_checker_with_c1``,
+       ``test_restore_check_of_lead_with_c1``
+     - The restore of a comparator rollback loaded with one bit flipped, in
+       each channel, with no re-strobe. The restore check reports in k + 2,
+       in the cycle of the broadcast of C = 1, and gives a rollback of
+       C + 3 in k + 3 in Large and an escalation by distance in Small.
+   * - ``test_restrobe_check_checker_leading_with_c1``,
+       ``test_restore_check_checker_leading_with_c1``
+     - Both lead cases in split mode with the checker leading, after a TCM
+       rollback (C = 3).
+   * - ``test_restore_check_in_log``
+     - The log entry of a restore-check report marks the physical channel
+       that reported it in [18:17], for each role in lockstep and with the
+       checker leading.
+
+The tests of a restore check next to a broadcast of C = 1 check the
+re-strobe on the channel's restore port, the cycles of the tag report and of
+the restore check in the model, every broadcast against the distances of the
+specification, and the cycle stamp, C and cause of the case's three log
+entries, so a run that misses a step fails. The program then runs to its end
+against the golden run.
 
 The escalation record of a retry-limit escalation is also checked by
 ``test_escalation`` of ``test_regs``, where a persistent fault gives the same
@@ -716,6 +750,18 @@ Cover points
      - ``test_transient_run``
    * - Record of causes 1, 4, 6 and 7 held until reset
      - ``test_record_causes``
+   * - Restore check of the checker's re-strobe followed at once by a
+       broadcast of C = 1
+     - ``test_restrobe_check_of_checker_with_c1``
+   * - Restore check of the lead's re-strobe followed at once by a broadcast
+       of C = 1
+     - ``test_restrobe_check_of_lead_with_c1``,
+       ``test_restrobe_check_checker_leading_with_c1``
+   * - Restore check without a re-strobe followed at once by a broadcast of
+       C = 1
+     - ``test_restore_check_of_checker_with_c1``,
+       ``test_restore_check_of_lead_with_c1``,
+       ``test_restore_check_checker_leading_with_c1``
 
 Random error stress
 -------------------
