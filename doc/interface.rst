@@ -1188,8 +1188,11 @@ Commit buffer
 ~~~~~~~~~~~~~
 
 Each queue decodes the entry it will present next one cycle ahead, into an
-egress register that drives the payload. The presentation cycles, the latency
-of exactly N and the rate of one write beat per cycle are unchanged.
+egress register that drives the payload. The codewords that the decoder takes
+(the next head and the entry behind it) are read from storage a cycle earlier
+into registers that keep their check bits, so an upset in storage reaches the
+egress register two cycles later. The presentation cycles, the latency of
+exactly N and the rate of one write beat per cycle are unchanged.
 
 - An uncorrectable AW or AR is never presented, and neither is any entry
   behind it in its queue. The W beats of such a write are never presented

@@ -68,8 +68,13 @@ module pml_commit_queue
   localparam int STORE_W = LANES * TCM_CODE_W + FIELDS_W + ecc_check_w(FIELDS_W);
 
   logic [STORE_W-1:0]              word_in;
-  logic [        1:0][  PTR_W-1:0] rd_addr;
-  logic [        1:0][STORE_W-1:0] word_out;
+  logic [        2:0][  PTR_W-1:0] rd_addr;
+  logic [        2:0][STORE_W-1:0] word_out;
+
+  // Codewords of the next head and the entry behind it
+  logic [        1:0][STORE_W-1:0] word_r;
+  logic [        1:0][STORE_W-1:0] word_nxt;
+
   logic [        1:0][  WIDTH-1:0] entry_data;
   logic [        1:0]              entry_single;
   logic [        1:0]              entry_lane_bad;
@@ -181,11 +186,12 @@ module pml_commit_queue
 
   assign rd_addr[0] = rd_ptr_r;
   assign rd_addr[1] = rd_ptr_r + PTR_W'(1);
+  assign rd_addr[2] = rd_ptr_r + PTR_W'(2);
 
   pml_ram_ar #(
       .WIDTH (STORE_W),
       .DEPTH (DEPTH),
-      .READS (2),
+      .READS (3),
       .WRITES(1)
   ) u_ram (
       .i_clk    (i_clk),
@@ -196,13 +202,25 @@ module pml_commit_queue
       .o_rd_data(word_out)
   );
 
+  // Read the next head and the entry behind it
+  // The row select and the decoder do not fit in one cycle, so the codewords
+  // are registered a cycle before they are decoded. They keep their check
+  // bits there, and no entry is read before the cycle after its write
+  // because the window is at least three cycles.
+  assign word_nxt[0] = pop ? word_out[1] : word_out[0];
+  assign word_nxt[1] = pop ? word_out[2] : word_out[1];
+
+  always_ff @(posedge i_clk) begin
+    word_r <= word_nxt;
+  end
+
   // Decode the head and the entry behind it
   for (genvar port = 0; port < 2; port++) begin : g_dec
     pml_held_dec #(
         .LANES   (LANES),
         .FIELDS_W(FIELDS_W)
     ) u_dec (
-        .i_word     (word_out[port]),
+        .i_word     (word_r[port]),
         .o_data     (entry_data[port]),
         .o_single   (entry_single[port]),
         .o_lane_bad (entry_lane_bad[port]),
@@ -211,10 +229,10 @@ module pml_commit_queue
   end
 
   // Load the entry presented next cycle
-  // The register is reloaded every cycle, so an upset in it lasts one cycle,
-  // and it needs no reset because an entry is loaded at least a cycle before
-  // it can be presented. A presented entry whose stored copy has gone bad
-  // keeps the payload already on the egress.
+  // The register is reloaded every cycle, so an upset in it lasts one cycle.
+  // Neither it nor the codeword registers need a reset, because an entry is
+  // read two cycles before it can be presented. A presented entry whose
+  // stored copy has gone bad keeps the payload already on the egress.
   assign entry_keep = shown_nxt & (entry_lane_bad[0] | entry_field_bad[0]);
 
   always_ff @(posedge i_clk) begin
@@ -252,8 +270,8 @@ module pml_commit_queue
     $error("queue depth %0d below window %0d plus one", DEPTH, WINDOW);
   end
 
-  // The egress register reads an entry one cycle after its write at the earliest
-  if (WINDOW < 2) begin : g_lookahead_check
+  // The codeword registers read an entry one cycle after its write at the earliest
+  if (WINDOW < 3) begin : g_lookahead_check
     $error("window %0d too short for the egress register", WINDOW);
   end
 

@@ -601,8 +601,12 @@ async def test_upset_single(dut):
     store.flip(1, store.layout.one_flip(rng, "check"), check=False)
     dut._log.info("w: entry 1 holds single flips in two codewords")
 
-    bench.egress_rate = {"aw": 1.0, "w": 1.0, "ar": 1.0}
     entries = {name: len(HeldStore(bench, name).held()) for name in ("aw", "w", "ar")}
+
+    # Hold the egress one more cycle, because the queues read an entry's
+    # codeword two cycles before it can leave
+    await bench.run(1)
+    bench.egress_rate = {"aw": 1.0, "w": 1.0, "ar": 1.0}
     await bench.drain()
     bench.check_streams()
     assert bench.uncorrectable_seen == 0, "a single flip was reported"
