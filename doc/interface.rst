@@ -1190,9 +1190,8 @@ Commit buffer
 Each queue decodes the entry it will present next one cycle ahead, into an
 egress register that drives the payload. The codewords that the decoder takes
 (the next head and the entry behind it) are read from storage a cycle earlier
-into registers that keep their check bits, so an upset in storage reaches the
-egress register two cycles later. The presentation cycles, the latency of
-exactly N and the rate of one write beat per cycle are unchanged.
+into registers that keep their check bits. The presentation cycles, the
+latency of exactly N and the rate of one write beat per cycle are unchanged.
 
 - An uncorrectable AW or AR is never presented, and neither is any entry
   behind it in its queue. The W beats of such a write are never presented
@@ -1333,10 +1332,13 @@ To find an entry's slot:
   in slot ``rd_ptr_r`` and the i-th one behind it in slot ``rd_ptr_r`` + i
   modulo the slot count. A rollback moves ``wr_ptr_r`` back, so the slots of
   discarded entries are written again.
-- The egress register is loaded at the end of every cycle, so a flip deposited
-  in cycle t is first seen on the egress, and first found, in cycle t + 1.
-  A flip deposited into the slot of an entry that is being presented (valid
-  high, not yet accepted) never reaches the egress.
+- The codeword registers of a commit queue take the stored words at the end
+  of every cycle, and the egress register decodes them at the end of the
+  next, so a flip deposited in cycle t is first seen on the egress, and first
+  found, in cycle t + 2. A flip
+  deposited in cycle t into the slot of an entry that is presented by cycle
+  t + 1 never reaches the egress, because that payload is kept until the
+  handshake.
 - The length of a presented AW is written into slot ``burst_wr_ptr_r`` of
   ``u_commit`` at the end of the cycle in which the AW is first presented. The
   burst whose W beats are leaving, or are next to leave, is in slot

@@ -664,9 +664,10 @@ class StressBench:
             return self._log_double(name, cycle)
         boundary = self.env.ref.boundary
         queue = boundary.queues[name]
-        # Skip the entries already loaded into the egress register, one cycle before their window closes
+        # Skip the head and the entry behind it once their codewords may already be on the way to the
+        # egress register, two cycles before their window closes
         choices = [e for index, e in enumerate(queue.pending) if e.presented < 0 and not e.tainted
-                   and (index > 0 or self.env.cycle - e.cycle <= self.window - 3)]
+                   and (index > 1 or self.env.cycle - e.cycle <= self.window - 4)]
         if not choices or boundary.held_window is not None:
             return None
         entry = self.rng.choice(choices)
