@@ -272,7 +272,7 @@ module pml_commit_queue
 
   // The codeword registers read an entry one cycle after its write at the earliest
   if (WINDOW < 3) begin : g_lookahead_check
-    $error("window %0d too short for the egress register", WINDOW);
+    $error("window %0d too short for the codeword registers", WINDOW);
   end
 
   // Cycle stamps kept for checking only
