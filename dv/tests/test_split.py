@@ -13,7 +13,8 @@ import test_store
 from test_store import expect_escalation, find_read, read_single, tag_single
 
 SPLIT_MODES = ("primary", "checker")
-STRESS_CYCLES = 1200
+# Cycles of each split-mode stress run, SPLIT_STRESS_CYCLES for a longer run
+STRESS_CYCLES = int(os.environ.get("SPLIT_STRESS_CYCLES", "1200"))
 STRESS_COVER = Cover()
 
 
