@@ -397,16 +397,27 @@ class LinkReports:
     cycle of the earliest such consumption that no broadcast has discarded.
     """
 
-    def __init__(self, env, hub, port_side):
+    def __init__(self, env, hub, port_side, escalations=False):
         self.env = env
         self.port_side = port_side
         self.window = env.params["WINDOW"]
         self.deliveries = []
         self.voids = []
         self.accepted = []
+        self.escalations = []
         hub.watchers.append(self._hub)
         port_side.watchers.append(self._port)
         env.ref.link_check = self.check
+
+        # A test that drives a coprocessor past its reach lets the model take the hub's escalation
+        self.escalate = escalations
+        if escalations:
+            env.ref.link_ports = self.ports
+
+    def clear(self):
+        """Forget every record, for a core reset that restarts the cycle count."""
+        self.deliveries = []
+        self.voids = []
 
     def _hub(self, t, stall, rb_valid, rb_distance, samples, drive):
         if t is None:
@@ -446,8 +457,34 @@ class LinkReports:
                 out.add(min(consumed))
         return out
 
+    def too_far(self, t):
+        """Link escalations that a safe state from cycle t can come from, as (port, consumption, void cycle).
+
+        The hub applies the cut in t - 2 and reports in t - 1. Its distance would be t - x for the
+        earliest voided consumption x, and only a distance above N escalates. The cut is taken to be
+        applied within ten core cycles of the coprocessor's rollback, which leaves room for the
+        synchronizer and a slow port clock.
+        """
+        found = []
+        for port, voided, cycle in self.voids:
+            if not 0 <= t - 2 - cycle <= 10:
+                continue
+            consumed = [d for d, p, data in self.deliveries
+                        if p == port and data in voided and d < t - 2 and not self._discarded(d, t)]
+            if consumed and t - min(consumed) > self.window:
+                found.append((port, min(consumed), cycle))
+        return found
+
+    def ports(self, t):
+        return sorted({port for port, _, _ in self.too_far(t)})
+
     def check(self, t, distance):
         if distance is None:
+            found = self.too_far(t) if self.escalate else []
+            if found:
+                if not self.escalations or self.escalations[-1][0] != t:
+                    self.escalations.append((t, found))
+                return {5}
             return False
         if t - distance not in self.targets(t):
             return False

@@ -268,10 +268,17 @@ class Classifier:
             return covered_signature(channel, "snapshot", self.restore_doubles.get((r, role)) or 0)
         if finding.kind == "restore_check":
             return covered_signature(channel, "restore", 0)
+        if finding.kind == "scrub":
+            # The scrubber's walker index counts the register file first, and the word is the address
+            index = finding.port
+            return covered_signature(channel, "scrub", index if index < 32 else index - 32)
         if finding.kind == "tag":
             return covered_signature(channel, structure, self._entry_index(structure, finding.target))
 
-        # A read names the file word by address, or the buffer entry
+        # A read names the buffer entry that it returned, or the file word by address
+        name = "ring" if structure == "rf" else "sparse"
+        if finding.source is not None:
+            return covered_signature(channel, name, self._entry_index(name, finding.source))
         files = store.rf if structure == "rf" else store.csr
         target = finding.target
         for address, word in files.file.items():
@@ -279,7 +286,6 @@ class Classifier:
                 return covered_signature(channel, structure, address)
         for entry in files.entries:
             if entry.word is target:
-                name = "ring" if structure == "rf" else "sparse"
                 return covered_signature(channel, name, self._entry_index(name, entry))
         return covered_signature(channel, structure, 0)
 

@@ -14,6 +14,9 @@ except ImportError:
 
 GROUP_ORDER = ("state", "rf_write", "csr_write", "axi", "tcm", "irq", "cop", "read_addr")
 
+# Scrubber walk: register-file words, then control-file words
+SCRUB_WORDS = REG_COUNT + CSR_COUNT
+
 # SoC-side ports that the golden run replays
 AW_NAMES = ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot", "awqos")
 AR_NAMES = ("arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache", "arprot", "arqos")
@@ -111,9 +114,9 @@ class Entry:
 class Finding:
     """A covered-state check result of one channel in one cycle."""
 
-    __slots__ = ("cycle", "channel", "kind", "structure", "status", "named", "target", "port")
+    __slots__ = ("cycle", "channel", "kind", "structure", "status", "named", "target", "port", "source")
 
-    def __init__(self, cycle, channel, kind, structure, status, named, target=None, port=0):
+    def __init__(self, cycle, channel, kind, structure, status, named, target=None, port=0, source=None):
         self.cycle = cycle
         self.channel = channel
         self.kind = kind
@@ -122,6 +125,9 @@ class Finding:
         self.named = named
         self.target = target
         self.port = port
+
+        # The buffer entry that a read returned, which it names even once the entry has retired
+        self.source = source
 
     def __repr__(self):
         return f"{self.channel} {self.kind} {self.structure} {self.status} in {self.cycle} naming {self.named}"
@@ -249,9 +255,11 @@ class RefModel:
         self.kinds = {}
         self.epoch = 0
 
-        # Test hooks for link reports and link waits, which the model cannot time itself
+        # Test hooks for link reports and link waits, which the model cannot time itself. link_ports(t)
+        # names the ports whose report is in the report cycle of a link escalation in t.
         self.link_check = None
         self.link_wait = None
+        self.link_ports = None
 
         # Compare the stored-state model with the covered registers even before any upset
         self.store_strict = False
@@ -311,6 +319,8 @@ class RefModel:
         self.covered_log = {}
         self.stored_findings = []
         self.restore_forced = {}
+        self.monitor_upsets = {"pri": set(), "chk": set()}
+        self.scrub = None
         self.classifier.reset()
         self.epoch += 1
 
@@ -411,7 +421,8 @@ class RefModel:
                 self.safe_cause = "link report"
                 self.safe_codes = set(allowed) if isinstance(allowed, (set, frozenset)) else {2, 5}
                 self.link_escalations.append(t)
-                self.escalations.append((t - 1, self.safe_cause, []))
+                ports = self.link_ports(t) if self.link_ports is not None else ()
+                self.escalations.append((t - 1, self.safe_cause, [(f"link{port}", t - 1, ()) for port in ports]))
             else:
                 self.fail(t, "o_pri_stall and o_chk_stall high with no escalation predicted", 0, 1)
                 self.safe_from = t
@@ -485,6 +496,8 @@ class RefModel:
             self.safe_from += 1
             self.safe_slack = 0
             safe = False
+            if self.classifier.record is not None:
+                self.classifier.record.cycle = self.safe_from
         chk_stall = safe or t < 2 or (t - 1) in self.broadcasts or (t - 2) in self.broadcasts \
             or t in self.chk_extra_stall
         pri_stall = safe or t in self.restrobe_cycles
@@ -504,9 +517,11 @@ class RefModel:
         # Check the control-register ready and the checker's delayed inputs
         if not safe:
             accepted = [c for c in tp.accepted if t - n + 1 <= c <= t - 1]
-            # Every ready to the primary is low in a stalled cycle
+            # Every ready to the primary is low in a stalled cycle. A monitor upset that shows more than
+            # M writes leaves the ready open, because the specification gives no value for it.
             ready = 1 if len(accepted) < self.slots and not pri_stall else 0
-            if pri.csr_wr_ready != ready:
+            upset = len(accepted) > self.slots and self.monitor_upsets["pri"] & set(accepted)
+            if pri.csr_wr_ready != ready and not upset:
                 self.fail(t, "o_pri_csr_wr_ready", ready, pri.csr_wr_ready)
             earlier = tp.views.get(t - 2)
             if earlier is not None and t >= 2 and chk is not None:
@@ -669,6 +684,11 @@ class RefModel:
             double = doubles[0]
             self.predicted.pop(r + 1, None)
             self.safe_from = r + 1
+
+            # The specification leaves open whether the first scrub read after an interval leaves 0 comes
+            # interval cycles after the write or after the cycle that follows it, so a scrub double takes both
+            if double.kind == "scrub":
+                self.safe_slack = 1
             self.safe_cause = f"double error in the {double.channel} {double.structure}"
             self.safe_codes = {7}
             self.escalations.append((r, self.safe_cause, []))
@@ -840,13 +860,8 @@ class RefModel:
                     track.accepted.append(t)
                     self._touched(name, ("csr", addr))
                     held = [c for c in track.accepted if t - n + 1 <= c <= t]
-                    if len(held) > self.slots and self.safe_from is None:
-                        # The specification gives no cycle for an overflow escalation, so
-                        # either of the next two cycles is taken.
-                        self.safe_from = t + 1
-                        self.safe_slack = 1
-                        self.safe_cause = f"{name} sparse-buffer overflow"
-                        self.escalations.append((t, self.safe_cause, []))
+                    if len(held) > self.slots:
+                        self._overflow(t, f"{name} sparse-buffer overflow")
 
         # Restore every covered register to its value at the start of k - C
         if distance is not None:
@@ -856,6 +871,13 @@ class RefModel:
                     continue
                 track = self.tracks[name]
                 target = t - back[name]
+
+                # The monitor names the writes to drop. More of them than the buffer holds is an overflow.
+                dropped = [c for c in track.accepted if target <= c <= t - 1]
+                held = [c for c in track.accepted if t - n <= c <= t - 1 and c not in self.monitor_upsets[name]]
+                if len(dropped) > len(held):
+                    self._overflow(t, f"{name} rollback of C = {back[name]} drops {len(dropped)} writes, "
+                                      f"{len(held)} held")
                 if target in track.start:
                     rf, csr = track.start[target]
                     track.rf = list(rf)
@@ -899,6 +921,45 @@ class RefModel:
         for name in ("pri", "chk"):
             track = self.tracks[name]
             track.start[t + 1] = (tuple(track.rf), tuple(track.csr))
+
+    def _overflow(self, t, cause):
+        # The overflow is registered, so the escalation is decided in t + 1, but either of the next two
+        # cycles is taken as its first cycle of the safe state
+        if self.safe_from is not None:
+            return
+        self.safe_from = t + 1
+        self.safe_slack = 1
+        self.safe_cause = cause
+        self.safe_codes = {3}
+        self.escalations.append((t, self.safe_cause, []))
+        if self.log is not None:
+            self.log.info("reference model: escalation predicted from cycle %d or %d (%s)", t + 1, t + 2, cause)
+
+    def monitor_upset(self, cycle, channel, written):
+        """Note a write-monitor bit set from outside in cycle, as a write accepted in cycle written."""
+        track = self.tracks[channel]
+        if written in track.accepted:
+            self.fail(cycle, f"{channel} write-monitor upset", f"no write accepted in cycle {written}", "one")
+            return
+        track.accepted = sorted(track.accepted + [written])
+        self.monitor_upsets[channel].add(written)
+        self.stored_findings.append(("monitor", cycle, channel, written))
+
+    def scrub_start(self, cycle, interval, word):
+        """Follow the scrubbers from an interval written in cycle, with word the next one to read.
+
+        The first read comes interval cycles after the write, and every interval cycles after that.
+        """
+        self.scrub = (cycle, interval, word)
+
+    def scrub_word(self, t):
+        """Walker index of the word that the scrubbers read in cycle t, or None."""
+        if self.scrub is None:
+            return None
+        cycle, interval, word = self.scrub
+        if interval <= 0 or t <= cycle or (t - cycle) % interval:
+            return None
+        return (word + (t - cycle) // interval - 1) % SCRUB_WORDS
 
     def _touched(self, name, key):
         for rollback in self.open_rollbacks:
@@ -1042,7 +1103,7 @@ class RefModel:
             for structure, reads in self.read_checks.pop((name, t - 1), []):
                 files = store.rf if structure == "rf" else store.csr
                 repair = None
-                for port, target, data_errors, check_errors, from_file in reads:
+                for port, target, data_errors, check_errors, from_file, source in reads:
                     if from_file and not files.live(target):
                         continue
                     if check_errors is None:
@@ -1050,12 +1111,27 @@ class RefModel:
                     errors = 2 if data_errors is None else data_errors + check_errors
                     if errors == 1:
                         status = "single" if data_errors else "check"
-                        now.append(Finding(t, name, "read", structure, status, t - age, target, port))
+                        now.append(Finding(t, name, "read", structure, status, t - age, target, port, source))
                         repair = repair or target
                     elif errors:
-                        now.append(Finding(t, name, "read", structure, "double", t - age, target, port))
+                        now.append(Finding(t, name, "read", structure, "double", t - age, target, port, source))
                 if repair is not None:
                     store.repairs.setdefault(t + 1, []).append(repair)
+
+            # Decode last cycle's scrub read. A single is counted with no report and repaired when the
+            # file's repair port is free.
+            index = self.scrub_word(t - 1)
+            if index is not None:
+                files = store.rf if index < REG_COUNT else store.csr
+                word = files.file.get(index if index < REG_COUNT else index - REG_COUNT)
+                errors = word.errors() if word is not None and files.live(word) else 0
+                if errors == 1:
+                    now.append(Finding(t, name, "scrub", "scrub", "check", None, word, index))
+                    repairs = store.repairs.setdefault(t + 1, [])
+                    if not any(files.live(other) for other in repairs):
+                        repairs.append(word)
+                elif errors:
+                    now.append(Finding(t, name, "scrub", "scrub", "double", None, word, index))
 
             # Check every tag codeword, the entries written last cycle included
             for files, structure in ((store.rf, "ring"), (store.csr, "sparse")):
@@ -1077,19 +1153,21 @@ class RefModel:
                 for port, address in enumerate(addresses):
                     target = files.lookup(address, t)
                     from_file = not isinstance(target, Entry)
+                    source = None
                     if not from_file:
                         if target.tag_errors():
                             continue
+                        source = target
                         target = target.word
                     if target is None:
                         continue
                     if target.ref is None:
-                        reads.append((port, target, None, 0, from_file))
+                        reads.append((port, target, None, 0, from_file, source))
                     elif structure == "csr":
                         reads.append((port, target, _ones(target.raw ^ target.ref), _ones(target.check_err),
-                                      from_file))
+                                      from_file, source))
                     else:
-                        reads.append((port, target, _ones(target.raw ^ target.ref), None, from_file))
+                        reads.append((port, target, _ones(target.raw ^ target.ref), None, from_file, source))
                 noted.append((structure, reads))
             self.read_checks[(name, t)] = noted
             self.read_checks.pop((name, t - 2), None)
