@@ -4,12 +4,15 @@ import cocotb
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from pmltb.core import read_int
+from pmltb.cop import COP_PERIOD_PS, HubCore, LinkReports, PortSide
+from pmltb.core import PROFILES, read_int
 from pmltb.cover import cover
-from pmltb.env import make_env
-from pmltb.faultclass import (CAUSES, SUSPECT_CHK, SUSPECT_PRI, SUSPECT_UNKNOWN, describe)
-from pmltb.held import flip, slot_of
-from pmltb.store import SCRUB_INTERVAL, Store, codeword_bit
+from pmltb.env import CLOCK_PS, make_env
+from pmltb.faultclass import (CAUSES, SUSPECT_CHK, SUSPECT_NONE, SUSPECT_PRI, SUSPECT_UNKNOWN, covered_signature,
+                              describe, link_signature)
+from pmltb.held import flip, handle_at, slot_of
+from pmltb.store import SCRUB_INTERVAL, SCRUB_PROGRESS, Store, codeword_bit
+from test_store import csr_script, data_bits, find_entry, find_read
 
 CONTROL = 0x008
 STATUS = 0x014
@@ -57,6 +60,14 @@ def word_script(ops, control):
             script[pc] = {"kind": "alu", "dest0": 9, "dest1": None, "srcs": [REGISTER] * 4, "csr_src": 0}
     return script
 
+
+# The traffic mix without control-register writes, and a mix of mostly stores and loads
+NO_CSR = {kind: rate for kind, rate in PROFILES["traffic"].items() if not kind.startswith("csr")}
+EGRESS = {"alu": 0.25, "nop": 0.05, "store": 0.35, "load": 0.25, "tcm": 0.10}
+
+# Coprocessor reach in port cycles, and the port clock steps of the link escalation
+REACH = {"large": 4, "small": 2}
+SLOW_STEPS = 8
 
 # Register and setup cycle, counted from the first cycle of the safe state, of the reads after each escalation
 EDGE_PLANS = (((STATUS, 1), (ESCALATION_SIGNATURE, 3)), ((STATUS, 2), (ESCALATION_SIGNATURE, 4)),
@@ -124,6 +135,28 @@ class Bench:
         error = await self.env.soc.apb_write(address, data)
         self.check(f"PSLVERR of the write to 0x{address:03x}", 0, error)
 
+    async def timed_write(self, address, data):
+        """Write one register and return the cycle of its access phase, at whose end it takes effect."""
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_paddr.value = address
+        dut.i_apb_pwdata.value = data
+        dut.i_apb_pstrb.value = 0xF
+        dut.i_apb_pwrite.value = 1
+        dut.i_apb_psel.value = 1
+        dut.i_apb_penable.value = 0
+        await RisingEdge(dut.i_clk)
+        setup = self.env.cycle
+        await FallingEdge(dut.i_clk)
+        dut.i_apb_penable.value = 1
+        await Timer(1, "ps")
+        ready, error = read_int(dut.o_apb_pready), read_int(dut.o_apb_pslverr)
+        await RisingEdge(dut.i_clk)
+        self.check(f"PREADY and PSLVERR of the write to 0x{address:03x}", (1, 0), (ready, error))
+        await self._bus_idle()
+        dut.i_apb_pwrite.value = 0
+        return setup + 1
+
     async def reset(self, mode=None, during=None):
         # Start from a rising edge: a reset begun in the falling-edge step that ends an APB access can run
         # before the channel loop in that step, which then still reads i_rst_n high and restarts the count
@@ -132,7 +165,7 @@ class Bench:
         await self.apb_write(SCRUB_INTERVAL, 0)
 
     # Registers against the model's record
-    async def check_registers(self, where):
+    async def check_registers(self, where, covered=False):
         classifier = self.classifier
         record = classifier.record
         status = await self.apb_read(STATUS)
@@ -158,6 +191,9 @@ class Bench:
         self.check(f"{where}: log entry [10:9] suspect channel", record.suspect, (low >> 9) & 3)
         self.check(f"{where}: log entry [8:0]", 0, low & 0x1FF)
         self.check(f"{where}: LOG_DATA3 of the escalation entry", hex(record.signature), hex(data3))
+        if covered:
+            self.check(f"{where}: log entry [18:12] covered state", hex(self.env.ref.covered_log_bits(record.report)),
+                       hex((low >> 12) & 0x7F))
 
         # An entry of a rollback carries no record
         if (fill & 0xFF) >= 2:
@@ -794,4 +830,291 @@ async def test_record_causes(dut):
         env.log.info("cause %s: %s", name, record)
     cover(env.log, "Record of causes 1, 4, 6 and 7 held until reset",
           all(seen.get(name) is not None and seen[name].cause == CAUSES[name] for name in seen))
+    bench.finish()
+
+
+class ChecksOff:
+    """The assertion enable of one channel's control file held off, one deposit after every clock edge."""
+
+    def __init__(self, bench, channel):
+        self.bench = bench
+        self.base = f"{bench.store._instance(channel)}.u_csr.u_checks_on"
+        self.running = False
+        self.task = None
+
+    def _clear(self):
+        for name in ("reset_seen", "on_r"):
+            handle_at(self.bench.dut, f"{self.base}.{name}").value = 0
+
+    async def _hold(self):
+        while self.running:
+            await self.bench.store.next_cycle()
+            if self.running:
+                self._clear()
+
+    def start(self):
+        self._clear()
+        self.running = True
+        self.task = cocotb.start_soon(self._hold())
+        self.bench.log.info("assertions of %s held off", self.base)
+
+    async def stop(self):
+        self.running = False
+        if self.task is not None:
+            await self.task
+
+
+async def burst_start(bench, after=0, limit=600):
+    """First write of a control-register burst after the given cycle, with no broadcast near, seen at the start
+    of the next cycle."""
+    env = bench.env
+    n = env.params["WINDOW"]
+    for _ in range(limit):
+        cycle = await bench.store.next_cycle()
+        accepted = env.ref.tracks["pri"].accepted
+        first = cycle - 1
+        last = env.broadcasts[-1][0] if env.broadcasts else -100
+        if first in accepted and not any(first - n <= c < first for c in accepted) and cycle - last > 2 * n + 4 \
+                and env.ref.safe_from is None and first > max(after, 12):
+            return first
+    raise AssertionError(f"no control-register burst within {limit} cycles")
+
+
+@cocotb.test(timeout_time=1200, timeout_unit="us")
+async def test_record_overflow(dut):
+    """A write-monitor bit set in a cycle that a rollback discards makes it drop more writes than the sparse buffer
+    holds, and the overflow escalates with cause 3, no signature and no suspect."""
+    ops = 400
+    script = {pc: {"kind": "csr_trap"} for pc in range(40, ops, 60)}
+    env, bench = await start(dut, seed=149, ops=ops, budget=9000, script=script, profile=NO_CSR)
+    n = env.params["WINDOW"]
+    m = env.params["CSR_SLOTS"]
+    path = "u_pri_chan.u_csr.monitor_r"
+    records = []
+    for case in range(2):
+        # A checker output flip in the cycle after the burst's first write a rolls the primary back to a - 1.
+        # The second case takes a later burst of the same program.
+        first = await burst_start(bench, after=100 * case)
+        injection = env.inject("chk", "output", "rf_write")
+        k = injection.broadcast
+        bench.check(f"case {case}: broadcast of the checker flip", first + 3, k)
+        env.log.info("case %d: first write of the burst in %d, broadcast expected in %d with C = 4", case, first, k)
+
+        # The burst leaves M writes in the rolled-back cycles. Set the monitor bit of cycle a - 1, which
+        # accepted none, after the burst's last write in the window. The monitor then holds M + 1 writes, which
+        # breaks the control file's assertions, so they are held off in this channel until the reset.
+        cycle = await bench.store.next_cycle()
+        bench.check(f"case {case}: cycle of the monitor upset", first + 2, cycle)
+        written = first - 1
+        bit = cycle - 1 - written
+        real = [c for c in env.ref.tracks["pri"].accepted if written <= c < cycle]
+        bench.check(f"case {case}: writes accepted in the cycles that the broadcast in {k} discards", m, len(real))
+        monitor = read_int(handle_at(dut, path))
+        bench.check(f"case {case}: {path} bit {bit} (cycle {written}) before the upset", 0, (monitor >> bit) & 1)
+        checks = ChecksOff(bench, "pri")
+        checks.start()
+        flip(dut, path, [bit])
+        env.ref.monitor_upset(cycle, "pri", written)
+        env.log.info("cycle %d: %s bit %d set, a write of cycle %d that was never accepted", cycle, path, bit, written)
+
+        record = await bench.wait_escalation(40, f"case {case}: monitor upset in a rolled-back cycle")
+        bench.check(f"case {case}: broadcasts", [(k, 4)], [b for b in env.broadcasts if b[0] >= first])
+        await bench.hold_record()
+        await bench.check_registers(f"case {case}: overflow")
+        await checks.stop()
+        records.append(record)
+        await bench.reset()
+    cover(env.log, "Record of a sparse-buffer overflow (cause 3) from a write-monitor upset",
+          all(r is not None and r.outputs() == (CAUSES["overflow"], 0, SUSPECT_NONE, 0) for r in records))
+    bench.finish()
+
+
+def name_entry(bench, channel, structure, location, cycle):
+    """Word of a ring or sparse-buffer location in a signature, given to the classifier as well."""
+    env = bench.env
+    store = bench.store
+    classifier = bench.classifier
+    n = env.params["WINDOW"]
+    if structure in ("ring", "ring_tag"):
+        write, port = location
+        slot = store.slot(channel, "u_irf", cycle, write)
+        classifier.ring_slot = lambda written: slot if written == write else written % n
+        return slot * env.params["ISSUE"] + port
+    entry = store.sparse_entry(channel, location)
+    classifier.sparse_index = lambda held: entry if held.cycle == location else 0
+    return entry
+
+
+async def structure_double(bench, channel, structure, seed):
+    """Two flipped bits in a ring or sparse-buffer entry: cause 7 with the entry's own signature."""
+    env = bench.env
+    kind = "rf" if structure.startswith("ring") else "csr"
+    if structure.endswith("_tag"):
+        cycle, location = await find_entry(env, bench.store, channel, kind, written_last=False)
+        width = 5 if kind == "rf" else 6
+        bits = [codeword_bit(structure, env.params, "tag", seed % width), codeword_bit(structure, env.params, "valid")]
+        found = cycle
+    else:
+        cycle, location, _ = await find_read(env, bench.store, channel, kind, structure)
+        bits = data_bits(env, structure, 2, seed)
+        found = cycle + 1
+    word = name_entry(bench, channel, structure, location, cycle)
+    bench.store.deposit(channel, structure, location, bits)
+    return covered_signature(channel, structure, word), {found + 1}
+
+
+async def scrub_double(bench, channel, kind, seed):
+    """Two flipped bits in a file word that only the scrubber reads, once the program has ended."""
+    env = bench.env
+    await env.finish(check=False)
+    progress = await bench.apb_read(SCRUB_PROGRESS)
+    first = progress & 0x7F
+    files = env.ref.stores[channel].rf if kind == "rf" else env.ref.stores[channel].csr
+    base = 0 if kind == "rf" else 32
+
+    # The ended program reads x0 and control register 0 alone, so take a written word beyond them
+    words = sorted(base + address for address in files.file if address and base + address >= first)
+    if not words:
+        raise AssertionError(f"no written {kind} word at or after scrub word {first}")
+    index = words[0]
+    structure = f"{kind}_word"
+
+    # Flip the word with the walker held, then start it at one word a cycle
+    await bench.store.next_cycle()
+    bench.store.deposit(channel, structure, index - base, data_bits(env, structure, 2, seed))
+    start = await bench.timed_write(SCRUB_INTERVAL, 1)
+    env.ref.scrub_start(start, 1, first)
+    read = start + index - first + 1
+    env.log.info("scrub word %d next, interval 1 written in cycle %d, word %d read in %d or %d", first, start, index,
+                 read, read + 1)
+    return covered_signature(channel, "scrub", index - base), {read + 2, read + 3}
+
+
+@cocotb.test(timeout_time=2500, timeout_unit="us")
+async def test_record_structures(dut):
+    """A double in a ring tag, a sparse-buffer tag, a scrubbed file word, ring entry data and sparse-buffer entry
+    data of each channel gives cause 7 with that structure's signature and the channel as the suspect."""
+    ops = 300
+    env, bench = await start(dut, seed=151, ops=ops, budget=12000, script=csr_script(ops), profile="traffic")
+    reached = {"pri": set(), "chk": set()}
+    cases = [(channel, structure) for channel in ("pri", "chk") for structure in ("ring_tag", "sparse_tag", "ring",
+                                                                                  "sparse")]
+    cases += [(channel, kind) for channel in ("pri", "chk") for kind in ("rf", "csr")]
+    for index, (channel, structure) in enumerate(cases):
+        # Give the scrub cases a short program, which they run to its end
+        if index:
+            env.set_core_option("program_ops", ops if structure not in ("rf", "csr") else 120)
+            await bench.reset()
+        if structure in ("rf", "csr"):
+            what = f"{channel} scrubbed {structure} word double"
+            expected, safe_from = await scrub_double(bench, channel, structure, 3 + index)
+        else:
+            what = f"{channel} {structure} double"
+            expected, safe_from = await structure_double(bench, channel, structure, 3 + index)
+        env.log.info("%s: expected signature 0x%06x (%s), safe state from %s", what, expected, describe(expected),
+                     " or ".join(str(c) for c in sorted(safe_from)))
+        record = await bench.wait_escalation(300, what)
+        bench.check(f"{what}: first cycle of the safe state in {sorted(safe_from)}", True,
+                    env.ref.safe_from in safe_from)
+        if record is not None:
+            bench.check(f"{what}: the model's record", fmt((CAUSES["stored"], expected, SUSPECT[channel], 0)),
+                        fmt(record.outputs()))
+            if record.outputs() == (CAUSES["stored"], expected, SUSPECT[channel], 0):
+                reached[channel].add("scrub" if structure in ("rf", "csr") else structure)
+        await bench.hold_record()
+        await bench.check_registers(what, covered=True)
+        env.ref.scrub = None
+    await bench.reset()
+    for channel in ("pri", "chk"):
+        cover(env.log, f"Record of a double in a ring tag, a sparse-buffer tag, a scrub read, ring entry data and "
+                       f"sparse-buffer entry data: {channel}",
+              reached[channel] == {"ring_tag", "sparse_tag", "scrub", "ring", "sparse"})
+    bench.finish()
+
+
+async def slow_port_rollbacks(bench, port_side, reports, port):
+    """Own rollbacks of the full reach, the reach after a response handshake, on a port clock slowed step by step.
+
+    The guard covers the reach at 250 MHz only, so once the reach lasts a few core cycles longer the primary has
+    consumed the voided response too far back, and the hub escalates. Each step adds about one core cycle to the
+    reach. Returns the port period that escalated.
+    """
+    env = bench.env
+    n = env.params["WINDOW"]
+    reach = REACH[env.build]
+    cop = port_side.cops[port]
+    for step in range(SLOW_STEPS):
+        period = COP_PERIOD_PS + step * CLOCK_PS // reach
+        env.soc.set_cop_period(period)
+        await env.quiet(6 * n + 20)
+        start = len(cop.sent)
+        await env.run_until(lambda: len(cop.sent) > start, 300, f"a response on port {port}")
+        handshake, data = cop.sent[start]
+        mark = env.cycle
+        before = len(env.broadcasts)
+        cop.roll_back_at(handshake + reach, reach)
+
+        def own():
+            return next((v for v in reports.voids if v[0] == port and v[2] >= mark), None)
+
+        await env.run_until(lambda: own() is not None, 100, f"the own rollback on port {port}")
+        cycle = own()[2]
+        await env.run_until(lambda: env.ref.safe_from is not None or env.cycle - cycle > 3 * n + 8, 200,
+                            f"the outcome of the rollback on port {port}")
+        consumed = [d for d, p, value in reports.deliveries if p == port and value == data and d <= cycle]
+        new = env.broadcasts[before:]
+        env.log.info("port %d at %d ps: response 0x%016x handshaked in port cycle %d, own rollback of %d in core cycle "
+                     "%d, consumed in %s, broadcasts %s", port, period, data, handshake, reach, cycle,
+                     consumed or "none", new or "none")
+        if env.ref.safe_from is not None:
+            return period
+        if consumed and not new:
+            bench.fail(f"port {port} at {period} ps: voided response consumed in {consumed[0]}",
+                       "a hub rollback or an escalation", "neither")
+    bench.fail(f"port {port}: escalation with the port period up to {period} ps", "reached", "not reached")
+    return None
+
+
+@cocotb.test(timeout_time=2500, timeout_unit="us")
+async def test_record_link(dut):
+    """A coprocessor rollback that voids a response the primary consumed too far back escalates with cause 5, the
+    link's signature and no suspect, and nothing uncommitted leaves the egress."""
+    seed = 152
+    env, bench = await start(dut, seed=seed, ops=100000, budget=30000, profile=EGRESS)
+    ports = env.params["COP_PORTS"]
+    n = env.params["WINDOW"]
+    port_side = PortSide(dut, ports, seed, latency=2, depth=4)
+    hub = HubCore(dut, env, ports, seed, total=None, rate=0.9, ready=1.0)
+    port_side.start()
+    hub.start()
+    reports = LinkReports(env, hub, port_side, escalations=True)
+    reached = []
+    dropped = []
+    for port in range(ports):
+        await env.run(60)
+        period = await slow_port_rollbacks(bench, port_side, reports, port)
+        record = bench.classifier.record
+        if period is not None and record is not None:
+            t, found = reports.escalations[-1]
+            _, consumed, _ = next(f for f in found if f[0] == port)
+            env.log.info("port %d: escalation from %d, response consumed in %d, hub distance %d above N = %d, port "
+                         "period %d ps", port, t, consumed, t - consumed, n, period)
+            expected = (CAUSES["link"], link_signature(port), SUSPECT_NONE, 0)
+            if bench.check(f"port {port}: the model's record", fmt(expected), fmt(record.outputs())):
+                reached.append(port)
+
+        # Count what the safe state holds back, and let the boundary model check that none of it leaves
+        boundary = env.ref.boundary
+        held = {name: len([e for e in queue.pending if e.presented < 0]) for name, queue in boundary.queues.items()}
+        await bench.hold_record()
+        env.log.info("port %d: egress entries never presented at the escalation %s, egress transfers %s", port, held,
+                     {name: len(rows) for name, rows in boundary.egress_transfers.items()})
+        if sum(held.values()) and period is not None:
+            dropped.append(port)
+        await bench.check_registers(f"port {port} link escalation")
+        env.soc.set_cop_period(COP_PERIOD_PS)
+        await bench.reset()
+        reports.clear()
+    cover(env.log, "Record of a link escalation (cause 5) for a response consumed too far back, on each port, "
+                   "with uncommitted egress entries held back", reached == dropped == list(range(ports)))
     bench.finish()
