@@ -64,6 +64,11 @@ all 32 registers and 64 control registers through the read ports.
        lies.
    * - TCM upset
      - One or two codeword bits flip on the next TCM read.
+   * - Write-monitor upset
+     - One bit of the primary's sparse-buffer write monitor (``u_csr.monitor_r``)
+       is set for a cycle that accepted no write. The model counts it as a
+       write of that cycle, for the throttle and for the writes that a
+       rollback drops.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -126,8 +131,13 @@ escalations with cause 7 and the cycles that ``COUNT[9]`` and ``COUNT[10]``
 count. A single in a check bit is repaired or corrected and counted with no
 report and no re-strobe. A tag report whose named cycle is discarded names the
 next cycle, and is dropped only when that cycle is discarded too. A write of
-cycle s is taken to retire at the end of cycle s + N. The scrubber is not modelled, so
-the scrub tests check its outcome instead. Set ``store_strict`` on the model to
+cycle s is taken to retire at the end of cycle s + N. The model follows the
+scrubbers only once a test names the next word and the cycle of an interval
+write (``scrub_start``), and then decodes each scrub read in the next cycle.
+The specification leaves open whether the first read after the interval leaves
+0 comes that many cycles after the write or one cycle later, so a scrub double
+may escalate in either of two cycles. Elsewhere the scrub tests check the
+scrubber's outcome instead. Set ``store_strict`` on the model to
 compare its stored state with its covered registers in every read of a run
 without flips. For each rollback the model counts the registers that are read back
 before they are written again, and the tests print the count.
@@ -622,8 +632,9 @@ A stuck bit is held from outside through the fault-injection points of the
 specification. At the start of every cycle the test puts the bit back in the
 design wherever a write or a repair has changed it, and it tells the model
 only where the model's copy differs, so that the two stay in step whatever
-repaired the word. The scrubbers are stopped in these tests, because the model
-does not follow scrub repairs. A stuck restore bit is a simulator force on the
+repaired the word. The scrubbers are stopped in these tests, except for the
+scrub cases of ``test_record_structures``, which start them at a known word
+and tell the model. A stuck restore bit is a simulator force on the
 channel's restore data output in every cycle in which its restore strobe is
 high. Verilator does not apply such forces, so the coverage run skips that
 test.
@@ -682,12 +693,45 @@ test.
        state of cycle 0 differs), by a double in a register-file word and by
        held data (two address bits of an AR entry waiting behind a presented
        one), each held through the safe state until the core reset.
+   * - ``test_record_overflow``
+     - A control-register burst leaves M writes in the cycles a - 1 to a + 2
+       around its first write a, and a checker output flip rolls the primary
+       back over them with C = 4. The primary's write monitor is given a write
+       in cycle a - 1 before the report, so the rollback drops M + 1 writes
+       from a buffer of M. The record is cause 3 with no signature and no
+       suspect, twice per build. The monitor upset breaks the control file's
+       assertions, which the test holds off in the primary's channel alone
+       (``u_csr.u_checks_on``) from the upset to the core reset.
+   * - ``test_record_structures``
+     - A double in a ring tag, a sparse-buffer tag, ring entry data and
+       sparse-buffer entry data, each read or checked in the cycle of the
+       flip, and in a register-file word and a control-file word that only
+       the scrubber reads after the program has ended, in each channel. The
+       record is cause 7 with that channel as the suspect and the
+       structure's signature: the ring slot times ``ISSUE`` plus the port
+       (slot from ``u_irf.slot_r``), the sparse-buffer entry (from
+       ``u_csr.head_r``), and the file address for a scrub read. The log
+       entry's bits [18:12] are checked as well.
+   * - ``test_record_link``
+     - Under stores and loads, a coprocessor rolls back by its full reach
+       exactly the reach after a response handshake, on a port clock slowed
+       from 250 MHz by steps that each add about one core cycle to the reach.
+       Each port of each build rolls the hub back until the primary has
+       consumed the voided response more than N cycles before the hub's
+       broadcast would come. That escalates with cause 5, the port's link
+       signature and no suspect, and the egress entries that were never
+       presented stay off the egress.
 
 The escalation record of a retry-limit escalation is also checked by
 ``test_escalation`` of ``test_regs``, where a persistent fault gives the same
 comparator signature on every replay, and that of a covered-state double by
 ``test_store_double``, where the log entry and ``LOG_DATA3`` name the channel
 of the double.
+
+The link escalation of ``test_record_link`` lies outside the link's contract,
+because the guard covers the reach at 250 MHz only. The hub's own simulation
+assertion on the report distance fires there, so the test is listed as a
+known failure while its record and egress checks pass.
 
 Cover points
 ~~~~~~~~~~~~
@@ -716,6 +760,14 @@ Cover points
      - ``test_transient_run``
    * - Record of causes 1, 4, 6 and 7 held until reset
      - ``test_record_causes``
+   * - Record of a sparse-buffer overflow (cause 3) from a write-monitor upset
+     - ``test_record_overflow``
+   * - Record of a double in a ring tag, a sparse-buffer tag, a scrub read,
+       ring entry data and sparse-buffer entry data
+     - ``test_record_structures``
+   * - Record of a link escalation (cause 5) for a response consumed too far
+       back, on each port, with uncommitted egress entries held back
+     - ``test_record_link``
 
 Random error stress
 -------------------
