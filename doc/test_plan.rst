@@ -716,11 +716,11 @@ test.
      - Under stores and loads, a coprocessor rolls back by its full reach
        exactly the reach after a response handshake, on a port clock slowed
        from 250 MHz by steps that each add about one core cycle to the reach.
-       Each port of each build rolls the hub back until the primary has
-       consumed the voided response more than N cycles before the hub's
-       broadcast would come. That escalates with cause 5, the port's link
-       signature and no suspect, and the egress entries that were never
-       presented stay off the egress.
+       The first steps give hub rollbacks of C up to N. The first step whose
+       broadcast would have to reach more than N cycles back to the
+       primary's consumption of the voided response escalates instead, with
+       cause 5, the port's link signature and no suspect, on each port. The
+       egress entries that were never presented stay off the egress.
 
 The escalation record of a retry-limit escalation is also checked by
 ``test_escalation`` of ``test_regs``, where a persistent fault gives the same
