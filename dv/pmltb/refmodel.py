@@ -518,7 +518,7 @@ class RefModel:
         if not safe:
             accepted = [c for c in tp.accepted if t - n + 1 <= c <= t - 1]
             # Every ready to the primary is low in a stalled cycle. A monitor upset that shows more than
-            # M writes leaves the ready open, because the specification gives no value for it.
+            # M writes leaves the ready open, because no value is defined for it.
             ready = 1 if len(accepted) < self.slots and not pri_stall else 0
             upset = len(accepted) > self.slots and self.monitor_upsets["pri"] & set(accepted)
             if pri.csr_wr_ready != ready and not upset:
@@ -685,8 +685,8 @@ class RefModel:
             self.predicted.pop(r + 1, None)
             self.safe_from = r + 1
 
-            # The specification leaves open whether the first scrub read after an interval leaves 0 comes
-            # interval cycles after the write or after the cycle that follows it, so a scrub double takes both
+            # The first scrub read after an interval leaves 0 may come interval cycles after the write or one
+            # cycle later, so a scrub double takes both
             if double.kind == "scrub":
                 self.safe_slack = 1
             self.safe_cause = f"double error in the {double.channel} {double.structure}"
