@@ -763,9 +763,10 @@ comparator signature on every replay, and that of a covered-state double by
 of the double.
 
 The link escalation of ``test_record_link`` lies outside the link's contract,
-because the guard covers the reach at 250 MHz only. The hub's own simulation
-assertion on the report distance fires there, so the test is listed as a
-known failure while its record and egress checks pass.
+because the guard covers the reach at 250 MHz only. The hub asserts that no
+link report reaches beyond the window, which holds within the contract, so the
+test holds off the assertions of the hub of the port under test while the
+port clock is slowed, as ``test_record_overflow`` does for the control file.
 
 Cover points
 ~~~~~~~~~~~~

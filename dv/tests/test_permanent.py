@@ -1084,11 +1084,14 @@ async def test_restore_check_in_log(dut):
                     covered)
         await after_case(bench, f"{mode} mode, restore check of the {channel} role")
 class ChecksOff:
-    """The assertion enable of one channel's control file held off, one deposit after every clock edge."""
+    """The assertion enable of one instance held off, one deposit after every clock edge (a channel's control
+    file by default)."""
 
-    def __init__(self, bench, channel):
+    def __init__(self, bench, channel=None, instance=None):
         self.bench = bench
-        self.base = f"{bench.store._instance(channel)}.u_csr.u_checks_on"
+        if instance is None:
+            instance = f"{bench.store._instance(channel)}.u_csr"
+        self.base = f"{instance}.u_checks_on"
         self.running = False
         self.task = None
 
@@ -1342,6 +1345,13 @@ async def test_record_link(dut):
     dropped = []
     for port in range(ports):
         await env.run(60)
+
+        # Hold off the hub's own assertions on this port
+        # The hub asserts that no link report reaches beyond the window, which holds within the link's contract
+        # only. This test leaves the contract on purpose, with a port clock slowed below 250 MHz, to reach the
+        # escalation that the specification gives for that case.
+        checks = ChecksOff(bench, instance=f"g_link[{port}].u_xdom.u_hub")
+        checks.start()
         period = await slow_port_rollbacks(bench, port_side, reports, port)
         record = bench.classifier.record
         if period is not None and record is not None:
@@ -1363,6 +1373,7 @@ async def test_record_link(dut):
             dropped.append(port)
         await bench.check_registers(f"port {port} link escalation")
         env.soc.set_cop_period(COP_PERIOD_PS)
+        await checks.stop()
         await bench.reset()
         reports.clear()
     cover(env.log, "Record of a link escalation (cause 5) for a response consumed too far back, on each port, "
