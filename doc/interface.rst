@@ -1905,7 +1905,7 @@ report cycle.
        [20] comparator output, [19] comparator state
    * - [18:12]
      - Covered state of the report cycle: [18] primary report, [17] checker
-       report, [16] double error, [15] the double is the checker's, [14:12]
+       report (a read, tag or restore-check report), [16] double error, [15] the double is the checker's, [14:12]
        structure of the double (0 register-file word, 1 ring tag, 2
        control-file word, 3 sparse-buffer tag, 4 scrub read, 5 snapshot)
    * - [11]
