@@ -1040,7 +1040,12 @@ class StressBench:
         env = self.env
         again = 1 + len(env.ref.broadcasts)
         singles = getattr(env.ref, "single_cycles", {"pri": (), "chk": ()})
-        ranges = [(len([c for c in singles[name] if c >= self.count_from]),) * 2 for name in ("pri", "chk")]
+
+        # The model keys singles by role, and COUNT[9] and COUNT[10] count by physical channel
+        physical = {"pri": getattr(env, "lead", "pri")}
+        physical["chk"] = "pri" if physical["pri"] == "chk" else "chk"
+        by_channel = {physical[role]: cycles for role, cycles in singles.items()}
+        ranges = [(len([c for c in by_channel.get(name, ()) if c >= self.count_from]),) * 2 for name in ("pri", "chk")]
 
         # The covered-state checks go on in the safe state, which the model does not follow
         if env.ref.safe_from is not None:

@@ -315,6 +315,7 @@ module pml_top
   logic      [           DIST_W-1:0]                    chk_rollback_distance;
   logic                                                 pri_stall;
   logic                                                 chk_stall;
+  logic                                                 chk_role_stall;
   logic                                                 pri_restore_valid;
   logic                                                 chk_restore_valid;
   logic                                                 pri_restore_live;
@@ -883,7 +884,7 @@ module pml_top
       .o_pri_stall              (pri_stall),
       .o_chk_rollback_valid     (chk_rollback_valid),
       .o_chk_rollback_distance  (chk_rollback_distance),
-      .o_chk_stall              (chk_stall),
+      .o_chk_stall              (chk_role_stall),
       .i_pri_restore_valid      (pri_restore_valid),
       .i_chk_restore_valid      (chk_restore_valid),
       .o_pri_restore_valid      (pri_restore_live),
@@ -946,6 +947,11 @@ module pml_top
   assign o_chk_rollback_valid = chk_rollback_valid & late_rst_n;
   assign o_chk_rollback_distance = chk_rollback_distance;
   assign o_chk_stall = chk_stall;
+
+  // Stall the checker in reset whatever the mode register holds
+  // The mode register is loaded in reset, so from a random start it can hold
+  // no mode at all in the first cycles, and neither role term would stall.
+  assign chk_stall = chk_role_stall | ~late_rst_n;
 
   // Zero a fenced channel's restore data
   // Its read data needs no gate: its files take no write while it is stalled,
