@@ -849,7 +849,8 @@ class StressBench:
         await env.reset(cycles=cycles)
         self.links.clear()
         if self.selftest_period and writes is None:
-            cocotb.start_soon(env.soc.apb_write(SELFTEST_PERIOD, self.selftest_period))
+            writes = cocotb.start_soon(env.soc.apb_write(SELFTEST_PERIOD, self.selftest_period))
+        self.register_writes = writes
 
     async def _program_registers(self):
         # Stop the scrubber, which the reference model does not follow, with a write presented through the
@@ -1073,6 +1074,11 @@ class StressBench:
     async def _check_status(self):
         env = self.env
         dut = self.dut
+
+        # Leave the bus to the register writes that follow a reset, which run beside the cycle loop
+        writes = getattr(self, "register_writes", None)
+        if writes is not None and not writes.done():
+            return
 
         # Count the cycles of the read as stress cycles, because the injector keeps running
         await FallingEdge(dut.i_clk)
