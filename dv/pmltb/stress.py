@@ -557,6 +557,10 @@ class StressBench:
             tag = 5 if kind == "rf" else 6
             fields = ((0, xlen), (xlen, checks)) if structure in ("ring", "sparse") else ((0, tag + 1), (tag + 1, 5))
         else:
+            # Keep clear of a restore that has just read the ring, because the model takes every flip of a
+            # snapshot as part of what the core loads from it
+            if any(cycle - 2 <= k <= cycle for k in ref.broadcasts):
+                return None
             location = cycle - rng.randint(1, n)
             slices = p["STATE_W"] // 64
             part = rng.randrange(slices) * 72
