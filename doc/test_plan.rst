@@ -1284,6 +1284,102 @@ cases:
 Each failing test of the fourth run passes when run again with these fixes
 (``STRESS_CYCLES=20000``, same seed and test).
 
+Sixth run: lockstep and both split modes
+""""""""""""""""""""""""""""""""""""""""""
+
+The sixth run was made on the design with the commit queues' early codeword
+registers and the per-channel restore-check ages. Besides the three stress
+tests in lockstep, it runs the two split-mode stress tests of ``test_split``,
+one with each channel leading, for 20,000 cycles each
+(``SPLIT_STRESS_CYCLES``). It used the job seeds 61 to 64 in both builds,
+three jobs at a time beside the layouts, each job in a build folder of its
+own:
+
+.. code-block:: sh
+
+   export PATH=$PWD/build/venv/bin:$PATH
+   STRESS_CYCLES=20000 make job JOB=top/large/test_stress SEED=61 \
+     FILTER="test_stress_[012]" TEST_TIMEOUT=3000 BUILD=$PWD/build/campaign/lock_large/s61
+   SPLIT_STRESS_CYCLES=20000 make job JOB=top/large/test_split SEED=61 \
+     FILTER="test_split_stress" TEST_TIMEOUT=3000 BUILD=$PWD/build/campaign/split_large/s61
+
+.. list-table:: Sixth run, 20,000 cycles per seed
+   :header-rows: 1
+
+   * - Mode
+     - Build
+     - Seeds
+     - Cycles
+     - Injections
+     - Broadcasts, from link reports
+     - Escalations
+     - Programs checked at their end
+     - Seeds failed
+   * - Lockstep
+     - Large
+     - 12
+     - 244,995
+     - 5,247
+     - 2,645, 63
+     - 425
+     - 172
+     - 0
+   * - Lockstep
+     - Small
+     - 12
+     - 245,291
+     - 5,301
+     - 2,479, 3
+     - 377
+     - 181
+     - 1
+   * - Split, each lead
+     - Large
+     - 8
+     - 163,314
+     - 2,964
+     - 784, 97
+     - 276
+     - 99
+     - 0
+   * - Split, each lead
+     - Small
+     - 8
+     - 164,044
+     - 3,904
+     - 780, 6
+     - 300
+     - 123
+     - 1
+
+The run was first started on the design before the fix below, and stopped
+after its first jobs had shown two faults, which were fixed before it was
+started again:
+
+- A fault of the design (Large split mode with the primary leading, seed
+  61,500). From a random start the mode register is loaded only once the
+  synchronized reset reaches it, so in the first reset cycles it held no mode
+  at all, and the checker's stall, which is built from the mode register's
+  role terms, was low while the reset was asserted. The assertion that every
+  stall is high in reset failed. The checker's stall now also takes the late
+  reset, as the lead's always did, and the seed passes.
+- A fault of the testbench (Large split mode with the checker leading, seed
+  61,501). The stress test compared the model's single counts, which are kept
+  by role, with ``COUNT[9]`` and ``COUNT[10]``, which count by physical
+  channel. The test now maps the roles to the channels.
+
+The run in the table then failed on two seeds, both faults of the testbench:
+
+- A fault of the testbench (Small split mode with the checker leading, seed
+  61,501). The stress test read ``STATUS`` by driving the APB pins while the
+  register writes that follow each reset were still on the bus, so it read
+  zero. It now waits for those writes. The job passes when run again.
+- A fault of the testbench (Small lockstep, seed 64,000). A snapshot upset
+  was deposited in the cycle after a restore had read that snapshot, and the
+  model took the flip as part of what the core had loaded. The injector now
+  places no snapshot upset within two cycles after a broadcast, and the test
+  passes when run again.
+
 The failure of the fifth run (Small, seed 51,000, cycle 264 of its 45th
 program) was a fault of the testbench. Port 0 went into reset two cycles after
 broadcast 254 with a request outstanding, and a report in cycle 262 led to
