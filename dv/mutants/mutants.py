@@ -304,6 +304,14 @@ def apply_row(row, copy):
     return True
 
 
+def proof_of(row):
+    """The formal proof that builds a row's mutant, or None."""
+    for script in sorted((ROOT / "formal").glob("*.sby")):
+        if re.search(rf"mutant\.tcl\s+{row['id']}\b", script.read_text()):
+            return script.stem
+    return None
+
+
 def run(arguments):
     build = Path(arguments.build).resolve()
     rows = read_table()
@@ -312,10 +320,22 @@ def run(arguments):
         return 1
     active = [row for row in rows if row["status"] == "joined" or row["status"].startswith("waived")]
     waived = [row for row in rows if row["status"].startswith("waived")]
+    proved = [row for row in rows if row["status"].startswith("proved")]
     if not active:
         print(f"mutants: none of {len(rows)} rows belongs to a joined unit")
         return 1
-    print(f"mutants: {len(active)} of {len(rows)} rows joined, {arguments.jobs} at a time")
+    print(f"mutants: {len(active)} of {len(rows)} rows joined and {len(proved)} proved equivalent,"
+          f" {arguments.jobs} at a time")
+
+    # List the rows proved equivalent, which make formal proves again
+    checked = []
+    for row in proved:
+        proof = proof_of(row)
+        verdict, detail = ("proved", f"formal proof {proof}") if proof \
+            else ("no proof", "no proof in formal/ builds this mutant")
+        print(f"mutants: {row['id']} {verdict:11} {row['file']}:{row['line']} "
+              f"{row['old']!r} -> {row['new']!r} ({detail})")
+        checked.append((row, (verdict, detail)))
 
     # Check each test without a fault, and time it
     tests = sorted({row["test"] for row in active})
@@ -343,7 +363,7 @@ def run(arguments):
         return row, result
 
     with ThreadPoolExecutor(arguments.jobs) as pool:
-        results = list(pool.map(one, active))
+        results = list(pool.map(one, active)) + checked
 
     # Count and judge
     with open(build / "report.tsv", "w") as report:
@@ -359,8 +379,8 @@ def run(arguments):
     if len(waived) > 2:
         print(f"mutants: {len(waived)} rows waived, at most 2 may be")
         status = 1
-    if any(verdict != "killed" and verdict != "waived" for verdict in tally):
-        print("mutants: FAILED, every joined row must be killed or waived")
+    if any(verdict not in ("killed", "waived", "proved") for verdict in tally):
+        print("mutants: FAILED, every joined row must be killed, waived or proved")
         status = 1
     return status
 
