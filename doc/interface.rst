@@ -87,8 +87,8 @@ The Small build keeps two channels because it is the build sized for area. A
 third channel would add a full set of covered state (register file, control
 file, shadow ring and their check bits), a compare tree and a skew-line tap,
 which is the area the Small build exists to save. Nothing in the boundary
-units, the links or the
-TCM checker is copied for the third channel of the Large build.
+units, the links or the TCM checker is copied for the third channel of the
+Large build.
 
 The delayed-write buffer holds N times ``ISSUE`` entries (16 in Large, 4 in
 Small). The TCM word is 64 data bits and 8 check bits in both builds. Fixed
@@ -381,25 +381,28 @@ The stalls of the channels that do not lead follow from one rule. Outside
 reset and the safe state, which stall every channel, a running channel of
 skew s is stalled in cycle w exactly when a broadcast fell in one of the
 cycles w - s to w - 1, or the lead was stalled in cycle w - s (cycles before
-cycle 0 count as stalled). The lead itself is stalled only in its re-strobe
-cycles (see Restore) and in the first cycle after a degradation that fences
-it (see Degradation), apart from reset and the safe state.
+cycle 0 count as stalled). Apart from reset and the safe state, the lead
+itself is stalled only in its re-strobe cycles (see Restore) and in the lead
+void, the first cycle after a degradation that fences the lead (see
+Degradation).
 
 A channel's skew changes only when a degradation fences another channel, from
 the first cycle after the degrading broadcast (see Degradation). Let s(x) be
 the skew that a channel has in cycle x. The channel then executes the lead's
 cycle T in its own cycle T + s(T), and the rules above hold as follows:
 
-- a broadcast in cycle k with distance C restores the channel to its own
-  state of cycle k - C + s(k - C), with distance C - s(k - C), and every rule
-  that works back in the channel's own cycles uses that distance: the
+- a broadcast in cycle k with distance C restores every running channel, a
+  new lead included, to its own state of cycle k - C + s(k - C), with
+  distance C - s(k - C), and every rule that works back in the channel's own
+  cycles uses that distance: the
   invalidation of delayed-write and sparse-buffer entries, the
   invalidate-write count and the drop of the entry that leaves the window,
   which happens when the channel's own distance is N;
 - the stall rule takes s(w), the skew in the cycle of the stall.
 
-The roles unit keeps each channel's skew for the last N + 4 cycles for the
-first rule. Degradation gives an example.
+The boundary units keep working with C in the lead's timeline. The roles
+unit keeps each channel's skew for the last N + 4 cycles for the first rule.
+Degradation gives an example.
 
 The example below shows a comparator report for the primary's cycle 10 with
 N = 8. Cycles 10 to 14 are discarded and cycle 15 replays cycle 10.
@@ -591,8 +594,8 @@ broadcast in cycle r + 1.
 - The broadcast is a retry when fewer than N + 1 of the cycles k to r - 1 were
   counted. Its retry count is then the previous count plus 1, otherwise it
   is 0. The first broadcast after reset is not a retry, and neither is the
-  first broadcast after a degradation, which clears the count in its first
-  cycle of the fence (see Degradation).
+  first broadcast after a degradation, because the fence clears the count
+  and the window (see Degradation).
 - The retry-limit check uses the same window. The report escalates with
   cause 2 (retry limit) when the broadcast would be a retry and the count
   already equals the limit or exceeds it. The other escalation causes do not
@@ -1177,9 +1180,20 @@ in k + 1:
 - without one, the block escalates in k + 1, the first cycle of the safe
   state, with the record that it would have had in r (cause, signature,
   suspect channel and permanent mark), one cycle later than lockstep would.
+  No broadcast is given in k + 1, even when a report of cycle k asked for
+  one.
 
-If report cycle k itself escalates, that escalation takes precedence: no
-channel is fenced and the record is that of cycle k.
+The broadcast in k counts as a retry like any other, so after a retry-limit
+deferral without a verdict the retry count reads one above the limit in the
+safe state.
+
+Cycle k decides its own reports as usual, with two exceptions. The retry
+limit does not apply to them, because the verdict of the same cycle either
+fences a channel, which starts a new run, or escalates. A double found in k
+escalates at once and is not deferred again. An escalation decided in k takes
+precedence over the verdict: no channel is fenced and the record is that of
+cycle k. A broadcast decided in k falls in k + 1, together with the fence,
+and is the first broadcast of the new run.
 
 .. list-table:: Fence from cycle k + 1
    :header-rows: 1
@@ -1222,9 +1236,10 @@ re-strobe in cycle k + 1 is handled as follows:
   re-strobe. The new lead then takes that broadcast with its own distance, no
   cycle is void, and the stalls follow from the broadcast.
 
-The fence ends the retry run. It clears the retry count and the run's
-candidates, so the next broadcast starts a new run and is not a retry, and
-the two channels left have the whole retry limit for their own errors. The
+The fence ends the retry run. It clears the retry count, the retry window
+and the run's candidates, so the first broadcast from k + 1 on starts a new
+run and is not a retry, and the two channels left have the whole retry limit
+for their own errors. The
 restore target, the replay logs, the commit buffer, the TCM checker and the
 links work in the lead's timeline and see nothing of the fence but the lead
 void.
