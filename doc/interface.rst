@@ -631,7 +631,7 @@ never broadcasts again until core reset. In the safe state:
   data and strobes are all zero, through WLAST, which comes from the held
   burst length;
 - R and B responses from the SoC are accepted and discarded, and nothing is
-  presented to either channel;
+  presented to any channel;
 - ``o_safe_state_req`` rises once the egress is idle (no burst in progress and
   no transaction outstanding) or ``SAFE_TIMEOUT`` cycles after escalation,
   whichever comes first, and stays high until core reset. The escalation
@@ -1091,8 +1091,9 @@ and the delay stages (two for the lead, one for the mid channel, none for the
 check channel) and are checked where each operand enters the compare trees,
 for every group in every cycle in which the operand takes part in a compare
 of that group. The parity covers every bit of the group, payloads whose valid
-is low included. The state group's result is reported with the state report
-of that compare and the output groups' results are registered with theirs.
+is low included, and is checked on the operand before a self-test flip goes
+in. The state group's result is reported with the state report of that
+compare and the output groups' results are registered with theirs.
 
 .. list-table:: Parity check points
    :header-rows: 1
@@ -2015,7 +2016,7 @@ reaches one channel only and is reported by the comparator in the same way.
 
 The SoC therefore never receives a request built from a corrupt field. An
 upset in the storage of a log is corrected or escalated by the log before
-either channel can use the entry, so the comparator does not report it.
+any channel can use the entry, so the comparator does not report it.
 
 The response of each coprocessor port crosses the skew line in the same way,
 as the codeword of the response that the hub presents (payload in [63:0],
@@ -2262,7 +2263,7 @@ A single upset in a held codeword is therefore corrected on both sides and
 counted in ``COUNT[11]``. An upset in one poison copy is outvoted. A held
 codeword that the primary's decoder finds uncorrectable while its poison
 copies vote low was a good word hit by two upsets. It is delivered with poison
-high, so no wrong word reaches either channel, and it escalates with cause 6
+high, so no wrong word reaches any channel, and it escalates with cause 6
 (held data) as an uncorrectable held entry does: the finding is in the cycle
 of the delivery and the safe state begins two cycles later. An upset on one
 side's decode path reaches one channel only and is found by the comparator.
