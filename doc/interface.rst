@@ -85,8 +85,9 @@ One RTL source serves both builds. The wrappers ``pml_top_large`` and
 
 The Small build keeps two channels because it is the build sized for area. A
 third channel would add a full set of covered state (register file, control
-file, shadow ring and their check bits), a compare tree and a skew-line tap,
-which is the area the Small build exists to save. Nothing in the boundary
+file, shadow ring and their check bits), a set of presentation decoders, a
+compare tree and a skew-line tap, which is the area the Small build exists
+to save. Nothing in the boundary
 units, the links or the TCM checker is copied for the third channel of the
 Large build.
 
@@ -1161,8 +1162,8 @@ can become a degradation:
   left. A covered-state candidate (the restore check included) names its
   channel, and a comparator candidate its odd channel.
 - A stored-state escalation (cause 7) whose doubles, in the report cycle, are
-  all in channel c's state. In voting mode a double is also a report of its
-  channel. A double found by a read or tag check has the age that a single
+  all in channel c's state. While degradation is enabled in voting mode, a
+  double is also a report of its channel. A double found by a read or tag check has the age that a single
   found there would have, one found by the scrubber the age of a read report
   of the scrub read's cycle, and one in a restored snapshot, found in the
   cycle after the restore, names the restore's target, as a restore check
