@@ -1163,11 +1163,11 @@ can become a degradation:
   channel, and a comparator candidate its odd channel.
 - A stored-state escalation (cause 7) whose doubles, in the report cycle, are
   all in channel c's state. While degradation is enabled in voting mode, a
-  double is also a report of its channel. A double found by a read or tag check has the age that a single
-  found there would have, one found by the scrubber the age of a read report
-  of the scrub read's cycle, and one in a restored snapshot, found in the
-  cycle after the restore, names the restore's target, as a restore check
-  does.
+  double is also a report of its channel. A double found by a read or tag
+  check has the age that a single found there would have, one found by the
+  scrubber the age of a read report of the scrub read's cycle, and one in a
+  restored snapshot, found in the cycle after the restore, names the restore's
+  target, as a restore check does.
 
 Where the block would escalate with cause 2 or 7 in report cycle r, it
 broadcasts the rollback instead, as an ordinary retry in k = r + 1, with C
