@@ -883,7 +883,9 @@ fence (see Degradation), until the next core reset. Every valid presented to
 it is low, every data field presented to it is zero (restore state and
 rollback distance included, and its register-file and control-register read
 data, because its files take no write), it gets no rollback and no restore,
-and everything it drives is ignored. Its covered-state checks, scrubber and
+and everything it drives is ignored. A channel fenced by a degradation is the
+exception for read data: its read ports go on returning what its files held
+at the fence, because a gate there would lengthen the register read path. Its covered-state checks, scrubber and
 reports are off, so it raises no report and no count. In split mode the
 comparator is off, so no comparator report, compare-tree disagreement or
 latent-fault count can arise, and the self-tests are TCM decoder self-tests
@@ -1414,8 +1416,10 @@ Fault injection in voting mode
 
 Tests deposit or force bits in these places from outside, below
 ``pml_top_large.u_top``. The third channel's covered state has the paths of
-Fault-injection points below ``u_third_chan``, and its presentation decoders
-those of the checker's decoders below ``u_third_present``.
+Fault-injection points below ``g_third.u_third_chan``, and its presentation
+decoders those of the checker's decoders below ``g_third.u_third_present``.
+The third channel's instances sit in the generate block ``g_third``, which
+only the Large build elaborates.
 
 .. list-table:: Voting-mode storage
    :header-rows: 1
@@ -1446,7 +1450,7 @@ those of the checker's decoders below ``u_third_present``.
      - as the lead operand
    * - Group parity of each channel (a net, for a force)
      - ``u_pri_bundle.o_parity``, ``u_chk_bundle.o_parity``,
-       ``u_third_bundle.o_parity``
+       ``g_third.u_third_bundle.o_parity``
      - 8 bits, bit i for group i
    * - Outputs of the operand role selects (nets, for a force)
      - ``u_lockstep.lead_select``, ``u_lockstep.mid_select``,
@@ -1800,11 +1804,10 @@ Fault-injection points
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Tests deposit flips into these flops from outside, below ``u_pri_chan``,
-``u_chk_chan`` and, in the Large build, ``u_third_chan``; the design has no
-injection hook. The delayed-write ring
-writes slot ``u_irf.slot_r`` at the end of the current cycle and the shadow
-ring slot ``u_shadow.slot_r``; the slot of the cycle before is one lower,
-modulo N.
+``u_chk_chan`` and, in the Large build, ``g_third.u_third_chan``; the design
+has no injection hook. The delayed-write ring writes slot ``u_irf.slot_r`` at
+the end of the current cycle and the shadow ring slot ``u_shadow.slot_r``; the
+slot of the cycle before is one lower, modulo N.
 
 .. list-table::
    :header-rows: 1
@@ -2112,8 +2115,8 @@ To find an entry's slot:
   last delivery. A flip deposited into the presented entry is seen in the same
   cycle.
 
-Each presentation is decoded twice, once for each channel, by the decoders in
-the table below. Every decoder has a net ``correction`` as wide as its data,
+Each presentation is decoded once for each running channel, by the decoders
+in the table below. Every decoder has a net ``correction`` as wide as its data,
 and its output is the received data XOR ``correction``, so a testbench can
 force a wrong or stuck correction term. The decoded payload net of the primary
 lies after its decoder and feeds only the primary's ports, so forcing one of
@@ -2125,8 +2128,8 @@ coprocessor response are the 64 payload bits. The primary's decoders in the
 table below serve whichever channel leads. Every channel also has its own set
 of the checker's decoders, used whenever it does not lead: ``u_pri_present``
 for the primary, ``u_chk_present`` for the checker and, in the Large build,
-``u_third_present`` for the third channel, each fed from its own select of the
-skew line's taps.
+``g_third.u_third_present`` for the third channel, each fed from its own
+select of the skew line's taps.
 
 .. list-table:: Presentation decoders
    :header-rows: 1
