@@ -315,12 +315,14 @@ package pml_pkg;
   localparam int SIG_LOCATION_W = 21;
 
   typedef enum logic [2:0] {
-    SIG_NONE      = 3'd0,
-    SIG_CMP       = 3'd1,
-    SIG_PRI_STORE = 3'd2,
-    SIG_CHK_STORE = 3'd3,
-    SIG_TCM       = 3'd4,
-    SIG_LINK      = 3'd5
+    SIG_NONE        = 3'd0,
+    SIG_CMP         = 3'd1,
+    SIG_PRI_STORE   = 3'd2,
+    SIG_CHK_STORE   = 3'd3,
+    SIG_TCM         = 3'd4,
+    SIG_LINK        = 3'd5,
+    SIG_THIRD_STORE = 3'd6,
+    SIG_PARITY      = 3'd7
   } sig_source_e;
 
   // Covered-state structures of a signature, extending store_e
@@ -342,12 +344,34 @@ package pml_pkg;
   } signature_t;
 
   // Suspect channel of an escalation
-  typedef enum logic [1:0] {
-    SUSPECT_NONE    = 2'd0,
-    SUSPECT_PRI     = 2'd1,
-    SUSPECT_CHK     = 2'd2,
-    SUSPECT_UNKNOWN = 2'd3
+  typedef enum logic [2:0] {
+    SUSPECT_NONE    = 3'd0,
+    SUSPECT_PRI     = 3'd1,
+    SUSPECT_CHK     = 3'd2,
+    SUSPECT_THIRD   = 3'd3,
+    SUSPECT_UNKNOWN = 3'd7
   } suspect_e;
+
+  // Channels and roles
+  // A channel's code is its index plus one, so that zero names none.
+  localparam int CHANNELS_MAX = 3;
+  typedef enum logic [1:0] {
+    CHAN_NONE  = 2'd0,
+    CHAN_PRI   = 2'd1,
+    CHAN_CHK   = 2'd2,
+    CHAN_THIRD = 2'd3
+  } chan_e;
+
+  localparam int SKEW_CODE_W = 2;
+  localparam logic [SKEW_CODE_W-1:0] SKEW_FENCED = 2'd3;
+
+  typedef struct packed {
+    logic [CHANNELS_MAX-1:0] fenced;
+    chan_e                   check;
+    chan_e                   mid;
+    chan_e                   lead;
+    logic [CHANNELS_MAX-1:0] running;
+  } roles_t;
 
   // Stored replay entries: 64-bit lanes, then the other fields, then check bits
   localparam int R_FIELDS_W = AXI_ID_W + AXI_RESP_W + 1;
