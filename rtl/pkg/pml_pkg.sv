@@ -396,4 +396,16 @@ package pml_pkg;
         (1 + IRQ_WORD_W) + ports * (2 + COP_RSP_CODE_W);
   endfunction
 
+  // Delay-stage parity check points, numbered as a parity signature names them
+  typedef enum logic [2:0] {
+    PARITY_TAP1  = 3'd0,
+    PARITY_TAP2  = 3'd1,
+    PARITY_LEAD  = 3'd2,
+    PARITY_MID   = 3'd3,
+    PARITY_CHECK = 3'd4
+  } parity_point_e;
+
+  // Comparator operands that carry parity: lead, mid and check
+  localparam int PARITY_OPERANDS = 3;
+
 endpackage
