@@ -97,6 +97,7 @@ module pml_lockstep
   localparam int R_WORD_W = r_word_w(AXI_DATA_W);
 
   // Trees by the pair they compare in voting mode
+  localparam int PAIRS = 3;
   localparam int LEAD_CHECK = 0;
   localparam int LEAD_MID = 1;
   localparam int MID_CHECK = 2;
@@ -195,8 +196,8 @@ module pml_lockstep
   logic                                            lead_outputs_valid_d2_r;
   logic                                            mid_valid_d1_r;
   logic                                            late_discard;
-  logic     [                2:0]                  pair_state;
-  logic     [                2:0]                  pair_outputs;
+  logic     [          PAIRS-1:0]                  pair_state;
+  logic     [          PAIRS-1:0]                  pair_outputs;
   logic     [          TREES-1:0]                  tree_state;
   logic     [          TREES-1:0]                  tree_outputs;
 
@@ -228,7 +229,7 @@ module pml_lockstep
 
   logic     [          TREES-1:0][GROUP_COUNT-1:1] outputs_hit_r;
   logic     [    GROUP_COUNT-1:1]                  outputs_tested_r;
-  logic     [                2:0][GROUP_COUNT-1:0] vote_r;
+  logic     [          PAIRS-1:0][GROUP_COUNT-1:0] vote_r;
   logic     [    GROUP_COUNT-1:0]                  vote_tested_r;
   logic                                            vote_parity_r;
   logic                                            vote_voting_r;
@@ -404,7 +405,7 @@ module pml_lockstep
   assign pair_state[LEAD_CHECK] = lead_state_valid_d2_r && check_valid;
   assign pair_state[LEAD_MID] = lead_state_valid_d2_r && mid_valid_d1_r && voting;
   assign pair_state[MID_CHECK] = lead_state_valid_d2_r && mid_valid_d1_r && check_valid && voting;
-  assign pair_outputs = pair_state & {3{lead_outputs_valid_d2_r && !late_discard}};
+  assign pair_outputs = pair_state & {PAIRS{lead_outputs_valid_d2_r && !late_discard}};
 
   assign tree_state[0] = pair_state[LEAD_CHECK];
   assign tree_state[1] = voting ? pair_state[LEAD_MID] : pair_state[LEAD_CHECK];
@@ -781,6 +782,19 @@ module pml_lockstep
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       !voting |-> o_parity_state == '0)
   else $error("operand parity checked outside voting mode");
+
+  a_tap_parity_voting_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_parity_tap1 || o_parity_tap2 || o_parity_output != '0 |-> $past(
+      voting
+  ))
+  else $error("skew-line or output parity reported outside voting mode");
+
+  a_fenced_pair_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      pair_state != '0 |-> i_roles.check != CHAN_NONE
+          && (pair_state[MID_CHECK:LEAD_MID] == '0 || i_roles.mid != CHAN_NONE))
+  else $error("a pair without a running channel is compared");
 
   a_odd_after_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
