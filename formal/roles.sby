@@ -11,5 +11,5 @@ prep -top pml_roles
 
 [files]
 ../rtl/pkg/pml_pkg.sv
-../rtl/top/pml_roles.sv
+../rtl/roles/pml_roles.sv
 pml_roles_check.sv

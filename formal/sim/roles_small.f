@@ -1,6 +1,6 @@
 ../../rtl/pkg/pml_pkg.sv
 ../../rtl/common/pml_checks_on.sv
-../../rtl/top/pml_roles.sv
+../../rtl/roles/pml_roles.sv
 ../pml_roles_check.sv
 -GREQUEST_W=284
 -GREPORT_W=59
