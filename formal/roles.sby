@@ -6,7 +6,7 @@ timeout 180
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top pml_roles -G REQUEST_W=6 -G REPORT_W=5 -G PRESENT_W=7 pml_pkg.sv pml_roles.sv pml_roles_check.sv
+read_slang -D FORMAL -D SYNTHESIS --top pml_roles -G REQUEST_W=6 -G REPORT_W=5 -G STATE_W=3 -G AXI_DATA_W=64 -G COP_PORTS=1 -G REQUEST_VALIDS=37 pml_pkg.sv pml_roles.sv pml_roles_check.sv
 prep -top pml_roles
 
 [files]

@@ -3,5 +3,8 @@
 ../../rtl/roles/pml_roles.sv
 ../pml_roles_check.sv
 -GREQUEST_W=422
--GREPORT_W=59
--GPRESENT_W=354
+-GREPORT_W=58
+-GSTATE_W=1024
+-GAXI_DATA_W=128
+-GCOP_PORTS=2
+-GREQUEST_VALIDS=422'h2000000000000000800000000000000000000000000000000000100000000000000020000c00000000000000000000000000000000

@@ -3,5 +3,8 @@
 ../../rtl/roles/pml_roles.sv
 ../pml_roles_check.sv
 -GREQUEST_W=284
--GREPORT_W=59
--GPRESENT_W=224
+-GREPORT_W=58
+-GSTATE_W=512
+-GAXI_DATA_W=64
+-GCOP_PORTS=1
+-GREQUEST_VALIDS=284'h80000000000000020000000000000000004000000000000000800020000000000000000

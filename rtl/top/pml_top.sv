@@ -294,170 +294,166 @@ module pml_top
   );
 
   // Coordinator command
-  logic                                                 rollback_valid;
-  logic      [           DIST_W-1:0]                    rollback_distance;
-  logic                                                 check_rollback_valid;
-  logic      [           DIST_W-1:0]                    check_rollback_distance;
-  logic                                                 lead_stall;
-  logic                                                 check_stall;
-  logic                                                 safe_state;
-  logic                                                 safe_request;
-  logic                                                 lead_present;
+  logic                                                  rollback_valid;
+  logic       [           DIST_W-1:0]                    rollback_distance;
+  logic                                                  check_rollback_valid;
+  logic       [           DIST_W-1:0]                    check_rollback_distance;
+  logic                                                  coord_pri_stall;
+  logic                                                  coord_chk_stall;
+  logic                                                  lead_stall;
+  logic                                                  safe_state;
+  logic                                                  safe_request;
 
-  // Channel commands and stalls after the role selects
-  mode_e                                                mode;
-  logic                                                 split;
-  logic                                                 pri_fence;
-  logic                                                 chk_fence;
-  logic                                                 pri_rollback_valid;
-  logic      [           DIST_W-1:0]                    pri_rollback_distance;
-  logic                                                 chk_rollback_valid;
-  logic      [           DIST_W-1:0]                    chk_rollback_distance;
-  logic                                                 pri_stall;
-  logic                                                 chk_stall;
-  logic                                                 pri_restore_valid;
-  logic                                                 chk_restore_valid;
-  logic                                                 pri_restore_live;
-  logic                                                 chk_restore_live;
+  // Mode and channel commands after the role selects
+  mode_e                                                 mode;
+  logic                                                  split;
+  logic                                                  pri_fence;
+  logic                                                  chk_fence;
+  logic                                                  pri_rollback_valid;
+  logic                                                  chk_rollback_valid;
+  logic                                                  pri_restore_valid;
+  logic                                                  chk_restore_valid;
+  logic       [          STATE_W-1:0]                    pri_chan_restore_state;
+  logic       [          STATE_W-1:0]                    chk_chan_restore_state;
 
   // Reports
-  logic                                                 cmp_state_valid;
-  logic                                                 cmp_output_valid;
-  logic      [      GROUP_COUNT-1:0]                    cmp_groups;
-  logic                                                 tree_fault;
-  logic                                                 tcm_report_valid;
-  logic      [            AGE_W-1:0]                    tcm_report_age;
-  logic                                                 tcm_report_double;
-  logic      [       TCM_ADDR_W-1:0]                    tcm_report_addr;
-  logic      [      TCM_CHECK_W-1:0]                    tcm_report_syndrome;
-  logic                                                 pri_overflow;
-  logic                                                 chk_overflow;
-  logic                                                 egress_idle;
-  logic                                                 commit_uncorrectable;
-  logic                                                 replay_uncorrectable;
-  logic                                                 commit_corrected;
-  logic                                                 replay_corrected;
+  logic                                                  cmp_state_valid;
+  logic                                                  cmp_output_valid;
+  logic       [      GROUP_COUNT-1:0]                    cmp_groups;
+  logic                                                  tree_fault;
+  logic                                                  tcm_report_valid;
+  logic       [            AGE_W-1:0]                    tcm_report_age;
+  logic                                                  tcm_report_double;
+  logic       [       TCM_ADDR_W-1:0]                    tcm_report_addr;
+  logic       [      TCM_CHECK_W-1:0]                    tcm_report_syndrome;
+  logic                                                  pri_overflow;
+  logic                                                  chk_overflow;
+  logic                                                  egress_idle;
+  logic                                                  commit_uncorrectable;
+  logic                                                  replay_uncorrectable;
+  logic                                                  commit_corrected;
+  logic                                                  replay_corrected;
 
   // Covered-state checks of each channel
-  logic                                                 pri_store_report;
-  logic                                                 chk_store_report;
-  logic                                                 pri_store_tag_report;
-  logic                                                 chk_store_tag_report;
-  logic                                                 pri_store_corrected;
-  logic                                                 chk_store_corrected;
-  logic                                                 pri_store_double;
-  logic                                                 chk_store_double;
-  store_e                                               pri_store_where;
-  store_e                                               chk_store_where;
-  logic                                                 pri_restrobe;
-  logic                                                 chk_restrobe;
-  logic                                                 pri_restore_fail;
-  logic                                                 chk_restore_fail;
-  logic                                                 pri_repair_written;
-  logic                                                 chk_repair_written;
-  logic                                                 chk_csr_wr_ready;
-  logic      [            SIG_W-1:0]                    pri_store_signature;
-  logic      [            SIG_W-1:0]                    chk_store_signature;
-  logic      [ SCRUB_INTERVAL_W-1:0]                    scrub_interval;
-  logic      [    SCRUB_INDEX_W-1:0]                    pri_scrub_index;
-  logic      [    SCRUB_SWEEP_W-1:0]                    pri_scrub_sweeps;
-  logic      [    SCRUB_INDEX_W-1:0]                    chk_scrub_index;
-  logic      [    SCRUB_SWEEP_W-1:0]                    chk_scrub_sweeps;
+  logic                                                  pri_store_report;
+  logic                                                  chk_store_report;
+  logic                                                  pri_store_tag_report;
+  logic                                                  chk_store_tag_report;
+  logic                                                  pri_store_corrected;
+  logic                                                  chk_store_corrected;
+  logic                                                  pri_store_double;
+  logic                                                  chk_store_double;
+  store_e                                                pri_store_where;
+  store_e                                                chk_store_where;
+  logic                                                  pri_restrobe;
+  logic                                                  chk_restrobe;
+  logic                                                  pri_restore_fail;
+  logic                                                  chk_restore_fail;
+  logic                                                  pri_repair_written;
+  logic                                                  chk_repair_written;
+  logic                                                  pri_csr_wr_ready;
+  logic                                                  chk_csr_wr_ready;
+  logic       [            SIG_W-1:0]                    pri_store_signature;
+  logic       [            SIG_W-1:0]                    chk_store_signature;
+  logic       [ SCRUB_INTERVAL_W-1:0]                    scrub_interval;
+  logic       [    SCRUB_INDEX_W-1:0]                    pri_scrub_index;
+  logic       [    SCRUB_SWEEP_W-1:0]                    pri_scrub_sweeps;
+  logic       [    SCRUB_INDEX_W-1:0]                    chk_scrub_index;
+  logic       [    SCRUB_SWEEP_W-1:0]                    chk_scrub_sweeps;
 
   // Error management and registers
-  logic                                                 escalate_valid;
-  escalate_e                                            escalate_cause;
-  escalate_e                                            record_cause;
-  signature_t                                           escalate_signature;
-  suspect_e                                             escalate_suspect;
-  logic                                                 escalate_permanent;
-  logic      [            SIG_W-1:0]                    log_signature;
-  logic      [          RETRY_W-1:0]                    retry_count;
-  logic      [          RETRY_W-1:0]                    retry_limit;
-  logic      [        TIMEOUT_W-1:0]                    safe_timeout;
-  logic      [         PERIOD_W-1:0]                    selftest_period;
-  logic                                                 cmp_selftest_valid;
-  logic                                                 cmp_selftest_tree;
-  group_e                                               cmp_selftest_group;
-  logic                                                 cmp_selftest_done;
-  logic                                                 cmp_selftest_pass;
-  logic                                                 tcm_selftest_valid;
-  logic      [       TCM_CODE_W-1:0]                    tcm_selftest_flip;
-  logic                                                 tcm_selftest_done;
-  logic                                                 tcm_selftest_pass;
-  logic      [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] error_count;
-  logic      [      LOG_INDEX_W-1:0]                    log_index;
-  logic      [            LOG_W-1:0]                    log_entry;
-  logic      [        LOG_INDEX_W:0]                    log_fill;
-  logic      [      LOG_INDEX_W-1:0]                    log_head;
-  logic      [    COUNT_CLEAR_W-1:0]                    count_clear;
-  logic                                                 log_read;
-  logic      [        LOG_DEPTH-1:0]                    log_unread;
-  logic      [    ERROR_COUNT_W-1:0]                    log_lost;
-  logic                                                 event_rollback;
-  logic                                                 event_escalate;
-  logic                                                 event_latent;
+  logic                                                  escalate_valid;
+  escalate_e                                             escalate_cause;
+  escalate_e                                             record_cause;
+  signature_t                                            escalate_signature;
+  suspect_e                                              escalate_suspect;
+  logic                                                  escalate_permanent;
+  logic       [            SIG_W-1:0]                    log_signature;
+  logic       [          RETRY_W-1:0]                    retry_count;
+  logic       [          RETRY_W-1:0]                    retry_limit;
+  logic       [        TIMEOUT_W-1:0]                    safe_timeout;
+  logic       [         PERIOD_W-1:0]                    selftest_period;
+  logic                                                  cmp_selftest_valid;
+  logic                                                  cmp_selftest_tree;
+  group_e                                                cmp_selftest_group;
+  logic                                                  cmp_selftest_done;
+  logic                                                  cmp_selftest_pass;
+  logic                                                  tcm_selftest_valid;
+  logic       [       TCM_CODE_W-1:0]                    tcm_selftest_flip;
+  logic                                                  tcm_selftest_done;
+  logic                                                  tcm_selftest_pass;
+  logic       [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] error_count;
+  logic       [      LOG_INDEX_W-1:0]                    log_index;
+  logic       [            LOG_W-1:0]                    log_entry;
+  logic       [        LOG_INDEX_W:0]                    log_fill;
+  logic       [      LOG_INDEX_W-1:0]                    log_head;
+  logic       [    COUNT_CLEAR_W-1:0]                    count_clear;
+  logic                                                  log_read;
+  logic       [        LOG_DEPTH-1:0]                    log_unread;
+  logic       [    ERROR_COUNT_W-1:0]                    log_lost;
+  logic                                                  event_rollback;
+  logic                                                  event_escalate;
+  logic                                                  event_latent;
 
-  // Primary presentations before the stall gate
-  logic                                                 pri_csr_wr_ready;
-  logic                                                 commit_awready;
-  logic                                                 commit_wready;
-  logic                                                 commit_arready;
-  logic                                                 replay_bvalid;
-  logic                                                 replay_rvalid;
-  logic                                                 replay_irq_valid;
-  logic      [         AXI_ID_W-1:0]                    replay_bid;
-  logic      [       AXI_RESP_W-1:0]                    replay_bresp;
-  logic      [         AXI_ID_W-1:0]                    replay_rid;
-  logic      [       AXI_DATA_W-1:0]                    replay_rdata;
-  logic      [       AXI_RESP_W-1:0]                    replay_rresp;
-  logic                                                 replay_rlast;
-  logic      [         IRQ_ID_W-1:0]                    replay_irq_id;
-  logic      [         R_WORD_W-1:0]                    replay_r_word;
-  logic      [         B_WORD_W-1:0]                    replay_b_word;
-  logic      [       IRQ_WORD_W-1:0]                    replay_irq_word;
-  logic      [       TCM_DATA_W-1:0]                    tcm_pri_data;
-  logic                                                 tcm_pri_poison;
-  logic      [       TCM_CODE_W-1:0]                    tcm_skew_code;
-  logic                                                 tcm_skew_held;
-  logic      [     TCM_POISON_W-1:0]                    tcm_skew_poison;
-  logic                                                 tcm_held_corrected;
-  logic                                                 tcm_held_fault;
-  logic                                                 tcm_check_single;
+  // Presentations to the lead before the role selects
+  logic                                                  commit_awready;
+  logic                                                  commit_wready;
+  logic                                                  commit_arready;
+  logic                                                  replay_bvalid;
+  logic                                                  replay_rvalid;
+  logic                                                  replay_irq_valid;
+  logic       [         AXI_ID_W-1:0]                    replay_bid;
+  logic       [       AXI_RESP_W-1:0]                    replay_bresp;
+  logic       [         AXI_ID_W-1:0]                    replay_rid;
+  logic       [       AXI_DATA_W-1:0]                    replay_rdata;
+  logic       [       AXI_RESP_W-1:0]                    replay_rresp;
+  logic                                                  replay_rlast;
+  logic       [         IRQ_ID_W-1:0]                    replay_irq_id;
+  logic       [         R_WORD_W-1:0]                    replay_r_word;
+  logic       [         B_WORD_W-1:0]                    replay_b_word;
+  logic       [       IRQ_WORD_W-1:0]                    replay_irq_word;
+  logic       [       TCM_DATA_W-1:0]                    tcm_pri_data;
+  logic                                                  tcm_pri_poison;
+  logic       [       TCM_CODE_W-1:0]                    tcm_skew_code;
+  logic                                                  tcm_skew_held;
+  logic       [     TCM_POISON_W-1:0]                    tcm_skew_poison;
+  logic                                                  tcm_held_corrected;
+  logic                                                  tcm_held_fault;
+  logic                                                  tcm_check_single;
 
   // Skew line
-  logic      [           SKEW_W-1:0]                    pri_inputs;
-  logic      [           SKEW_W-1:0]                    chk_inputs;
+  logic       [           SKEW_W-1:0]                    pri_inputs;
+  logic       [           SKEW_W-1:0]                    chk_inputs;
 
   // Comparator groups
-  logic      [            RFW_W-1:0]                    pri_rf_write;
-  logic      [            RFW_W-1:0]                    chk_rf_write;
-  logic      [           CSRW_W-1:0]                    pri_csr_write;
-  logic      [           CSRW_W-1:0]                    chk_csr_write;
-  logic      [            AXI_W-1:0]                    pri_axi;
-  logic      [            AXI_W-1:0]                    chk_axi;
-  logic      [      TCM_GROUP_W-1:0]                    pri_tcm;
-  logic      [      TCM_GROUP_W-1:0]                    chk_tcm;
-  logic      [      IRQ_GROUP_W-1:0]                    pri_irq;
-  logic      [      IRQ_GROUP_W-1:0]                    chk_irq;
-  logic      [            COP_W-1:0]                    pri_cop;
-  logic      [            COP_W-1:0]                    chk_cop;
-  logic      [             RA_W-1:0]                    pri_read_addr;
-  logic      [             RA_W-1:0]                    chk_read_addr;
+  logic       [            RFW_W-1:0]                    pri_rf_write;
+  logic       [            RFW_W-1:0]                    chk_rf_write;
+  logic       [           CSRW_W-1:0]                    pri_csr_write;
+  logic       [           CSRW_W-1:0]                    chk_csr_write;
+  logic       [            AXI_W-1:0]                    pri_axi;
+  logic       [            AXI_W-1:0]                    chk_axi;
+  logic       [      TCM_GROUP_W-1:0]                    pri_tcm;
+  logic       [      TCM_GROUP_W-1:0]                    chk_tcm;
+  logic       [      IRQ_GROUP_W-1:0]                    pri_irq;
+  logic       [      IRQ_GROUP_W-1:0]                    chk_irq;
+  logic       [            COP_W-1:0]                    pri_cop;
+  logic       [            COP_W-1:0]                    chk_cop;
+  logic       [             RA_W-1:0]                    pri_read_addr;
+  logic       [             RA_W-1:0]                    chk_read_addr;
 
   // Hold every SoC-side valid and ready low until cycle 0
   // The units clear their registers one edge after the synchronized reset
   // falls, so the reset itself gates the ports in that first cycle, and the
   // late release covers the settling cycle before cycle 0.
-  logic                                                 tcm_req;
-  logic                                                 egress_awvalid;
-  logic                                                 egress_wvalid;
-  logic                                                 egress_arvalid;
-  logic                                                 replay_m_rready;
-  logic                                                 replay_m_bready;
-  logic                                                 replay_irq_ready;
-  logic                                                 regs_pready;
-  logic                                                 regs_pslverr;
+  logic                                                  tcm_req;
+  logic                                                  egress_awvalid;
+  logic                                                  egress_wvalid;
+  logic                                                  egress_arvalid;
+  logic                                                  replay_m_rready;
+  logic                                                  replay_m_bready;
+  logic                                                  replay_irq_ready;
+  logic                                                  regs_pready;
+  logic                                                  regs_pslverr;
 
   assign o_tcm_req = tcm_req & late_rst_n;
   assign o_m_axi_awvalid = egress_awvalid & late_rst_n;
@@ -469,7 +465,7 @@ module pml_top
   assign o_apb_pready = regs_pready;
   assign o_apb_pslverr = regs_pslverr;
 
-  // Requests, reports and presentations by channel and by role
+  // Requests and covered-state reports of each channel
   typedef struct packed {
     logic                                awvalid;
     logic [AXI_ID_W-1:0]                 awid;
@@ -506,7 +502,6 @@ module pml_top
   } request_t;
 
   typedef struct packed {
-    logic                     csr_wr_ready;
     logic                     csr_overflow;
     logic                     restrobe;
     logic                     store_report;
@@ -521,232 +516,26 @@ module pml_top
     signature_t               store_signature;
   } report_t;
 
-  typedef struct packed {
-    logic                                csr_wr_ready;
-    logic                                awready;
-    logic                                wready;
-    logic                                arready;
-    logic                                bvalid;
-    logic [AXI_ID_W-1:0]                 bid;
-    logic [AXI_RESP_W-1:0]               bresp;
-    logic                                rvalid;
-    logic [AXI_ID_W-1:0]                 rid;
-    logic [AXI_DATA_W-1:0]               rdata;
-    logic [AXI_RESP_W-1:0]               rresp;
-    logic                                rlast;
-    logic [TCM_DATA_W-1:0]               tcm_data;
-    logic                                tcm_poison;
-    logic                                irq_valid;
-    logic [IRQ_ID_W-1:0]                 irq_id;
-    logic [COP_PORTS-1:0]                cop_req_ready;
-    logic [COP_PORTS-1:0]                cop_rsp_valid;
-    logic [COP_PORTS-1:0][COP_RSP_W-1:0] cop_rsp_data;
-  } present_t;
+  // Mark the request valids, which the lead raises only while unstalled
+  localparam request_t REQUEST_VALIDS = '{
+      awvalid: 1'b1,
+      wvalid: 1'b1,
+      arvalid: 1'b1,
+      tcm_req: 1'b1,
+      cop_req_valid: '1,
+      default: '0
+  };
 
   request_t pri_request;
   request_t chk_request;
   request_t lead_request;
-  report_t pri_report;
-  report_t chk_report;
-  report_t lead_report;
-  report_t check_report;
-  report_t pri_report_live;
-  report_t chk_report_live;
-  present_t lead_presentation;
-  present_t check_presentation;
-  present_t pri_presentation;
-  present_t chk_presentation;
+  report_t  pri_report;
+  report_t  chk_report;
+  report_t  lead_report;
+  report_t  check_report;
+  report_t  pri_report_live;
+  report_t  chk_report_live;
 
-  // Stall both roles from the first edge of reset
-  logic coord_pri_stall;
-  logic coord_chk_stall;
-
-  assign lead_stall   = coord_pri_stall | ~late_rst_n;
-  assign check_stall  = coord_chk_stall | ~late_rst_n;
-
-  // Gate the lead's presentations in reset and in the safe state
-  assign lead_present = ~lead_stall;
-
-  // Coprocessor presentations to the primary
-  logic [COP_PORTS-1:0]                     link_valid;
-  logic [COP_PORTS-1:0][         AGE_W-1:0] link_age;
-  logic [COP_PORTS-1:0]                     link_req_ready;
-  logic [COP_PORTS-1:0]                     link_rsp_valid;
-  logic [COP_PORTS-1:0][     COP_RSP_W-1:0] link_rsp_data;
-  logic [COP_PORTS-1:0][COP_RSP_CODE_W-1:0] link_rsp_word;
-  logic [COP_PORTS-1:0][COP_RSP_CODE_W-1:0] pri_cop_rsp_word;
-  logic [COP_PORTS-1:0]                     link_up_unused;
-  logic [COP_PORTS-1:0]                     link_data_fault;
-  logic [COP_PORTS-1:0]                     link_cut_wait;
-  logic [COP_PORTS-1:0]                     link_rsp_corrected;
-
-  logic [COP_PORTS-1:0][     COP_RSP_W-1:0] lead_cop_rsp_data;
-
-  // Zero the response and its codeword when no response is offered
-  for (genvar port = 0; port < COP_PORTS; port++) begin : g_rsp_data
-    assign lead_cop_rsp_data[port] = link_rsp_valid[port] ? link_rsp_data[port] : '0;
-    assign pri_cop_rsp_word[port]  = link_rsp_valid[port] ? link_rsp_word[port] : '0;
-  end
-
-  // Gather the lead's presentations
-  assign lead_presentation = '{
-          csr_wr_ready: lead_report.csr_wr_ready & lead_present,
-          awready: commit_awready & lead_present,
-          wready: commit_wready & lead_present,
-          arready: commit_arready & lead_present,
-          bvalid: replay_bvalid & lead_present,
-          bid: replay_bid,
-          bresp: replay_bresp,
-          rvalid: replay_rvalid & lead_present,
-          rid: replay_rid,
-          rdata: replay_rdata,
-          rresp: replay_rresp,
-          rlast: replay_rlast,
-          tcm_data: tcm_pri_data,
-          tcm_poison: tcm_pri_poison,
-          irq_valid: replay_irq_valid & lead_present,
-          irq_id: replay_irq_id,
-          cop_req_ready: link_req_ready & {COP_PORTS{lead_present}},
-          cop_rsp_valid: link_rsp_valid & {COP_PORTS{lead_present}},
-          cop_rsp_data: lead_cop_rsp_data
-      };
-
-  // Clear the checker's presentations in reset
-  logic [SKEW_W-1:0] chk_inputs_live;
-
-  assign chk_inputs_live = chk_inputs & {SKEW_W{late_rst_n}};
-
-  // Pack the primary's inputs for the checker
-  // Presented entries go as stored codewords, so that an upset in or after
-  // the primary's decoder reaches one channel only.
-  assign pri_inputs = {
-    lead_presentation.csr_wr_ready,
-    lead_presentation.awready,
-    lead_presentation.wready,
-    lead_presentation.arready,
-    lead_presentation.bvalid,
-    replay_b_word,
-    lead_presentation.rvalid,
-    replay_r_word,
-    tcm_skew_code,
-    tcm_skew_held,
-    tcm_skew_poison,
-    lead_presentation.irq_valid,
-    replay_irq_word,
-    lead_presentation.cop_req_ready,
-    lead_presentation.cop_rsp_valid,
-    pri_cop_rsp_word
-  };
-
-  // Mark the codeword fields of the skew line
-  // Their check bits and the comparator cover them end to end, so the skew
-  // line's own assertion leaves them out and tests can upset them.
-  localparam logic [SKEW_W-1:0] SKEW_CODEWORDS = {
-    {5{1'b0}},
-    {B_WORD_W{1'b1}},
-    1'b0,
-    {R_WORD_W{1'b1}},
-    {(TCM_CODE_W + 1 + TCM_POISON_W) {1'b1}},
-    1'b0,
-    {IRQ_WORD_W{1'b1}},
-    {(2 * COP_PORTS) {1'b0}},
-    {(COP_PORTS * COP_RSP_CODE_W) {1'b1}}
-  };
-
-  logic                                        skew_csr_wr_ready;
-  logic                                        skew_awready;
-  logic                                        skew_wready;
-  logic                                        skew_arready;
-  logic                                        skew_bvalid;
-  logic                                        skew_rvalid;
-  logic                                        skew_irq_valid;
-  logic [   COP_PORTS-1:0]                     skew_cop_req_ready;
-  logic [   COP_PORTS-1:0]                     skew_cop_rsp_valid;
-  logic [    R_WORD_W-1:0]                     chk_r_word;
-  logic [    B_WORD_W-1:0]                     chk_b_word;
-  logic [  IRQ_WORD_W-1:0]                     chk_irq_word;
-  logic [   COP_PORTS-1:0][COP_RSP_CODE_W-1:0] chk_cop_rsp_word;
-  logic [  TCM_CODE_W-1:0]                     chk_tcm_code;
-  logic                                        chk_tcm_held;
-  logic [TCM_POISON_W-1:0]                     chk_tcm_poison;
-
-  assign {
-    skew_csr_wr_ready,
-    skew_awready,
-    skew_wready,
-    skew_arready,
-    skew_bvalid,
-    chk_b_word,
-    skew_rvalid,
-    chk_r_word,
-    chk_tcm_code,
-    chk_tcm_held,
-    chk_tcm_poison,
-    skew_irq_valid,
-    chk_irq_word,
-    skew_cop_req_ready,
-    skew_cop_rsp_valid,
-    chk_cop_rsp_word
-  } = chk_inputs_live;
-
-  // Decode the checker's own copies
-  logic [  AXI_ID_W-1:0]                skew_rid;
-  logic [AXI_DATA_W-1:0]                skew_rdata;
-  logic [AXI_RESP_W-1:0]                skew_rresp;
-  logic                                 skew_rlast;
-  logic [  AXI_ID_W-1:0]                skew_bid;
-  logic [AXI_RESP_W-1:0]                skew_bresp;
-  logic [  IRQ_ID_W-1:0]                skew_irq_id;
-  logic [TCM_DATA_W-1:0]                skew_tcm_data;
-  logic                                 skew_tcm_poison;
-  logic [ COP_PORTS-1:0][COP_RSP_W-1:0] skew_cop_rsp_data;
-
-  pml_chk_present #(
-      .AXI_DATA_W(AXI_DATA_W),
-      .COP_PORTS (COP_PORTS)
-  ) u_chk_present (
-      .i_r_word      (chk_r_word),
-      .i_b_word      (chk_b_word),
-      .i_irq_word    (chk_irq_word),
-      .i_cop_rsp_word(chk_cop_rsp_word),
-      .i_tcm_code    (chk_tcm_code),
-      .i_tcm_held    (chk_tcm_held),
-      .i_tcm_poison  (chk_tcm_poison),
-      .o_axi_rid     (skew_rid),
-      .o_axi_rdata   (skew_rdata),
-      .o_axi_rresp   (skew_rresp),
-      .o_axi_rlast   (skew_rlast),
-      .o_axi_bid     (skew_bid),
-      .o_axi_bresp   (skew_bresp),
-      .o_irq_id      (skew_irq_id),
-      .o_tcm_data    (skew_tcm_data),
-      .o_tcm_poison  (skew_tcm_poison),
-      .o_cop_rsp_data(skew_cop_rsp_data)
-  );
-
-  assign check_presentation = '{
-          csr_wr_ready: skew_csr_wr_ready,
-          awready: skew_awready,
-          wready: skew_wready,
-          arready: skew_arready,
-          bvalid: skew_bvalid,
-          bid: skew_bid,
-          bresp: skew_bresp,
-          rvalid: skew_rvalid,
-          rid: skew_rid,
-          rdata: skew_rdata,
-          rresp: skew_rresp,
-          rlast: skew_rlast,
-          tcm_data: skew_tcm_data,
-          tcm_poison: skew_tcm_poison,
-          irq_valid: skew_irq_valid,
-          irq_id: skew_irq_id,
-          cop_req_ready: skew_cop_req_ready,
-          cop_rsp_valid: skew_cop_rsp_valid,
-          cop_rsp_data: skew_cop_rsp_data
-      };
-
-  // Gather each channel's requests and covered-state reports
   assign pri_request = '{
           awvalid: i_pri_axi_awvalid,
           awid: i_pri_axi_awid,
@@ -818,7 +607,6 @@ module pml_top
       };
 
   assign pri_report = '{
-          csr_wr_ready: pri_csr_wr_ready,
           csr_overflow: pri_overflow,
           restrobe: pri_restrobe,
           store_report: pri_store_report,
@@ -834,7 +622,6 @@ module pml_top
       };
 
   assign chk_report = '{
-          csr_wr_ready: chk_csr_wr_ready,
           csr_overflow: chk_overflow,
           restrobe: chk_restrobe,
           store_report: chk_store_report,
@@ -849,112 +636,167 @@ module pml_top
           store_signature: chk_store_signature
       };
 
-  // Mode register and role selects
+  // Coprocessor presentations to the lead
+  logic [   COP_PORTS-1:0]                     link_valid;
+  logic [   COP_PORTS-1:0][         AGE_W-1:0] link_age;
+  logic [   COP_PORTS-1:0]                     link_req_ready;
+  logic [   COP_PORTS-1:0]                     link_rsp_valid;
+  logic [   COP_PORTS-1:0][     COP_RSP_W-1:0] link_rsp_data;
+  logic [   COP_PORTS-1:0][COP_RSP_CODE_W-1:0] link_rsp_word;
+  logic [   COP_PORTS-1:0]                     link_up_unused;
+  logic [   COP_PORTS-1:0]                     link_data_fault;
+  logic [   COP_PORTS-1:0]                     link_cut_wait;
+  logic [   COP_PORTS-1:0]                     link_rsp_corrected;
+
+  // Codewords at the end of the skew line
+  logic [    R_WORD_W-1:0]                     chk_r_word;
+  logic [    B_WORD_W-1:0]                     chk_b_word;
+  logic [  IRQ_WORD_W-1:0]                     chk_irq_word;
+  logic [   COP_PORTS-1:0][COP_RSP_CODE_W-1:0] chk_cop_rsp_word;
+  logic [  TCM_CODE_W-1:0]                     chk_tcm_code;
+  logic                                        chk_tcm_held;
+  logic [TCM_POISON_W-1:0]                     chk_tcm_poison;
+
+  // Checker's decoded copies
+  logic [    AXI_ID_W-1:0]                     skew_rid;
+  logic [  AXI_DATA_W-1:0]                     skew_rdata;
+  logic [  AXI_RESP_W-1:0]                     skew_rresp;
+  logic                                        skew_rlast;
+  logic [    AXI_ID_W-1:0]                     skew_bid;
+  logic [  AXI_RESP_W-1:0]                     skew_bresp;
+  logic [    IRQ_ID_W-1:0]                     skew_irq_id;
+  logic [  TCM_DATA_W-1:0]                     skew_tcm_data;
+  logic                                        skew_tcm_poison;
+  logic [   COP_PORTS-1:0][     COP_RSP_W-1:0] skew_cop_rsp_data;
+
+  // Mode register, role selects and presentations
   pml_roles #(
-      .REQUEST_W($bits(request_t)),
-      .REPORT_W ($bits(report_t)),
-      .PRESENT_W($bits(present_t))
+      .CHANNELS      (2),
+      .REQUEST_W     ($bits(request_t)),
+      .REPORT_W      ($bits(report_t)),
+      .STATE_W       (STATE_W),
+      .AXI_DATA_W    (AXI_DATA_W),
+      .COP_PORTS     (COP_PORTS),
+      .REQUEST_VALIDS(REQUEST_VALIDS)
   ) u_roles (
       .i_clk                    (i_clk),
       .i_rst_n                  (rst_n),
+      .i_late_rst_n             (late_rst_n),
       .i_split                  (i_split),
       .i_split_lead             (i_split_lead),
       .o_mode                   (mode),
       .o_split                  (split),
-      .o_pri_fence              (pri_fence),
-      .o_chk_fence              (chk_fence),
-      .i_pri_request            (pri_request),
-      .i_chk_request            (chk_request),
+      .o_fence                  ({chk_fence, pri_fence}),
+      .i_request                ({chk_request, pri_request}),
       .o_lead_request           (lead_request),
-      .i_pri_report             (pri_report),
-      .i_chk_report             (chk_report),
+      .i_report                 ({chk_report, pri_report}),
       .o_lead_report            (lead_report),
       .o_check_report           (check_report),
-      .o_pri_report             (pri_report_live),
-      .o_chk_report             (chk_report_live),
+      .o_report                 ({chk_report_live, pri_report_live}),
       .i_lead_rollback_valid    (rollback_valid),
       .i_lead_rollback_distance (rollback_distance),
-      .i_lead_stall             (lead_stall),
+      .i_lead_stall             (coord_pri_stall),
       .i_check_rollback_valid   (check_rollback_valid),
       .i_check_rollback_distance(check_rollback_distance),
-      .i_check_stall            (check_stall),
-      .o_pri_rollback_valid     (pri_rollback_valid),
-      .o_pri_rollback_distance  (pri_rollback_distance),
-      .o_pri_stall              (pri_stall),
-      .o_chk_rollback_valid     (chk_rollback_valid),
-      .o_chk_rollback_distance  (chk_rollback_distance),
-      .o_chk_stall              (chk_stall),
-      .i_pri_restore_valid      (pri_restore_valid),
-      .i_chk_restore_valid      (chk_restore_valid),
-      .o_pri_restore_valid      (pri_restore_live),
-      .o_chk_restore_valid      (chk_restore_live),
-      .i_lead_present           (lead_presentation),
-      .i_check_present          (check_presentation),
-      .o_pri_present            (pri_presentation),
-      .o_chk_present            (chk_presentation)
+      .i_check_stall            (coord_chk_stall),
+      .o_lead_stall             (lead_stall),
+      .o_rollback_valid         ({chk_rollback_valid, pri_rollback_valid}),
+      .o_rollback_distance      ({o_chk_rollback_distance, o_pri_rollback_distance}),
+      .o_stall                  ({o_chk_stall, o_pri_stall}),
+      .o_core_rollback_valid    ({o_chk_rollback_valid, o_pri_rollback_valid}),
+      .i_restore_valid          ({chk_restore_valid, pri_restore_valid}),
+      .i_restore_state          ({chk_chan_restore_state, pri_chan_restore_state}),
+      .o_restore_valid          ({o_chk_restore_valid, o_pri_restore_valid}),
+      .o_restore_state          ({o_chk_restore_state, o_pri_restore_state}),
+      .i_csr_wr_ready           ({chk_csr_wr_ready, pri_csr_wr_ready}),
+      .i_axi_awready            (commit_awready),
+      .i_axi_wready             (commit_wready),
+      .i_axi_arready            (commit_arready),
+      .i_axi_bvalid             (replay_bvalid),
+      .i_axi_bid                (replay_bid),
+      .i_axi_bresp              (replay_bresp),
+      .i_axi_b_word             (replay_b_word),
+      .i_axi_rvalid             (replay_rvalid),
+      .i_axi_rid                (replay_rid),
+      .i_axi_rdata              (replay_rdata),
+      .i_axi_rresp              (replay_rresp),
+      .i_axi_rlast              (replay_rlast),
+      .i_axi_r_word             (replay_r_word),
+      .i_tcm_data               (tcm_pri_data),
+      .i_tcm_poison             (tcm_pri_poison),
+      .i_tcm_code               (tcm_skew_code),
+      .i_tcm_held               (tcm_skew_held),
+      .i_tcm_poison_copies      (tcm_skew_poison),
+      .i_irq_valid              (replay_irq_valid),
+      .i_irq_id                 (replay_irq_id),
+      .i_irq_word               (replay_irq_word),
+      .i_cop_req_ready          (link_req_ready),
+      .i_cop_rsp_valid          (link_rsp_valid),
+      .i_cop_rsp_data           (link_rsp_data),
+      .i_cop_rsp_word           (link_rsp_word),
+      .o_skew_inputs            (pri_inputs),
+      .i_skew_inputs            (chk_inputs),
+      .o_check_r_word           (chk_r_word),
+      .o_check_b_word           (chk_b_word),
+      .o_check_irq_word         (chk_irq_word),
+      .o_check_cop_rsp_word     (chk_cop_rsp_word),
+      .o_check_tcm_code         (chk_tcm_code),
+      .o_check_tcm_held         (chk_tcm_held),
+      .o_check_tcm_poison_copies(chk_tcm_poison),
+      .i_check_axi_rid          (skew_rid),
+      .i_check_axi_rdata        (skew_rdata),
+      .i_check_axi_rresp        (skew_rresp),
+      .i_check_axi_rlast        (skew_rlast),
+      .i_check_axi_bid          (skew_bid),
+      .i_check_axi_bresp        (skew_bresp),
+      .i_check_irq_id           (skew_irq_id),
+      .i_check_tcm_data         (skew_tcm_data),
+      .i_check_tcm_poison       (skew_tcm_poison),
+      .i_check_cop_rsp_data     (skew_cop_rsp_data),
+      .o_csr_wr_ready           ({o_chk_csr_wr_ready, o_pri_csr_wr_ready}),
+      .o_axi_awready            ({o_chk_axi_awready, o_pri_axi_awready}),
+      .o_axi_wready             ({o_chk_axi_wready, o_pri_axi_wready}),
+      .o_axi_arready            ({o_chk_axi_arready, o_pri_axi_arready}),
+      .o_axi_bvalid             ({o_chk_axi_bvalid, o_pri_axi_bvalid}),
+      .o_axi_bid                ({o_chk_axi_bid, o_pri_axi_bid}),
+      .o_axi_bresp              ({o_chk_axi_bresp, o_pri_axi_bresp}),
+      .o_axi_rvalid             ({o_chk_axi_rvalid, o_pri_axi_rvalid}),
+      .o_axi_rid                ({o_chk_axi_rid, o_pri_axi_rid}),
+      .o_axi_rdata              ({o_chk_axi_rdata, o_pri_axi_rdata}),
+      .o_axi_rresp              ({o_chk_axi_rresp, o_pri_axi_rresp}),
+      .o_axi_rlast              ({o_chk_axi_rlast, o_pri_axi_rlast}),
+      .o_tcm_data               ({o_chk_tcm_data, o_pri_tcm_data}),
+      .o_tcm_poison             ({o_chk_tcm_poison, o_pri_tcm_poison}),
+      .o_irq_valid              ({o_chk_irq_valid, o_pri_irq_valid}),
+      .o_irq_id                 ({o_chk_irq_id, o_pri_irq_id}),
+      .o_cop_req_ready          ({o_chk_cop_req_ready, o_pri_cop_req_ready}),
+      .o_cop_rsp_valid          ({o_chk_cop_rsp_valid, o_pri_cop_rsp_valid}),
+      .o_cop_rsp_data           ({o_chk_cop_rsp_data, o_pri_cop_rsp_data})
   );
 
-  // Drive the presentation ports
-  assign o_pri_csr_wr_ready = pri_presentation.csr_wr_ready;
-  assign o_pri_axi_awready = pri_presentation.awready;
-  assign o_pri_axi_wready = pri_presentation.wready;
-  assign o_pri_axi_arready = pri_presentation.arready;
-  assign o_pri_axi_bvalid = pri_presentation.bvalid;
-  assign o_pri_axi_bid = pri_presentation.bid;
-  assign o_pri_axi_bresp = pri_presentation.bresp;
-  assign o_pri_axi_rvalid = pri_presentation.rvalid;
-  assign o_pri_axi_rid = pri_presentation.rid;
-  assign o_pri_axi_rdata = pri_presentation.rdata;
-  assign o_pri_axi_rresp = pri_presentation.rresp;
-  assign o_pri_axi_rlast = pri_presentation.rlast;
-  assign o_pri_tcm_data = pri_presentation.tcm_data;
-  assign o_pri_tcm_poison = pri_presentation.tcm_poison;
-  assign o_pri_irq_valid = pri_presentation.irq_valid;
-  assign o_pri_irq_id = pri_presentation.irq_id;
-  assign o_pri_cop_req_ready = pri_presentation.cop_req_ready;
-  assign o_pri_cop_rsp_valid = pri_presentation.cop_rsp_valid;
-  assign o_pri_cop_rsp_data = pri_presentation.cop_rsp_data;
-
-  assign o_chk_csr_wr_ready = chk_presentation.csr_wr_ready;
-  assign o_chk_axi_awready = chk_presentation.awready;
-  assign o_chk_axi_wready = chk_presentation.wready;
-  assign o_chk_axi_arready = chk_presentation.arready;
-  assign o_chk_axi_bvalid = chk_presentation.bvalid;
-  assign o_chk_axi_bid = chk_presentation.bid;
-  assign o_chk_axi_bresp = chk_presentation.bresp;
-  assign o_chk_axi_rvalid = chk_presentation.rvalid;
-  assign o_chk_axi_rid = chk_presentation.rid;
-  assign o_chk_axi_rdata = chk_presentation.rdata;
-  assign o_chk_axi_rresp = chk_presentation.rresp;
-  assign o_chk_axi_rlast = chk_presentation.rlast;
-  assign o_chk_tcm_data = chk_presentation.tcm_data;
-  assign o_chk_tcm_poison = chk_presentation.tcm_poison;
-  assign o_chk_irq_valid = chk_presentation.irq_valid;
-  assign o_chk_irq_id = chk_presentation.irq_id;
-  assign o_chk_cop_req_ready = chk_presentation.cop_req_ready;
-  assign o_chk_cop_rsp_valid = chk_presentation.cop_rsp_valid;
-  assign o_chk_cop_rsp_data = chk_presentation.cop_rsp_data;
-
-  // Rollback commands and stalls
-  // A decision registered in the cycle before reset still reaches the
-  // command register, so the strobes are gated like every other valid.
-  assign o_pri_rollback_valid = pri_rollback_valid & late_rst_n;
-  assign o_pri_restore_valid = pri_restore_live & late_rst_n;
-  assign o_chk_restore_valid = chk_restore_live & late_rst_n;
-  assign o_pri_rollback_distance = pri_rollback_distance;
-  assign o_pri_stall = pri_stall;
-  assign o_chk_rollback_valid = chk_rollback_valid & late_rst_n;
-  assign o_chk_rollback_distance = chk_rollback_distance;
-  assign o_chk_stall = chk_stall;
-
-  // Zero a fenced channel's restore data
-  // Its read data needs no gate: its files take no write while it is stalled,
-  // so every read returns zero, and the read path stays as it is.
-  logic [STATE_W-1:0] pri_chan_restore_state;
-  logic [STATE_W-1:0] chk_chan_restore_state;
-
-  assign o_pri_restore_state = pri_fence ? '0 : pri_chan_restore_state;
-  assign o_chk_restore_state = chk_fence ? '0 : chk_chan_restore_state;
+  // Decode the checker's own copies
+  pml_chk_present #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .COP_PORTS (COP_PORTS)
+  ) u_chk_present (
+      .i_r_word      (chk_r_word),
+      .i_b_word      (chk_b_word),
+      .i_irq_word    (chk_irq_word),
+      .i_cop_rsp_word(chk_cop_rsp_word),
+      .i_tcm_code    (chk_tcm_code),
+      .i_tcm_held    (chk_tcm_held),
+      .i_tcm_poison  (chk_tcm_poison),
+      .o_axi_rid     (skew_rid),
+      .o_axi_rdata   (skew_rdata),
+      .o_axi_rresp   (skew_rresp),
+      .o_axi_rlast   (skew_rlast),
+      .o_axi_bid     (skew_bid),
+      .o_axi_bresp   (skew_bresp),
+      .o_irq_id      (skew_irq_id),
+      .o_tcm_data    (skew_tcm_data),
+      .o_tcm_poison  (skew_tcm_poison),
+      .o_cop_rsp_data(skew_cop_rsp_data)
+  );
 
   // Primary covered state
   pml_chan #(
@@ -969,8 +811,8 @@ module pml_top
       .i_rst_n            (rst_n),
       .i_fence            (pri_fence),
       .i_rollback_valid   (pri_rollback_valid),
-      .i_rollback_distance(pri_rollback_distance),
-      .i_hold             (pri_stall),
+      .i_rollback_distance(o_pri_rollback_distance),
+      .i_hold             (o_pri_stall),
       .i_rf_wr_valid      (i_pri_rf_wr_valid),
       .i_rf_wr_addr       (i_pri_rf_wr_addr),
       .i_rf_wr_data       (i_pri_rf_wr_data),
@@ -1021,8 +863,8 @@ module pml_top
       .i_rst_n            (rst_n),
       .i_fence            (chk_fence),
       .i_rollback_valid   (chk_rollback_valid),
-      .i_rollback_distance(chk_rollback_distance),
-      .i_hold             (chk_stall),
+      .i_rollback_distance(o_chk_rollback_distance),
+      .i_hold             (o_chk_stall),
       .i_rf_wr_valid      (i_chk_rf_wr_valid),
       .i_rf_wr_addr       (i_chk_rf_wr_addr),
       .i_rf_wr_data       (i_chk_rf_wr_data),
@@ -1166,6 +1008,22 @@ module pml_top
       .o_read_addr    (chk_read_addr)
   );
 
+  // Mark the codeword fields of the skew line
+  // The fields follow the order in which u_roles packs them. Their check bits
+  // and the comparator cover them end to end, so the skew line's own
+  // assertion leaves them out and tests can upset them.
+  localparam logic [SKEW_W-1:0] SKEW_CODEWORDS = {
+    {5{1'b0}},
+    {B_WORD_W{1'b1}},
+    1'b0,
+    {R_WORD_W{1'b1}},
+    {(TCM_CODE_W + 1 + TCM_POISON_W) {1'b1}},
+    1'b0,
+    {IRQ_WORD_W{1'b1}},
+    {(2 * COP_PORTS) {1'b0}},
+    {(COP_PORTS * COP_RSP_CODE_W) {1'b1}}
+  };
+
   // Skew line and duplex comparator
   pml_lockstep #(
       .STATE_W(STATE_W),
@@ -1185,8 +1043,8 @@ module pml_top
       .i_rollback_valid   (rollback_valid),
       .i_rollback_distance(rollback_distance),
       .i_split            (split),
-      .i_pri_valid        (~pri_stall),
-      .i_chk_valid        (~chk_stall),
+      .i_pri_valid        (~o_pri_stall),
+      .i_chk_valid        (~o_chk_stall),
       .i_pri_inputs       (pri_inputs),
       .o_chk_inputs       (chk_inputs),
       .i_pri_state        (i_pri_state),
@@ -1225,7 +1083,7 @@ module pml_top
       .i_rollback_valid   (rollback_valid),
       .i_rollback_distance(rollback_distance),
       .i_restrobe         (lead_report.restrobe),
-      .i_pri_req          (lead_request.tcm_req & lead_present),
+      .i_pri_req          (lead_request.tcm_req),
       .i_pri_addr         (lead_request.tcm_addr),
       .o_tcm_req          (tcm_req),
       .o_tcm_addr         (o_tcm_addr),
@@ -1319,7 +1177,7 @@ module pml_top
       .i_rollback_valid   (rollback_valid),
       .i_rollback_distance(rollback_distance),
       .i_safe_state       (safe_state),
-      .i_axi_awvalid      (lead_request.awvalid & lead_present),
+      .i_axi_awvalid      (lead_request.awvalid),
       .o_axi_awready      (commit_awready),
       .i_axi_awid         (lead_request.awid),
       .i_axi_awaddr       (lead_request.awaddr),
@@ -1330,12 +1188,12 @@ module pml_top
       .i_axi_awcache      (lead_request.awcache),
       .i_axi_awprot       (lead_request.awprot),
       .i_axi_awqos        (lead_request.awqos),
-      .i_axi_wvalid       (lead_request.wvalid & lead_present),
+      .i_axi_wvalid       (lead_request.wvalid),
       .o_axi_wready       (commit_wready),
       .i_axi_wdata        (lead_request.wdata),
       .i_axi_wstrb        (lead_request.wstrb),
       .i_axi_wlast        (lead_request.wlast),
-      .i_axi_arvalid      (lead_request.arvalid & lead_present),
+      .i_axi_arvalid      (lead_request.arvalid),
       .o_axi_arready      (commit_arready),
       .i_axi_arid         (lead_request.arid),
       .i_axi_araddr       (lead_request.araddr),
@@ -1439,7 +1297,7 @@ module pml_top
         .i_rollback_distance    (rollback_distance),
         .i_hold                 (lead_stall),
         .i_safe_state           (safe_state),
-        .i_req_valid            (lead_request.cop_req_valid[port] & lead_present),
+        .i_req_valid            (lead_request.cop_req_valid[port]),
         .o_req_ready            (link_req_ready[port]),
         .i_req_data             (lead_request.cop_req_data[port]),
         .o_rsp_valid            (link_rsp_valid[port]),
@@ -1590,7 +1448,6 @@ module pml_top
   assign unused_inputs = ^{
     link_up_unused,
     i_apb_pprot,
-    check_report.csr_wr_ready,
     check_report.restrobe,
     check_report.store_corrected,
     check_report.store_where,
@@ -1613,7 +1470,7 @@ module pml_top
   );
 
   a_reset_quiet :
-  assert property (@(posedge i_clk) disable iff (!checks_on) late_rst_n === 1'b0 |-> pri_stall && chk_stall && !o_m_axi_awvalid
+  assert property (@(posedge i_clk) disable iff (!checks_on) late_rst_n === 1'b0 |-> o_pri_stall && o_chk_stall && !o_m_axi_awvalid
       && !o_m_axi_wvalid && !o_m_axi_arvalid && !o_pri_axi_awready && !o_pri_axi_wready
       && !o_pri_axi_arready && !o_pri_csr_wr_ready && !o_apb_pready && !o_m_axi_rready
       && !o_m_axi_bready && !o_irq_ready && !o_pri_rollback_valid && !o_chk_rollback_valid
