@@ -1,5 +1,7 @@
 """Unit tests of the rollback coordinator against its cycle model."""
 
+import copy
+import os
 import random
 
 import cocotb
@@ -16,6 +18,7 @@ from coord_model import (
     ESC_RESET,
     ESC_RETRY,
     ESC_STORE,
+    SKEW_FENCED,
     STORE_AGE,
     SUSPECT_CHK,
     SUSPECT_NONE,
@@ -29,10 +32,30 @@ from coord_model import (
 
 SEED = 20260
 AGE_W = 5
+SIG_W = 24
 DEFAULT_LIMIT = 2
 DEFAULT_TIMEOUT = 1024
+BUILD = os.environ.get("PML_BUILD", "")
 WAIT_PLACEMENT_POINT = ("Last retry and cleared count for every placement of a link wait "
                         "around the retry window")
+
+# Channel report fields and the ports that carry them, one bit a channel
+CHANNEL_BITS = (
+    ("store", "i_store_report"),
+    ("tag", "i_store_tag"),
+    ("double", "i_store_double"),
+    ("repair", "i_repair_written"),
+    ("restore", "i_restore_fail"),
+    ("restrobe", "i_restrobe"),
+    ("overflow", "i_overflow"),
+)
+
+
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= int(value) << (index * width)
+    return word
 
 
 class Harness:
@@ -42,11 +65,32 @@ class Harness:
         self.dut = dut
         self.window = int(dut.WINDOW.value)
         self.link_ports = int(dut.LINK_PORTS.value)
-        self.model = CoordModel(self.window, self.link_ports)
+        self.channels = int(dut.CHANNELS.value)
+        self.model = CoordModel(self.window, self.link_ports, self.channels)
         self.limit = DEFAULT_LIMIT
         self.timeout = DEFAULT_TIMEOUT
         self.idle = False
         self.in_reset = False
+        self.degrade_enable = True
+        self.lockstep()
+
+    def lockstep(self, lead=0):
+        """Run the primary and the checker, either of them leading."""
+        self.skew = [SKEW_FENCED] * self.channels
+        self.skew[lead] = 0
+        self.skew[1 - lead] = 2
+        self.voting = False
+
+    def vote(self, lead=0):
+        """Run all three channels, the mid channel after the lead."""
+        self.skew = [0] * self.channels
+        for step in range(3):
+            self.skew[(lead + step) % 3] = step
+        self.voting = True
+
+    @property
+    def lead(self):
+        return self.skew.index(0) if 0 in self.skew else None
 
     async def start(self):
         self.dut.i_rst_n.value = 0
@@ -55,74 +99,71 @@ class Harness:
 
     def _drive(self, rep, rst_n):
         dut = self.dut
+        n = self.channels
         dut.i_rst_n.value = rst_n
         dut.i_cmp_state_valid.value = int(rep.state)
         dut.i_cmp_output_valid.value = int(rep.output)
+        dut.i_cmp_groups.value = rep.cmp_groups
+        dut.i_odd_valid.value = int(rep.odd != 0)
+        dut.i_odd_channel.value = rep.odd
+        dut.i_parity_tap1.value = int(rep.tap1)
+        dut.i_parity_tap2.value = int(rep.tap2)
+        dut.i_parity_state.value = pack(rep.parity_state, 1)
+        dut.i_parity_output.value = pack([(m >> 1) & 0x7F for m in rep.parity_output], 7)
         dut.i_tcm_valid.value = int(rep.tcm)
         dut.i_tcm_age.value = rep.tcm_age
-        links = rep.links + [(False, 0)] * (self.link_ports - len(rep.links))
-        valid = 0
-        ages = 0
-        for p, (v, a) in enumerate(links):
-            valid |= int(v) << p
-            ages |= a << (p * AGE_W)
-        dut.i_link_valid.value = valid
-        dut.i_link_age.value = ages
-        dut.i_pri_store_valid.value = int(rep.pri_store)
-        dut.i_pri_store_tag.value = int(rep.pri_store_tag)
-        dut.i_chk_store_valid.value = int(rep.chk_store)
-        dut.i_chk_store_tag.value = int(rep.chk_store_tag)
-        dut.i_overflow.value = int(rep.overflow)
-        dut.i_data_fault.value = int(rep.data_fault)
-        dut.i_store_fault.value = int(rep.store_fault)
-        dut.i_restrobe.value = int(rep.restrobe)
-        dut.i_check_restrobe.value = int(rep.check_restrobe)
-        dut.i_lead_restore_fail.value = int(rep.lead_restore)
-        dut.i_check_restore_fail.value = int(rep.check_restore)
-        dut.i_cmp_groups.value = rep.cmp_groups
         dut.i_tcm_addr.value = rep.tcm_addr
-        dut.i_lead_store_signature.value = rep.lead_sig
-        dut.i_check_store_signature.value = rep.check_sig
-        dut.i_lead_store_double.value = int(rep.lead_double)
-        dut.i_check_store_double.value = int(rep.check_double)
-        dut.i_lead_repair_written.value = int(rep.lead_repair)
-        dut.i_check_repair_written.value = int(rep.check_repair)
+        links = rep.links + [(False, 0)] * (self.link_ports - len(rep.links))
+        dut.i_link_valid.value = pack([v for v, _ in links], 1)
+        dut.i_link_age.value = pack([a for _, a in links], AGE_W)
+        for field, port in CHANNEL_BITS:
+            getattr(dut, port).value = pack(getattr(rep, "ch_" + field)[:n], 1)
+        dut.i_store_where.value = pack(rep.ch_where[:n], 3)
+        dut.i_store_signature.value = pack(rep.ch_sig[:n], SIG_W)
+        dut.i_data_fault.value = int(rep.data_fault)
+        dut.i_skew.value = pack(self.skew, 2)
+        dut.i_voting.value = int(self.voting)
+        dut.i_lead_restrobe.value = int(rep.restrobe)
         dut.i_link_wait.value = int(rep.link_wait)
         dut.i_retry_limit.value = self.limit
+        dut.i_degrade_enable.value = int(self.degrade_enable)
         dut.i_safe_timeout.value = self.timeout
         dut.i_egress_idle.value = int(self.idle)
 
-    def _read(self, names=None):
-        names = names or self.model.outputs()
+    def _read(self, names):
         return {name: int(getattr(self.dut, name).value) for name in names}
+
+    def _names(self):
+        return list(self.model.outputs()) + list(CoordModel.COMBINATIONAL)
 
     async def cycle(self, rep=None, rst_n=1):
         """Present one cycle of inputs, check the outputs, advance the model."""
-        rep = rep or Reports()
+        rep = copy.deepcopy(rep) if rep is not None else Reports()
+        rep.normalize(self.lead)
         await FallingEdge(self.dut.i_clk)
         self._drive(rep, rst_n)
         await Timer(1, unit="ns")
         if not rst_n:
             # Registers are unknown until the first reset edge
-            seen = self._read(None if self.in_reset else ["o_pri_stall", "o_chk_stall"])
-            assert seen["o_pri_stall"] == 1 and seen["o_chk_stall"] == 1, "stalls low in reset"
+            seen = self._read(self._names() if self.in_reset else ["o_lead_stall"])
+            assert seen["o_lead_stall"] == 1, "lead stall low in reset"
             if self.in_reset:
-                self._check(seen, only_reset=True)
-            self.model.reset()
+                want = dict(self.model.outputs(), o_lead_stall=1, o_fence_valid=0, o_fence_channel=0)
+                self._compare(seen, want)
+            self.model.reset(self.skew)
             self.in_reset = True
             return seen
         self.in_reset = False
-        seen = self._read()
-        self._check(seen, restrobe=rep.restrobe)
-        self.model.step(rep, self.limit, self.timeout, self.idle)
+        seen = self._read(self._names())
+        want = self.model.outputs()
+        want.update(self.model.step(rep, self.limit, self.timeout, self.idle, self.skew,
+                                    self.voting, self.degrade_enable))
+        self._compare(seen, want, self.model.cycle - 1)
         return seen
 
-    def _check(self, seen, only_reset=False, restrobe=False):
-        want = self.model.outputs(restrobe)
-        if only_reset:
-            want = dict(want, o_pri_stall=1, o_chk_stall=1)
+    def _compare(self, seen, want, cycle=None):
         bad = {k: (seen[k], want[k]) for k in want if seen[k] != want[k]}
-        assert not bad, f"cycle {self.model.cycle}: (seen, expected) {bad}"
+        assert not bad, f"cycle {cycle}: (seen, expected) {bad}"
 
     async def reset(self, cycles=3):
         for _ in range(cycles):
@@ -144,7 +185,7 @@ class Harness:
 async def setup(dut):
     h = Harness(dut)
     await h.start()
-    dut._log.info("window %d, link ports %d", h.window, h.link_ports)
+    dut._log.info("window %d, link ports %d, %d channels", h.window, h.link_ports, h.channels)
     return h
 
 
@@ -339,7 +380,7 @@ async def reports_after_reset(dut):
         await h.reset()
         await h.run_to(at)
         seen = await h.cycle(rep)
-        assert seen["o_chk_stall"] == (1 if at < 2 else 0)
+        assert seen["o_lead_stall"] == 0
         seen = await h.cycle()
         if cause is None:
             assert seen["o_rollback_valid"] == 1
@@ -383,7 +424,6 @@ async def store_reports_after_reset(dut):
         else:
             assert seen["o_escalate_valid"] == 0, (label, seen)
             assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want, (label, seen)
-            assert seen["o_chk_rollback_valid"] == int(want >= 2)
         await h.idle_cycles(4)
         dut._log.info("%s %s report in cycle %d: %s", "primary" if rep.pri_store else "checker",
                       "tag" if label[3] else "read", at,
@@ -609,7 +649,7 @@ async def distance_and_overflow(dut):
         seen = await h.cycle()
         assert seen["o_rollback_valid"] == 0
         assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == cause
-        assert seen["o_safe_state"] == 1 and seen["o_pri_stall"] == 1 and seen["o_chk_stall"] == 1
+        assert seen["o_safe_state"] == 1 and seen["o_lead_stall"] == 1
         # No broadcast once safe
         for _ in range(10):
             seen = await h.cycle(Reports(output=True, tcm=True, tcm_age=1))
@@ -659,43 +699,36 @@ async def safe_request(dut):
 
 
 @cocotb.test()
-async def checker_command(dut):
-    """The checker gets C - 2 for C >= 2 and is held for two cycles after each broadcast."""
+async def lead_command(dut):
+    """The lead gets every broadcast and is stalled only in reset and its re-strobes."""
     h = await setup(dut)
     await h.reset()
-    seen = await h.cycle()
-    assert seen["o_chk_stall"] == 1 and seen["o_pri_stall"] == 0
-    seen = await h.cycle()
-    assert seen["o_chk_stall"] == 1
-    seen = await h.cycle()
-    assert seen["o_chk_stall"] == 0
+    for _ in range(3):
+        seen = await h.cycle()
+        assert seen["o_lead_stall"] == 0
     for c in range(1, h.window + 1):
         await h.run_to(h.now + h.window + 3)
         await h.cycle(Reports(tcm=True, tcm_age=c - 1))
         seen = await h.cycle()
         assert seen["o_rollback_valid"] and seen["o_rollback_distance"] == c
-        assert seen["o_chk_rollback_valid"] == (1 if c >= 2 else 0)
-        assert seen["o_chk_rollback_distance"] == (c - 2 if c >= 2 else 0)
-        assert seen["o_chk_stall"] == 0
-        for _ in range(2):
+        assert seen["o_lead_stall"] == 0
+        for _ in range(3):
             seen = await h.cycle()
-            assert seen["o_chk_stall"] == 1 and seen["o_pri_stall"] == 0
-        seen = await h.cycle()
-        assert seen["o_chk_stall"] == 0
+            assert seen["o_lead_stall"] == 0 and seen["o_rollback_valid"] == 0
         h.limit = 15
-    dut._log.info("checker command for C = 1..%d", h.window)
+    dut._log.info("lead command for C = 1..%d", h.window)
 
-    # Back-to-back broadcasts hold the checker for three cycles
+    # Back-to-back broadcasts leave the lead running
     await h.reset()
     await h.run_to(40)
     await h.cycle(Reports(tcm=True, tcm_age=0))
     seen = await h.cycle(Reports(tcm=True, tcm_age=2))
-    assert seen["o_rollback_valid"] == 1 and seen["o_chk_stall"] == 0
+    assert seen["o_rollback_valid"] == 1 and seen["o_lead_stall"] == 0
     stalls = []
     for _ in range(5):
         seen = await h.cycle()
-        stalls.append(seen["o_chk_stall"])
-    assert stalls == [1, 1, 1, 0, 0], stalls
+        stalls.append(seen["o_lead_stall"])
+    assert stalls == [0] * 5, stalls
 
 
 @cocotb.test()
@@ -764,7 +797,6 @@ async def store_reports(dut):
         await h.cycle(Reports(**{name: True}))
         seen = await h.cycle()
         assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == age + 1, (name, seen)
-        assert seen["o_chk_rollback_valid"] == 1 and seen["o_chk_rollback_distance"] == age - 1
         await h.idle_cycles(n + 4)
         dut._log.info("%s report gives C = %d", name, age + 1)
 
@@ -844,13 +876,10 @@ async def store_tag_reports(dut):
         k = await broadcast_at(h, 2)
         await h.run_to(k + offset)
         seen = await h.cycle(Reports(**{name: True, name + "_tag": True}))
-        if name == "chk_store":
-            assert seen["o_chk_stall"] == int(offset < 3)
         seen = await h.cycle()
         assert seen["o_rollback_valid"] == int(want is not None), (name, offset, seen)
         if want is not None:
             assert seen["o_rollback_distance"] == want
-            assert seen["o_chk_rollback_valid"] == int(want >= 2)
         dut._log.info("%s tag report in k + %d: %s", name, offset,
                       "dropped in the checker's stall" if want is None else f"C = {want}")
 
@@ -944,19 +973,19 @@ async def store_fault_ranking(dut):
 
 @cocotb.test()
 async def restrobe_stall_and_discard(dut):
-    """A re-strobe stalls the primary for its cycle, the checker for one more, and is discarded."""
+    """A re-strobe stalls the lead for its cycle and is discarded."""
     h = await setup(dut)
     n = h.window
     for c in range(1, n + 1):
         await h.reset(1)
         k = await broadcast_at(h, c)
         seen = await h.cycle()
-        assert seen["o_rollback_valid"] == 1 and seen["o_pri_stall"] == 0
+        assert seen["o_rollback_valid"] == 1 and seen["o_lead_stall"] == 0
         stalls = []
         for step in range(5):
             seen = await h.cycle(Reports(restrobe=step == 0))
-            stalls.append((seen["o_pri_stall"], seen["o_chk_stall"]))
-        assert stalls == [(1, 1), (0, 1), (0, 1), (0, 0), (0, 0)], (c, stalls)
+            stalls.append(seen["o_lead_stall"])
+        assert stalls == [1, 0, 0, 0, 0], (c, stalls)
         assert h.model.retry_count == 0 and k + 1 in h.model.restrobes
     dut._log.info("re-strobe stalls checked for C = 1 to %d", n)
 
@@ -1006,7 +1035,7 @@ async def restrobe_stall_and_discard(dut):
     seen = await h.cycle(Reports(overflow=True))
     assert seen["o_rollback_valid"] == 1
     seen = await h.cycle(Reports(restrobe=True))
-    assert seen["o_safe_state"] == 1 and seen["o_escalate_valid"] == 1 and seen["o_pri_stall"] == 1
+    assert seen["o_safe_state"] == 1 and seen["o_escalate_valid"] == 1 and seen["o_lead_stall"] == 1
     await h.idle_cycles(4)
 
 
