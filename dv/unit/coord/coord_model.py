@@ -81,7 +81,7 @@ def takes_repair(sig):
 
 
 # Per-channel report fields with their idle values
-CHANNEL_FIELDS = {
+CHANNEL_DEFAULTS = {
     "store": False,
     "tag": False,
     "double": False,
@@ -142,11 +142,11 @@ class Reports:
         object.__setattr__(self, "links", [])
         object.__setattr__(self, "parity_state", [False] * 3)
         object.__setattr__(self, "parity_output", [0] * 3)
-        for name, value in CHANNEL_FIELDS.items():
+        for name, value in CHANNEL_DEFAULTS.items():
             object.__setattr__(self, "ch_" + name, [value] * CHANNELS_MAX)
         for name, value in kwargs.items():
-            if name.startswith("ch_") and name[3:] in CHANNEL_FIELDS:
-                value = list(value) + [CHANNEL_FIELDS[name[3:]]] * (CHANNELS_MAX - len(value))
+            if name.startswith("ch_") and name[3:] in CHANNEL_DEFAULTS:
+                value = list(value) + [CHANNEL_DEFAULTS[name[3:]]] * (CHANNELS_MAX - len(value))
             elif name not in SCALARS and name not in ALIASES:
                 raise TypeError(f"unknown report field {name}")
             setattr(self, name, value)
