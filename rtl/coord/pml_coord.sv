@@ -294,8 +294,10 @@ module pml_coord
 
       double_tag[c] = doubles_report && i_store_double[c]
           && (i_store_where[c] == STORE_RF_TAG || i_store_where[c] == STORE_CSR_TAG);
-      double_snapshot[c] = doubles_report && i_store_double[c] && i_store_where[c] == STORE_SNAPSHOT;
-      double_other[c] = doubles_report && i_store_double[c] && !double_tag[c] && !double_snapshot[c];
+      double_snapshot[c] = doubles_report && i_store_double[c]
+          && i_store_where[c] == STORE_SNAPSHOT;
+      double_other[c] = doubles_report && i_store_double[c]
+          && !double_tag[c] && !double_snapshot[c];
       store_tagged[c] = i_store_tag[c] || double_tag[c];
     end
   end

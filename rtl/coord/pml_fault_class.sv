@@ -63,6 +63,10 @@ module pml_fault_class
         || structure == SIG_RF_DATA || structure == SIG_CSR_DATA);
   endfunction
 
+  function automatic logic one_channel(input logic [CHANNELS-1:0] channels);
+    return channels != '0 && (channels & (channels - 1'b1)) == '0;
+  endfunction
+
   // Channel of a covered-state signature, the odd channel of a comparator one
   function automatic suspect_e suspect_of(input signature_t signature);
     unique case (signature.source)
@@ -205,8 +209,10 @@ module pml_fault_class
   // Give a verdict when every channel named is one and the same
   // A parity candidate left names a stage outside the channels, so it rules
   // a degradation out.
-  assign retry_verdict  = escalate_cause_r == ESC_RETRY && !survive[SLOT_PARITY] && $onehot(named);
-  assign store_verdict  = escalate_cause_r == ESC_STORE && $onehot(store_double_r);
+  assign retry_verdict = escalate_cause_r == ESC_RETRY && !survive[SLOT_PARITY] && one_channel(
+      named
+  );
+  assign store_verdict = escalate_cause_r == ESC_STORE && one_channel(store_double_r);
   assign verdict_onehot = store_verdict ? store_double_r : named;
 
   always_comb begin
@@ -221,32 +227,47 @@ module pml_fault_class
   end
 
   // Start a run or narrow it at each retry
-  // A fence ends the run, so the next broadcast starts a new one.
+  // A fence ends the run, so the next broadcast starts a new one. The fence
+  // comes late in its cycle, so it clears only the candidate flags and leaves
+  // the signatures, which no flag then selects, to load as usual.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      candidate_r <= '0;
-      candidate_signature_r <= '0;
+      candidate_r   <= '0;
       repair_seen_r <= '0;
     end else if (i_fence) begin
       candidate_r   <= '0;
       repair_seen_r <= '0;
     end else if (broadcast_r) begin
-      candidate_r <= retry_r ? survive : kept_r;
-      if (!retry_r) candidate_signature_r <= signature_now;
+      candidate_r   <= retry_r ? survive : kept_r;
       repair_seen_r <= '0;
     end else begin
       repair_seen_r <= repair_seen;
     end
   end
 
-  // Keep the record of a deferral for the escalation that may follow
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      candidate_signature_r <= '0;
+    end else if (broadcast_r && !retry_r) begin
+      candidate_signature_r <= signature_now;
+    end
+  end
+
+  // Keep the records of a deferral for the escalation or the fence that follows
+  // The fence only marks the degradation, so that it drives no wide enable.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_signature_r <= '0;
       pending_permanent_r <= 1'b0;
-    end else if (defer_r) begin
+      degrade_channel_r   <= CHAN_NONE;
+      degrade_cause_r     <= ESC_NONE;
+      degrade_signature_r <= '0;
+    end else if (defer_r && !degraded_r) begin
       pending_signature_r <= record_signature;
       pending_permanent_r <= permanent;
+      degrade_channel_r   <= verdict_channel;
+      degrade_cause_r     <= escalate_cause_r;
+      degrade_signature_r <= verdict_signature;
     end
   end
 
@@ -270,22 +291,14 @@ module pml_fault_class
     end
   end
 
-  // Keep the record of the degradation until reset
+  // Mark the degradation until reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      degrade_valid_r     <= 1'b0;
-      degrade_channel_r   <= CHAN_NONE;
-      degrade_cause_r     <= ESC_NONE;
-      degrade_signature_r <= '0;
-      degraded_r          <= 1'b0;
+      degrade_valid_r <= 1'b0;
+      degraded_r      <= 1'b0;
     end else begin
       degrade_valid_r <= i_fence;
-      if (i_fence) begin
-        degrade_channel_r   <= verdict_channel;
-        degrade_cause_r     <= escalate_cause_r;
-        degrade_signature_r <= verdict_signature;
-        degraded_r          <= 1'b1;
-      end
+      degraded_r      <= degraded_r || i_fence;
     end
   end
 
@@ -296,9 +309,9 @@ module pml_fault_class
   assign o_suspect           = record_suspect_r;
   assign o_permanent         = record_permanent_r;
   assign o_degrade_valid     = degrade_valid_r;
-  assign o_degrade_channel   = degrade_channel_r;
-  assign o_degrade_cause     = degrade_cause_r;
-  assign o_degrade_signature = degrade_signature_r;
+  assign o_degrade_channel   = degraded_r ? degrade_channel_r : CHAN_NONE;
+  assign o_degrade_cause     = degraded_r ? degrade_cause_r : ESC_NONE;
+  assign o_degrade_signature = degraded_r ? degrade_signature_r : '0;
   assign o_degraded          = degraded_r;
 
 `ifndef SYNTHESIS
