@@ -94,6 +94,7 @@ module pml_coord_check
   logic                                   window_open;
   logic                                   open_r;
   logic  [  RETRY_W-1:0]                  count_r;
+  logic  [  RETRY_W-1:0]                  count_next;
   logic                                   live_r;
   logic                                   restore_alone;
   logic  [     DIST_W:0]                  restore_distance;
@@ -262,6 +263,9 @@ module pml_coord_check
     end
   end
 
+  // Step the retry count, which stops at its top value
+  assign count_next = (count_r == '1) ? count_r : count_r + 1'b1;
+
   // Set the request deadline, never before the cycle after the first
   // safe-state cycle
   assign bound = (i_safe_timeout == '0) ? ELAPSED_W'(1) : ELAPSED_W'(i_safe_timeout);
@@ -329,7 +333,7 @@ module pml_coord_check
       && (o_safe_state || elapsed_r == '0));
   a_retry_step :
   assert property (@(posedge i_clk) !i_rst_n || !live_r || !o_rollback_valid
-      || o_retry_count == (open_r ? count_r + 1'b1 : '0));
+      || o_retry_count == (open_r ? count_next : '0));
   a_retry_held :
   assert property (@(posedge i_clk) !i_rst_n || !live_r || o_rollback_valid
       || o_retry_count == (open_r ? count_r : '0));
@@ -440,12 +444,10 @@ module pml_coord_check
 
   a_retry_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      live_r && o_rollback_valid |-> o_retry_count == (open_r ? count_r + 1'b1 : '0))
+      live_r && o_rollback_valid |-> o_retry_count == (open_r ? count_next : '0))
   else
     $error(
-        "retry count %0d after a broadcast, expected %0d",
-        o_retry_count,
-        open_r ? count_r + 1'b1 : '0
+        "retry count %0d after a broadcast, expected %0d", o_retry_count, open_r ? count_next : '0
     );
 
   a_retry_held :

@@ -601,11 +601,13 @@ module pml_coord
   end
 
   // Count retries
+  // A deferral at a limit of 15 would count to 16, so the count stops at 15.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retry_count_r <= '0;
     end else if (rollback_nxt) begin
-      retry_count_r <= retry ? retry_count_r + RETRY_W'(1) : '0;
+      if (!retry) retry_count_r <= '0;
+      else if (retry_count_r != '1) retry_count_r <= retry_count_r + RETRY_W'(1);
     end else if (!window_open || fence) begin
       retry_count_r <= '0;
     end

@@ -6,6 +6,7 @@ CHK_STORE_AGE = STORE_AGE + 2
 TAP1_AGE = 2
 TAP2_AGE = 3
 DIST_MAX = 15
+RETRY_MAX = 15
 CHANNELS_MAX = 3
 SKEW_FENCED = 3
 
@@ -509,7 +510,7 @@ class CoordModel:
             for c in range(self.channels):
                 if distance > self._skew(oldest)[c]:
                     self.targets[c][r + 1] = oldest
-            self.retry_count = self.retry_count + 1 if retry else 0
+            self.retry_count = min(self.retry_count + 1, RETRY_MAX) if retry else 0
             self.last_broadcast = r + 1
             self.log.append(("rollback", r + 1, distance))
         elif fence or not window_open:

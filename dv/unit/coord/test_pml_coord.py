@@ -1935,6 +1935,15 @@ async def degrade_records(dut):
     h.degrade_enable = True
     dut._log.info("degradation disabled: voting mode escalates as lockstep")
 
+    # A deferral at the top limit leaves the count at 15
+    await restart(h, limit=15)
+    events = await run_reports(h, [Reports(output=True, cmp_groups=0x02)] * 17, tail=2)
+    assert [e[2] for e in kinds(events, "escalate")] == [ESC_RETRY], events
+    assert [e[3] for e in kinds(events, "rollback")][-2:] == [15, 15], events
+    seen = await h.cycle()
+    assert seen["o_retry_count"] == 15 and seen["o_safe_state"] == 1
+    dut._log.info("retry count stops at 15")
+
 
 def voting_random_reports(h, rng, p, fault):
     """Random reports of the running channels, and now and then a repeating fault."""
