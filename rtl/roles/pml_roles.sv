@@ -4,6 +4,7 @@ module pml_roles
   import pml_pkg::*;
 #(
     parameter int CHANNELS = 2,
+    parameter int WINDOW = 8,
     parameter int REQUEST_W = 8,
     parameter int REPORT_W = 8,
     parameter int STATE_W = 8,
@@ -17,31 +18,34 @@ module pml_roles
     input logic i_rst_n,
     input logic i_late_rst_n,
 
-    // Mode pins and register
-    input  logic                 i_split,
-    input  logic                 i_split_lead,
-    output mode_e                o_mode,
-    output logic                 o_split,
-    output logic  [CHANNELS-1:0] o_fence,
+    // Mode inputs and the registered roles
+    input  logic   [CHANNELS_MAX-1:0]                  i_mode_run,
+    input  logic   [             1:0]                  i_mode_lead,
+    output roles_t                                     o_roles,
+    output logic                                       o_voting,
+    output logic   [    CHANNELS-1:0][SKEW_CODE_W-1:0] o_skew,
+    output logic   [    CHANNELS-1:0]                  o_fence,
+
+    // Coordinator: the lead's command and stall, the safe state and the fence
+    input  logic               i_rollback_valid,
+    input  logic  [DIST_W-1:0] i_rollback_distance,
+    input  logic               i_lead_stall,
+    input  logic               i_safe_state,
+    input  logic               i_fence_valid,
+    input  chan_e              i_fence_channel,
+    output logic               o_lead_stall,
+    output logic               o_lead_restrobe,
 
     // Requests of each channel to the boundary units
     input  logic [ CHANNELS-1:0][REQUEST_W-1:0] i_request,
     output logic [REQUEST_W-1:0]                o_lead_request,
 
-    // Covered-state reports of each channel
+    // Covered-state reports and re-strobes of each channel
     input  logic [CHANNELS-1:0][REPORT_W-1:0] i_report,
-    output logic [REPORT_W-1:0]               o_lead_report,
-    output logic [REPORT_W-1:0]               o_check_report,
+    input  logic [CHANNELS-1:0]               i_restrobe,
     output logic [CHANNELS-1:0][REPORT_W-1:0] o_report,
-
-    // Coordinator commands and stalls by role
-    input  logic              i_lead_rollback_valid,
-    input  logic [DIST_W-1:0] i_lead_rollback_distance,
-    input  logic              i_lead_stall,
-    input  logic              i_check_rollback_valid,
-    input  logic [DIST_W-1:0] i_check_rollback_distance,
-    input  logic              i_check_stall,
-    output logic              o_lead_stall,
+    output logic [CHANNELS-1:0]               o_restrobe,
+    output logic [REPORT_W-1:0]               o_lead_report,
 
     // Commands and stalls of each channel, to its covered state and its core
     output logic [CHANNELS-1:0]             o_rollback_valid,
@@ -83,28 +87,29 @@ module pml_roles
     input logic [   COP_PORTS-1:0][     COP_RSP_W-1:0] i_cop_rsp_data,
     input logic [   COP_PORTS-1:0][COP_RSP_CODE_W-1:0] i_cop_rsp_word,
 
-    // Skew line
+    // Skew line: the lead's presentations in, taps 1 and 2 out
     output logic [SKEW_W-1:0] o_skew_inputs,
-    input  logic [SKEW_W-1:0] i_skew_inputs,
+    input  logic [SKEW_W-1:0] i_tap1,
+    input  logic [SKEW_W-1:0] i_tap2,
 
-    // Codewords at the end of the skew line, and the checker's decoded copies
-    output logic [    R_WORD_W-1:0]                     o_check_r_word,
-    output logic [    B_WORD_W-1:0]                     o_check_b_word,
-    output logic [  IRQ_WORD_W-1:0]                     o_check_irq_word,
-    output logic [   COP_PORTS-1:0][COP_RSP_CODE_W-1:0] o_check_cop_rsp_word,
-    output logic [  TCM_CODE_W-1:0]                     o_check_tcm_code,
-    output logic                                        o_check_tcm_held,
-    output logic [TCM_POISON_W-1:0]                     o_check_tcm_poison_copies,
-    input  logic [    AXI_ID_W-1:0]                     i_check_axi_rid,
-    input  logic [  AXI_DATA_W-1:0]                     i_check_axi_rdata,
-    input  logic [  AXI_RESP_W-1:0]                     i_check_axi_rresp,
-    input  logic                                        i_check_axi_rlast,
-    input  logic [    AXI_ID_W-1:0]                     i_check_axi_bid,
-    input  logic [  AXI_RESP_W-1:0]                     i_check_axi_bresp,
-    input  logic [    IRQ_ID_W-1:0]                     i_check_irq_id,
-    input  logic [  TCM_DATA_W-1:0]                     i_check_tcm_data,
-    input  logic                                        i_check_tcm_poison,
-    input  logic [   COP_PORTS-1:0][     COP_RSP_W-1:0] i_check_cop_rsp_data,
+    // Codewords for each channel's own decoders, and its decoded copies
+    output logic [CHANNELS-1:0][    R_WORD_W-1:0]                     o_present_r_word,
+    output logic [CHANNELS-1:0][    B_WORD_W-1:0]                     o_present_b_word,
+    output logic [CHANNELS-1:0][  IRQ_WORD_W-1:0]                     o_present_irq_word,
+    output logic [CHANNELS-1:0][   COP_PORTS-1:0][COP_RSP_CODE_W-1:0] o_present_cop_rsp_word,
+    output logic [CHANNELS-1:0][  TCM_CODE_W-1:0]                     o_present_tcm_code,
+    output logic [CHANNELS-1:0]                                       o_present_tcm_held,
+    output logic [CHANNELS-1:0][TCM_POISON_W-1:0]                     o_present_tcm_poison_copies,
+    input  logic [CHANNELS-1:0][    AXI_ID_W-1:0]                     i_present_axi_rid,
+    input  logic [CHANNELS-1:0][  AXI_DATA_W-1:0]                     i_present_axi_rdata,
+    input  logic [CHANNELS-1:0][  AXI_RESP_W-1:0]                     i_present_axi_rresp,
+    input  logic [CHANNELS-1:0]                                       i_present_axi_rlast,
+    input  logic [CHANNELS-1:0][    AXI_ID_W-1:0]                     i_present_axi_bid,
+    input  logic [CHANNELS-1:0][  AXI_RESP_W-1:0]                     i_present_axi_bresp,
+    input  logic [CHANNELS-1:0][    IRQ_ID_W-1:0]                     i_present_irq_id,
+    input  logic [CHANNELS-1:0][  TCM_DATA_W-1:0]                     i_present_tcm_data,
+    input  logic [CHANNELS-1:0]                                       i_present_tcm_poison,
+    input  logic [CHANNELS-1:0][   COP_PORTS-1:0][     COP_RSP_W-1:0] i_present_cop_rsp_data,
 
     // Presentations to each channel
     output logic [CHANNELS-1:0]                                o_csr_wr_ready,
@@ -128,8 +133,20 @@ module pml_roles
     output logic [CHANNELS-1:0][ COP_PORTS-1:0][COP_RSP_W-1:0] o_cop_rsp_data
 );
 
-  localparam int PRIMARY = 0;
-  localparam int CHECKER = 1;
+  localparam int HISTORY = WINDOW + 4;
+  localparam logic [CHANNELS_MAX-1:0] BUILD_CHANNELS = CHANNELS_MAX'((1 << CHANNELS) - 1);
+  localparam logic [CHANNELS_MAX-1:0] DEFAULT_RUN = 3'b011;
+  localparam logic [1:0] DEFAULT_LEAD = 2'd0;
+  localparam logic [SKEW_CODE_W-1:0] SKEW_LEAD = 2'd0;
+  localparam logic [SKEW_CODE_W-1:0] SKEW_MID = 2'd1;
+  localparam logic [SKEW_CODE_W-1:0] SKEW_CHECK = 2'd2;
+
+  if (CHANNELS < 2 || CHANNELS > CHANNELS_MAX) begin : g_channels_check
+    $error("CHANNELS must be 2 or 3");
+  end
+  if (HISTORY > MAP_MAX || WINDOW >= 2 ** DIST_W) begin : g_window_check
+    $error("WINDOW + 4 exceeds MAP_MAX or WINDOW does not fit DIST_W");
+  end
 
   typedef struct packed {
     logic                                csr_wr_ready;
@@ -153,69 +170,253 @@ module pml_roles
     logic [COP_PORTS-1:0][COP_RSP_W-1:0] cop_rsp_data;
   } present_t;
 
+  // Skew-line fields, packed in the order of the skew-line table
+  typedef struct packed {
+    logic                                     csr_wr_ready;
+    logic                                     awready;
+    logic                                     wready;
+    logic                                     arready;
+    logic                                     bvalid;
+    logic [B_WORD_W-1:0]                      b_word;
+    logic                                     rvalid;
+    logic [R_WORD_W-1:0]                      r_word;
+    logic [TCM_CODE_W-1:0]                    tcm_code;
+    logic                                     tcm_held;
+    logic [TCM_POISON_W-1:0]                  tcm_poison_copies;
+    logic                                     irq_valid;
+    logic [IRQ_WORD_W-1:0]                    irq_word;
+    logic [COP_PORTS-1:0]                     cop_req_ready;
+    logic [COP_PORTS-1:0]                     cop_rsp_valid;
+    logic [COP_PORTS-1:0][COP_RSP_CODE_W-1:0] cop_rsp_word;
+  } skew_t;
+
   localparam int PRESENT_W = $bits(present_t);
 
-  mode_e                    mode_nxt;
-  mode_e                    mode_r;
-  logic     [ CHANNELS-1:0] lead_nxt;
-  logic     [ CHANNELS-1:0] check_nxt;
-  logic     [ CHANNELS-1:0] fence_nxt;
-  logic     [ CHANNELS-1:0] lead_r;
-  logic     [ CHANNELS-1:0] check_r;
-  logic     [ CHANNELS-1:0] fence_r;
-  logic                     lead_stall;
-  logic                     lead_present;
-  logic     [REQUEST_W-1:0] lead_request;
-  logic                     lead_csr_wr_ready;
-  present_t                 lead_presentation;
-  present_t                 check_presentation;
-  present_t [ CHANNELS-1:0] presentation;
-
-  // Sample the mode pins in every reset cycle
-  always_comb begin
-    mode_nxt = MODE_LOCKSTEP;
-    if (i_split) mode_nxt = i_split_lead ? MODE_SPLIT_CHK : MODE_SPLIT_PRI;
+  if ($bits(skew_t) != SKEW_W) begin : g_skew_check
+    $error("skew-line fields are %0d bits, not %0d", $bits(skew_t), SKEW_W);
   end
 
-  // Give every channel one role
-  // The channels that do not lead check in lockstep and are fenced in split
-  // mode. Each role of each channel has its own flop, so that every select
-  // below takes its enables straight from a register and costs one gate.
-  assign lead_nxt  = mode_nxt == MODE_SPLIT_CHK ? CHANNELS'(1 << CHECKER) : CHANNELS'(1 << PRIMARY);
-  assign check_nxt = mode_nxt == MODE_LOCKSTEP ? ~lead_nxt : '0;
-  assign fence_nxt = mode_nxt == MODE_LOCKSTEP ? '0 : ~lead_nxt;
+  function automatic chan_e code_of(input logic [CHANNELS-1:0] onehot);
+    chan_e code;
+    code = CHAN_NONE;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (onehot[c]) code = chan_e'(c + 1);
+    end
+    return code;
+  endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mode_r  <= mode_nxt;
-      lead_r  <= lead_nxt;
-      check_r <= check_nxt;
-      fence_r <= fence_nxt;
+  logic   [CHANNELS_MAX-1:0]                                   run_pins;
+  logic                                                        lead_pins_ok;
+  logic   [CHANNELS_MAX-1:0]                                   mode_run_nxt;
+  logic   [             1:0]                                   mode_lead_nxt;
+
+  logic   [    CHANNELS-1:0]                                   mode_lead;
+  logic   [    CHANNELS-1:0]                                   mode_mid;
+  logic   [    CHANNELS-1:0]                                   mode_check;
+  logic   [    CHANNELS-1:0]                                   fenced;
+  logic                                                        lead_fenced;
+  logic   [    CHANNELS-1:0]                                   lead_nxt;
+  logic   [    CHANNELS-1:0]                                   mid_nxt;
+  logic   [    CHANNELS-1:0]                                   check_nxt;
+  logic   [    CHANNELS-1:0]                                   fence_nxt;
+  logic                                                        lead_void_nxt;
+  logic   [    CHANNELS-1:0]                                   lead_r;
+  logic   [    CHANNELS-1:0]                                   mid_r;
+  logic   [    CHANNELS-1:0]                                   check_r;
+  logic   [    CHANNELS-1:0]                                   fence_r;
+  logic                                                        lead_void_r;
+  logic                                                        voting_r;
+  roles_t                                                      roles_nxt;
+  roles_t                                                      roles_r;
+
+  logic   [    CHANNELS-1:0][SKEW_CODE_W-1:0]                  skew_nxt;
+  logic   [    CHANNELS-1:0][SKEW_CODE_W-1:0]                  skew_r;
+  logic   [     HISTORY-1:0][   CHANNELS-1:0][SKEW_CODE_W-1:0] history_nxt;
+  logic   [     HISTORY-1:0][   CHANNELS-1:0][SKEW_CODE_W-1:0] history_r;
+  logic   [    CHANNELS-1:0][       WINDOW:1]                  reach_nxt;
+  logic   [    CHANNELS-1:0][       WINDOW:1][     DIST_W-1:0] distance_nxt;
+  logic   [    CHANNELS-1:0][       WINDOW:1]                  reach_r;
+  logic   [    CHANNELS-1:0][       WINDOW:1][     DIST_W-1:0] distance_r;
+  logic   [    CHANNELS-1:0]                                   reach;
+  logic   [    CHANNELS-1:0][     DIST_W-1:0]                  distance;
+
+  logic                                                        lead_stall;
+  logic                                                        lead_present;
+  logic   [             2:1]                                   lead_stall_r;
+  logic   [             2:1]                                   broadcast_r;
+  logic   [    CHANNELS-1:0]                                   restrobe;
+
+  // Take the mode inputs as the build allows
+  // A lead outside the running set, lead 3 included, or an empty set gives
+  // the default of channels 0 and 1 with channel 0 leading.
+  assign run_pins = i_mode_run & BUILD_CHANNELS;
+
+  always_comb begin
+    lead_pins_ok = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (i_mode_lead == 2'(c) && run_pins[c]) lead_pins_ok = 1'b1;
     end
   end
 
-  assign o_mode = mode_r;
-  assign o_split = mode_r != MODE_LOCKSTEP;
-  assign o_fence = fence_r;
+  assign mode_run_nxt  = lead_pins_ok ? run_pins : DEFAULT_RUN;
+  assign mode_lead_nxt = lead_pins_ok ? i_mode_lead : DEFAULT_LEAD;
+
+  // Give each running channel its role in the mode
+  // With three running, the mid channel is the one after the lead, modulo 3.
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_mode_role
+    localparam int AFTER_LEAD = (c + CHANNELS_MAX - 1) % CHANNELS_MAX;
+
+    assign mode_lead[c]  = mode_lead_nxt == 2'(c);
+    assign mode_mid[c]   = mode_run_nxt == '1 && mode_lead_nxt == 2'(AFTER_LEAD);
+    assign mode_check[c] = mode_run_nxt[c] && !mode_lead[c] && !mode_mid[c];
+  end
+
+  // Fence the channel that the coordinator names, in voting mode only
+  // Every fence empties the mid role: a fenced lead or check channel hands
+  // its role to the mid channel.
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_fenced
+    assign fenced[c] = i_fence_valid && voting_r && i_fence_channel == chan_e'(c + 1);
+  end
+
+  assign lead_fenced = |(fenced & lead_r);
+
+  always_comb begin
+    if (!i_rst_n) begin
+      lead_nxt      = mode_lead;
+      mid_nxt       = mode_mid;
+      check_nxt     = mode_check;
+      fence_nxt     = ~mode_run_nxt[CHANNELS-1:0];
+      lead_void_nxt = 1'b0;
+    end else begin
+      lead_nxt = (lead_r & ~fenced) | (mid_r & {CHANNELS{lead_fenced}});
+      mid_nxt = mid_r & {CHANNELS{~|fenced}};
+      check_nxt = (check_r & ~fenced) | (mid_r & {CHANNELS{|(fenced & check_r)}});
+      fence_nxt = fence_r | fenced;
+      lead_void_nxt = lead_fenced;
+    end
+  end
+
+  // Lay out the roles as STATUS shows them
+  assign roles_nxt = '{
+          fenced: CHANNELS_MAX'(fence_nxt),
+          check: code_of(check_nxt),
+          mid: code_of(mid_nxt),
+          lead: code_of(lead_nxt),
+          running: CHANNELS_MAX'(~fence_nxt)
+      };
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_skew_nxt
+    assign skew_nxt[c] = lead_nxt[c] ? SKEW_LEAD : mid_nxt[c] ? SKEW_MID
+        : check_nxt[c] ? SKEW_CHECK : SKEW_FENCED;
+  end
+
+  // Register the roles, from the mode inputs in every reset cycle
+  // Each role of each channel has its own flop, so that every select below
+  // takes its enables straight from a register and costs one gate.
+  always_ff @(posedge i_clk) begin
+    lead_r      <= lead_nxt;
+    mid_r       <= mid_nxt;
+    check_r     <= check_nxt;
+    fence_r     <= fence_nxt;
+    lead_void_r <= lead_void_nxt;
+    voting_r    <= |mid_nxt;
+    roles_r     <= roles_nxt;
+    skew_r      <= skew_nxt;
+  end
+
+  assign o_roles  = roles_r;
+  assign o_voting = voting_r;
+  assign o_skew   = skew_r;
+  assign o_fence  = fence_r;
+
+  // Keep each channel's skew of the last cycles
+  // Entry i holds the skew of the cycle i + 1 back. Reset fills it with the
+  // skews of the new mode.
+  for (genvar i = 0; i < HISTORY; i++) begin : g_history
+    if (i == 0) begin : g_newest
+      assign history_nxt[i] = !i_rst_n ? skew_nxt : skew_r;
+    end else begin : g_older
+      assign history_nxt[i] = !i_rst_n ? skew_nxt : history_r[i-1];
+    end
+  end
+
+  // Work out every channel's distance for each C of the next cycle
+  // A broadcast of C restores a channel to the lead's cycle k - C, so the
+  // channel goes back C - s(k - C) of its own cycles. The table is registered
+  // from the history of the next cycle, which keeps the subtraction off the
+  // path from the coordinator's distance to the restore data.
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_reach
+    for (genvar back = 1; back <= WINDOW; back++) begin : g_back
+      logic [SKEW_CODE_W-1:0] skew_then;
+
+      assign skew_then = history_nxt[back-1][c];
+
+      if (back >= SKEW_CHECK) begin : g_far
+        assign reach_nxt[c][back] = skew_then != SKEW_FENCED;
+      end else begin : g_near
+        assign reach_nxt[c][back] = skew_then <= SKEW_CODE_W'(back);
+      end
+      assign distance_nxt[c][back] = reach_nxt[c][back] ? DIST_W'(back) - DIST_W'(skew_then) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    history_r  <= history_nxt;
+    reach_r    <= reach_nxt;
+    distance_r <= distance_nxt;
+  end
+
+  // Look up the distance of the coordinator's C for each channel
+  always_comb begin
+    reach    = '0;
+    distance = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int back = 1; back <= WINDOW; back++) begin
+        if (i_rollback_distance == DIST_W'(back)) begin
+          reach[c]    = reach_r[c][back];
+          distance[c] = distance_r[c][back];
+        end
+      end
+    end
+  end
 
   // Stall the lead from the first edge of reset
-  assign lead_stall = i_lead_stall | ~i_late_rst_n;
+  assign lead_stall   = i_lead_stall | ~i_late_rst_n;
   assign o_lead_stall = lead_stall;
-
-  // Present to the lead in neither reset nor the safe state
   assign lead_present = ~lead_stall;
 
-  // Select the lead's requests and the reports of each role
+  // Remember the broadcasts and lead stalls of the last two cycles
+  // Cycles before cycle 0 count as stalled.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_stall_r <= '1;
+      broadcast_r  <= '0;
+    end else begin
+      lead_stall_r <= {lead_stall_r[1], lead_stall};
+      broadcast_r  <= {broadcast_r[1], i_rollback_valid};
+    end
+  end
+
+  // Void the re-strobe of a fenced channel
+  // The first cycle after a lead fence is a lead cycle without work, which the
+  // coordinator takes as a lead re-strobe. A broadcast in that cycle takes
+  // precedence, and the new lead rolls back with its own distance instead.
+  assign restrobe = i_restrobe & ~fence_r;
+  assign o_restrobe = restrobe;
+  assign o_lead_restrobe = |(restrobe & lead_r) | (lead_void_r & ~i_rollback_valid);
+
+  // Select the lead's requests and reports
+  logic [REQUEST_W-1:0] lead_request;
+  logic                 lead_csr_wr_ready;
+
   always_comb begin
     lead_request = '0;
     o_lead_report = '0;
-    o_check_report = '0;
     lead_csr_wr_ready = 1'b0;
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      lead_request |= i_request[channel] & {REQUEST_W{lead_r[channel]}};
-      o_lead_report |= i_report[channel] & {REPORT_W{lead_r[channel]}};
-      o_check_report |= i_report[channel] & {REPORT_W{check_r[channel]}};
-      lead_csr_wr_ready |= i_csr_wr_ready[channel] & lead_r[channel];
+    for (int c = 0; c < CHANNELS; c++) begin
+      lead_request |= i_request[c] & {REQUEST_W{lead_r[c]}};
+      o_lead_report |= i_report[c] & {REPORT_W{lead_r[c]}};
+      lead_csr_wr_ready |= i_csr_wr_ready[c] & lead_r[c];
     end
   end
 
@@ -223,26 +424,26 @@ module pml_roles
   assign o_lead_request = lead_request & (~REQUEST_VALIDS | {REQUEST_W{lead_present}});
 
   // Route the commands, stalls and restores of each channel
-  // A fenced channel gets no command, no restore and zero restore data, and
-  // its reports are dropped. Its read data needs no gate: its files take no
-  // write while it is stalled, so every read returns zero. Every channel is
-  // stalled from the first edge of reset, before the role flops load at the
-  // next edge. A decision registered in the cycle before reset still reaches
+  // A channel of skew s is stalled after a broadcast in any of the s cycles
+  // before, or when the lead was stalled s cycles before. A fenced channel
+  // gets no command and no restore, its restore data is zero and its reports
+  // are dropped. Its read data is not gated, to keep the gate off the register
+  // read path. A decision registered in the cycle before reset still reaches
   // the command register, so the core's strobes are gated like every other
   // valid.
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
-    assign o_report[channel] = i_report[channel] & {REPORT_W{~fence_r[channel]}};
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+    assign o_report[c] = i_report[c] & {REPORT_W{~fence_r[c]}};
 
-    assign o_rollback_valid[channel] = (i_lead_rollback_valid & lead_r[channel])
-        | (i_check_rollback_valid & check_r[channel]);
-    assign o_rollback_distance[channel] = (i_lead_rollback_distance & {DIST_W{lead_r[channel]}})
-        | (i_check_rollback_distance & {DIST_W{check_r[channel]}});
-    assign o_stall[channel] = (i_lead_stall & lead_r[channel]) | (i_check_stall & check_r[channel])
-        | fence_r[channel] | ~i_late_rst_n;
-    assign o_core_rollback_valid[channel] = o_rollback_valid[channel] & i_late_rst_n;
+    assign o_rollback_valid[c] = i_rollback_valid & reach[c] & ~fence_r[c];
+    assign o_rollback_distance[c] = distance[c] & {DIST_W{o_rollback_valid[c]}};
+    assign o_stall[c] = (lead_r[c] & lead_stall)
+        | (mid_r[c] & (broadcast_r[1] | lead_stall_r[1]))
+        | (check_r[c] & (|broadcast_r | lead_stall_r[2]))
+        | fence_r[c] | i_safe_state | ~i_late_rst_n;
+    assign o_core_rollback_valid[c] = o_rollback_valid[c] & i_late_rst_n;
 
-    assign o_restore_valid[channel] = i_restore_valid[channel] & ~fence_r[channel] & i_late_rst_n;
-    assign o_restore_state[channel] = i_restore_state[channel] & {STATE_W{~fence_r[channel]}};
+    assign o_restore_valid[c] = i_restore_valid[c] & ~fence_r[c] & i_late_rst_n;
+    assign o_restore_state[c] = i_restore_state[c] & {STATE_W{~fence_r[c]}};
   end
 
   // Zero each response and its codeword while none is offered
@@ -255,6 +456,8 @@ module pml_roles
   end
 
   // Gather the lead's presentations
+  present_t lead_presentation;
+
   assign lead_presentation = '{
           csr_wr_ready: lead_csr_wr_ready & lead_present,
           awready: i_axi_awready & lead_present,
@@ -279,110 +482,109 @@ module pml_roles
 
   // Pack the lead's presentations for the skew line
   // Presented entries go as stored codewords, so that an upset in or after
-  // the lead's decoder reaches one channel only. The top marks the codeword
-  // fields in this order for the skew line.
-  assign o_skew_inputs = {
-    lead_presentation.csr_wr_ready,
-    lead_presentation.awready,
-    lead_presentation.wready,
-    lead_presentation.arready,
-    lead_presentation.bvalid,
-    i_axi_b_word,
-    lead_presentation.rvalid,
-    i_axi_r_word,
-    i_tcm_code,
-    i_tcm_held,
-    i_tcm_poison_copies,
-    lead_presentation.irq_valid,
-    i_irq_word,
-    lead_presentation.cop_req_ready,
-    lead_presentation.cop_rsp_valid,
-    cop_rsp_word
-  };
+  // the lead's decoder reaches one channel only.
+  skew_t skew_inputs;
 
-  // Unpack the end of the skew line, clear in reset
-  logic [   SKEW_W-1:0] skew_live;
-  logic                 skew_csr_wr_ready;
-  logic                 skew_awready;
-  logic                 skew_wready;
-  logic                 skew_arready;
-  logic                 skew_bvalid;
-  logic                 skew_rvalid;
-  logic                 skew_irq_valid;
-  logic [COP_PORTS-1:0] skew_cop_req_ready;
-  logic [COP_PORTS-1:0] skew_cop_rsp_valid;
-
-  assign skew_live = i_skew_inputs & {SKEW_W{i_late_rst_n}};
-
-  assign {
-    skew_csr_wr_ready,
-    skew_awready,
-    skew_wready,
-    skew_arready,
-    skew_bvalid,
-    o_check_b_word,
-    skew_rvalid,
-    o_check_r_word,
-    o_check_tcm_code,
-    o_check_tcm_held,
-    o_check_tcm_poison_copies,
-    skew_irq_valid,
-    o_check_irq_word,
-    skew_cop_req_ready,
-    skew_cop_rsp_valid,
-    o_check_cop_rsp_word
-  } = skew_live;
-
-  // Gather the checker's presentations
-  assign check_presentation = '{
-          csr_wr_ready: skew_csr_wr_ready,
-          awready: skew_awready,
-          wready: skew_wready,
-          arready: skew_arready,
-          bvalid: skew_bvalid,
-          bid: i_check_axi_bid,
-          bresp: i_check_axi_bresp,
-          rvalid: skew_rvalid,
-          rid: i_check_axi_rid,
-          rdata: i_check_axi_rdata,
-          rresp: i_check_axi_rresp,
-          rlast: i_check_axi_rlast,
-          tcm_data: i_check_tcm_data,
-          tcm_poison: i_check_tcm_poison,
-          irq_valid: skew_irq_valid,
-          irq_id: i_check_irq_id,
-          cop_req_ready: skew_cop_req_ready,
-          cop_rsp_valid: skew_cop_rsp_valid,
-          cop_rsp_data: i_check_cop_rsp_data
+  assign skew_inputs = '{
+          csr_wr_ready: lead_presentation.csr_wr_ready,
+          awready: lead_presentation.awready,
+          wready: lead_presentation.wready,
+          arready: lead_presentation.arready,
+          bvalid: lead_presentation.bvalid,
+          b_word: i_axi_b_word,
+          rvalid: lead_presentation.rvalid,
+          r_word: i_axi_r_word,
+          tcm_code: i_tcm_code,
+          tcm_held: i_tcm_held,
+          tcm_poison_copies: i_tcm_poison_copies,
+          irq_valid: lead_presentation.irq_valid,
+          irq_word: i_irq_word,
+          cop_req_ready: lead_presentation.cop_req_ready,
+          cop_rsp_valid: lead_presentation.cop_rsp_valid,
+          cop_rsp_word: cop_rsp_word
       };
 
-  // Route the presentations by role
-  // A fenced channel sees every valid low and every data field zero.
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_present
-    assign presentation[channel] = (lead_presentation & {PRESENT_W{lead_r[channel]}})
-        | (check_presentation & {PRESENT_W{check_r[channel]}});
+  assign o_skew_inputs = skew_inputs;
 
-    assign o_csr_wr_ready[channel] = presentation[channel].csr_wr_ready;
-    assign o_axi_awready[channel] = presentation[channel].awready;
-    assign o_axi_wready[channel] = presentation[channel].wready;
-    assign o_axi_arready[channel] = presentation[channel].arready;
-    assign o_axi_bvalid[channel] = presentation[channel].bvalid;
-    assign o_axi_bid[channel] = presentation[channel].bid;
-    assign o_axi_bresp[channel] = presentation[channel].bresp;
-    assign o_axi_rvalid[channel] = presentation[channel].rvalid;
-    assign o_axi_rid[channel] = presentation[channel].rid;
-    assign o_axi_rdata[channel] = presentation[channel].rdata;
-    assign o_axi_rresp[channel] = presentation[channel].rresp;
-    assign o_axi_rlast[channel] = presentation[channel].rlast;
-    assign o_tcm_data[channel] = presentation[channel].tcm_data;
-    assign o_tcm_poison[channel] = presentation[channel].tcm_poison;
-    assign o_irq_valid[channel] = presentation[channel].irq_valid;
-    assign o_irq_id[channel] = presentation[channel].irq_id;
-    assign o_cop_req_ready[channel] = presentation[channel].cop_req_ready;
-    assign o_cop_rsp_valid[channel] = presentation[channel].cop_rsp_valid;
-    assign o_cop_rsp_data[channel] = presentation[channel].cop_rsp_data;
+  // Route the presentations by role
+  // The mid channel takes tap 1 and the check channel tap 2, each through its
+  // own decoders. A fenced channel sees every valid low and every data field
+  // zero. The valids of a tap are held low in reset as well.
+  skew_t tap1;
+  skew_t tap2;
+
+  assign tap1 = i_tap1;
+  assign tap2 = i_tap2;
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_present
+    skew_t    tap;
+    present_t own;
+    present_t presentation;
+    logic     own_valid;
+
+    assign tap = (tap1 & {SKEW_W{mid_r[c]}}) | (tap2 & {SKEW_W{check_r[c]}});
+    assign own_valid = (mid_r[c] | check_r[c]) & i_late_rst_n;
+
+    assign o_present_r_word[c] = tap.r_word;
+    assign o_present_b_word[c] = tap.b_word;
+    assign o_present_irq_word[c] = tap.irq_word;
+    assign o_present_cop_rsp_word[c] = tap.cop_rsp_word;
+    assign o_present_tcm_code[c] = tap.tcm_code;
+    assign o_present_tcm_held[c] = tap.tcm_held;
+    assign o_present_tcm_poison_copies[c] = tap.tcm_poison_copies;
+
+    assign own = '{
+            csr_wr_ready: tap.csr_wr_ready & own_valid,
+            awready: tap.awready & own_valid,
+            wready: tap.wready & own_valid,
+            arready: tap.arready & own_valid,
+            bvalid: tap.bvalid & own_valid,
+            bid: i_present_axi_bid[c],
+            bresp: i_present_axi_bresp[c],
+            rvalid: tap.rvalid & own_valid,
+            rid: i_present_axi_rid[c],
+            rdata: i_present_axi_rdata[c],
+            rresp: i_present_axi_rresp[c],
+            rlast: i_present_axi_rlast[c],
+            tcm_data: i_present_tcm_data[c],
+            tcm_poison: i_present_tcm_poison[c],
+            irq_valid: tap.irq_valid & own_valid,
+            irq_id: i_present_irq_id[c],
+            cop_req_ready: tap.cop_req_ready & {COP_PORTS{own_valid}},
+            cop_rsp_valid: tap.cop_rsp_valid & {COP_PORTS{own_valid}},
+            cop_rsp_data: i_present_cop_rsp_data[c]
+        };
+
+    assign presentation = (lead_presentation & {PRESENT_W{lead_r[c]}})
+        | (own & {PRESENT_W{mid_r[c] | check_r[c]}});
+
+    assign o_csr_wr_ready[c] = presentation.csr_wr_ready;
+    assign o_axi_awready[c] = presentation.awready;
+    assign o_axi_wready[c] = presentation.wready;
+    assign o_axi_arready[c] = presentation.arready;
+    assign o_axi_bvalid[c] = presentation.bvalid;
+    assign o_axi_bid[c] = presentation.bid;
+    assign o_axi_bresp[c] = presentation.bresp;
+    assign o_axi_rvalid[c] = presentation.rvalid;
+    assign o_axi_rid[c] = presentation.rid;
+    assign o_axi_rdata[c] = presentation.rdata;
+    assign o_axi_rresp[c] = presentation.rresp;
+    assign o_axi_rlast[c] = presentation.rlast;
+    assign o_tcm_data[c] = presentation.tcm_data;
+    assign o_tcm_poison[c] = presentation.tcm_poison;
+    assign o_irq_valid[c] = presentation.irq_valid;
+    assign o_irq_id[c] = presentation.irq_id;
+    assign o_cop_req_ready[c] = presentation.cop_req_ready;
+    assign o_cop_rsp_valid[c] = presentation.cop_rsp_valid;
+    assign o_cop_rsp_data[c] = presentation.cop_rsp_data;
   end
 
+  // Only the newest entries reach back to a restore target, so synthesis
+  // removes the oldest ones.
+  logic unused_history;
+  assign unused_history = ^history_r[HISTORY-1:WINDOW-1];
+
+  // Assertions
 `ifndef SYNTHESIS
   logic checks_on;
 
@@ -396,12 +598,60 @@ module pml_roles
   assert property (@(posedge i_clk) disable iff (!checks_on) $onehot(lead_r))
   else $error("role register names no single lead");
 
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_check_role
+  a_roles_held :
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_rst_n && !i_fence_valid |=> $stable(
+      roles_r
+  ))
+  else $error("roles changed outside reset without a fence");
+
+  a_fence_held :
+  assert property (@(posedge i_clk) disable iff (!checks_on) i_rst_n |=> (fence_r & $past(
+      fence_r
+  )) == $past(
+      fence_r
+  ))
+  else $error("fence lifted outside reset");
+
+  a_fence_in_voting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      i_fence_valid |-> voting_r && i_rollback_valid && i_fence_channel != CHAN_NONE)
+  else $error("fence outside a broadcast of voting mode");
+
+  a_roles_match_codes :
+  assert property (@(posedge i_clk) disable iff (!checks_on) roles_r.lead == code_of(
+      lead_r
+  ) && roles_r.mid == code_of(
+      mid_r
+  ) && roles_r.check == code_of(
+      check_r
+  ) && roles_r.fenced == CHANNELS_MAX'(fence_r) && voting_r == (mid_r != '0))
+  else $error("role codes disagree with the role flops");
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_check_role
     a_one_role :
     assert property (@(posedge i_clk) disable iff (!checks_on) $onehot(
-        {lead_r[channel], check_r[channel], fence_r[channel]}
+        {lead_r[c], mid_r[c], check_r[c], fence_r[c]}
     ))
-    else $error("channel %0d holds no single role", channel);
+    else $error("channel %0d holds no single role", c);
+
+    a_skew_of_role :
+    assert property (@(posedge i_clk) disable iff (!checks_on)
+        skew_r[c] == (lead_r[c] ? SKEW_LEAD : mid_r[c] ? SKEW_MID
+        : check_r[c] ? SKEW_CHECK : SKEW_FENCED))
+    else $error("channel %0d skew disagrees with its role", c);
+
+    a_distance_by_skew :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        o_rollback_valid[c] |-> i_rollback_valid
+        && o_rollback_distance[c] <= i_rollback_distance
+        && i_rollback_distance - o_rollback_distance[c] <= DIST_W'(SKEW_CHECK))
+    else
+      $error(
+          "channel %0d distance %0d does not follow C %0d",
+          c,
+          o_rollback_distance[c],
+          i_rollback_distance
+      );
   end
 `endif
 
