@@ -302,7 +302,7 @@ module pml_roles
           check: code_of(check_nxt),
           mid: code_of(mid_nxt),
           lead: code_of(lead_nxt),
-          running: CHANNELS_MAX'(~fence_nxt)
+          running: BUILD_CHANNELS & ~CHANNELS_MAX'(fence_nxt)
       };
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_skew_nxt
