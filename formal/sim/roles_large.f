@@ -2,8 +2,10 @@
 ../../rtl/common/pml_checks_on.sv
 ../../rtl/roles/pml_roles.sv
 ../pml_roles_check.sv
+-GCHANNELS=3
+-GWINDOW=8
 -GREQUEST_W=422
--GREPORT_W=58
+-GREPORT_W=57
 -GSTATE_W=1024
 -GAXI_DATA_W=128
 -GCOP_PORTS=2
