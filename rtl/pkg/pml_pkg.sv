@@ -279,13 +279,6 @@ package pml_pkg;
   // Coprocessor response payload with its check bits
   localparam int COP_RSP_CODE_W = COP_RSP_W + ecc_check_w(COP_RSP_W);
 
-  // Operating modes, sampled in core reset
-  typedef enum logic [1:0] {
-    MODE_LOCKSTEP  = 2'd0,
-    MODE_SPLIT_PRI = 2'd1,
-    MODE_SPLIT_CHK = 2'd2
-  } mode_e;
-
   // Report signatures
   localparam int SIG_W = 24;
   localparam int SIG_LOCATION_W = 21;
