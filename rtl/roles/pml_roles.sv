@@ -205,46 +205,78 @@ module pml_roles
     return code;
   endfunction
 
-  logic   [CHANNELS_MAX-1:0]                                   run_pins;
-  logic                                                        lead_pins_ok;
-  logic   [CHANNELS_MAX-1:0]                                   mode_run_nxt;
-  logic   [             1:0]                                   mode_lead_nxt;
+  // Role flops of every channel, with the codes and skews that they give
+  typedef struct packed {
+    logic [CHANNELS-1:0]                  lead;
+    logic [CHANNELS-1:0]                  mid;
+    logic [CHANNELS-1:0]                  check;
+    logic [CHANNELS-1:0]                  fence;
+    logic                                 lead_void;
+    logic                                 voting;
+    roles_t                               roles;
+    logic [CHANNELS-1:0][SKEW_CODE_W-1:0] skew;
+  } role_state_t;
 
-  logic   [    CHANNELS-1:0]                                   mode_lead;
-  logic   [    CHANNELS-1:0]                                   mode_mid;
-  logic   [    CHANNELS-1:0]                                   mode_check;
-  logic   [    CHANNELS-1:0]                                   fenced;
-  logic                                                        lead_fenced;
-  logic   [    CHANNELS-1:0]                                   lead_nxt;
-  logic   [    CHANNELS-1:0]                                   mid_nxt;
-  logic   [    CHANNELS-1:0]                                   check_nxt;
-  logic   [    CHANNELS-1:0]                                   fence_nxt;
-  logic                                                        lead_void_nxt;
-  logic   [    CHANNELS-1:0]                                   lead_r;
-  logic   [    CHANNELS-1:0]                                   mid_r;
-  logic   [    CHANNELS-1:0]                                   check_r;
-  logic   [    CHANNELS-1:0]                                   fence_r;
-  logic                                                        lead_void_r;
-  logic                                                        voting_r;
-  roles_t                                                      roles_nxt;
-  roles_t                                                      roles_r;
+  function automatic role_state_t settle(
+      input logic [CHANNELS-1:0] lead, input logic [CHANNELS-1:0] mid,
+      input logic [CHANNELS-1:0] check, input logic [CHANNELS-1:0] fence, input logic lead_void);
+    role_state_t state;
+    state.lead = lead;
+    state.mid = mid;
+    state.check = check;
+    state.fence = fence;
+    state.lead_void = lead_void;
+    state.voting = |mid;
+    state.roles = '{
+        fenced: CHANNELS_MAX'(fence),
+        check: code_of(check),
+        mid: code_of(mid),
+        lead: code_of(lead),
+        running: BUILD_CHANNELS & ~CHANNELS_MAX'(fence)
+    };
+    for (int c = 0; c < CHANNELS; c++) begin
+      state.skew[c] = lead[c] ? SKEW_LEAD : mid[c] ? SKEW_MID : check[c] ? SKEW_CHECK : SKEW_FENCED;
+    end
+    return state;
+  endfunction
 
-  logic   [    CHANNELS-1:0][SKEW_CODE_W-1:0]                  skew_nxt;
-  logic   [    CHANNELS-1:0][SKEW_CODE_W-1:0]                  skew_r;
-  logic   [     HISTORY-1:0][   CHANNELS-1:0][SKEW_CODE_W-1:0] history_nxt;
-  logic   [     HISTORY-1:0][   CHANNELS-1:0][SKEW_CODE_W-1:0] history_r;
-  logic   [    CHANNELS-1:0][       WINDOW:1]                  reach_nxt;
-  logic   [    CHANNELS-1:0][       WINDOW:1][     DIST_W-1:0] distance_nxt;
-  logic   [    CHANNELS-1:0][       WINDOW:1]                  reach_r;
-  logic   [    CHANNELS-1:0][       WINDOW:1][     DIST_W-1:0] distance_r;
-  logic   [    CHANNELS-1:0]                                   reach;
-  logic   [    CHANNELS-1:0][     DIST_W-1:0]                  distance;
+  logic        [CHANNELS_MAX-1:0]                                   run_pins;
+  logic                                                             lead_pins_ok;
+  logic        [CHANNELS_MAX-1:0]                                   mode_run_nxt;
+  logic        [             1:0]                                   mode_lead_nxt;
 
-  logic                                                        lead_stall;
-  logic                                                        lead_present;
-  logic   [             2:1]                                   lead_stall_r;
-  logic   [             2:1]                                   broadcast_r;
-  logic   [    CHANNELS-1:0]                                   restrobe;
+  logic        [    CHANNELS-1:0]                                   mode_lead;
+  logic        [    CHANNELS-1:0]                                   mode_mid;
+  logic        [    CHANNELS-1:0]                                   mode_check;
+  role_state_t                                                      mode_state;
+  role_state_t                                                      kept_state;
+  role_state_t [    CHANNELS-1:0]                                   fence_state;
+  logic        [    CHANNELS-1:0]                                   fenced;
+  role_state_t                                                      state_nxt;
+  role_state_t                                                      state_r;
+  logic        [    CHANNELS-1:0]                                   lead_r;
+  logic        [    CHANNELS-1:0]                                   mid_r;
+  logic        [    CHANNELS-1:0]                                   check_r;
+  logic        [    CHANNELS-1:0]                                   fence_r;
+  logic                                                             lead_void_r;
+  logic                                                             voting_r;
+  roles_t                                                           roles_r;
+
+  logic        [    CHANNELS-1:0][SKEW_CODE_W-1:0]                  skew_r;
+  logic        [     HISTORY-1:0][   CHANNELS-1:0][SKEW_CODE_W-1:0] history_nxt;
+  logic        [     HISTORY-1:0][   CHANNELS-1:0][SKEW_CODE_W-1:0] history_r;
+  logic        [    CHANNELS-1:0][       WINDOW:1]                  reach_nxt;
+  logic        [    CHANNELS-1:0][       WINDOW:1][     DIST_W-1:0] distance_nxt;
+  logic        [    CHANNELS-1:0][       WINDOW:1]                  reach_r;
+  logic        [    CHANNELS-1:0][       WINDOW:1][     DIST_W-1:0] distance_r;
+  logic        [    CHANNELS-1:0]                                   reach;
+  logic        [    CHANNELS-1:0][     DIST_W-1:0]                  distance;
+
+  logic                                                             lead_stall;
+  logic                                                             lead_present;
+  logic        [             2:1]                                   lead_stall_r;
+  logic        [             2:1]                                   broadcast_r;
+  logic        [    CHANNELS-1:0]                                   restrobe;
 
   // Take the mode inputs as the build allows
   // A lead outside the running set, lead 3 included, or an empty set gives
@@ -271,72 +303,63 @@ module pml_roles
     assign mode_check[c] = mode_run_nxt[c] && !mode_lead[c] && !mode_mid[c];
   end
 
-  // Fence the channel that the coordinator names, in voting mode only
-  // Every fence empties the mid role: a fenced lead or check channel hands
-  // its role to the mid channel.
-  for (genvar c = 0; c < CHANNELS; c++) begin : g_fenced
-    assign fenced[c] = i_fence_valid && voting_r && i_fence_channel == chan_e'(c + 1);
-  end
+  assign mode_state = settle(mode_lead, mode_mid, mode_check, ~mode_run_nxt[CHANNELS-1:0], 1'b0);
 
-  assign lead_fenced = |(fenced & lead_r);
+  // Work out the roles after a fence of each channel, ahead of the fence
+  // Every fence empties the mid role: a fenced lead or check channel hands
+  // its role to the mid channel. The coordinator decides the fence late in
+  // the cycle, so only its decode and one select lie in front of the flops.
+  assign kept_state = settle(lead_r, mid_r, check_r, fence_r, 1'b0);
+
+  for (genvar f = 0; f < CHANNELS; f++) begin : g_fence_state
+    localparam logic [CHANNELS-1:0] HIT = CHANNELS'(1) << f;
+
+    assign fence_state[f] = settle(
+        (lead_r & ~HIT) | (mid_r & {CHANNELS{lead_r[f]}}),
+        '0,
+        (check_r & ~HIT) | (mid_r & {CHANNELS{check_r[f]}}),
+        fence_r | HIT,
+        lead_r[f]
+    );
+    assign fenced[f] = i_fence_valid && i_rst_n && voting_r && i_fence_channel == chan_e'(f + 1);
+  end
 
   always_comb begin
-    if (!i_rst_n) begin
-      lead_nxt      = mode_lead;
-      mid_nxt       = mode_mid;
-      check_nxt     = mode_check;
-      fence_nxt     = ~mode_run_nxt[CHANNELS-1:0];
-      lead_void_nxt = 1'b0;
-    end else begin
-      lead_nxt = (lead_r & ~fenced) | (mid_r & {CHANNELS{lead_fenced}});
-      mid_nxt = mid_r & {CHANNELS{~|fenced}};
-      check_nxt = (check_r & ~fenced) | (mid_r & {CHANNELS{|(fenced & check_r)}});
-      fence_nxt = fence_r | fenced;
-      lead_void_nxt = lead_fenced;
+    state_nxt = (!i_rst_n ? mode_state : kept_state) & {$bits(role_state_t) {~|fenced}};
+    for (int f = 0; f < CHANNELS; f++) begin
+      state_nxt |= fence_state[f] & {$bits(role_state_t) {fenced[f]}};
     end
-  end
-
-  // Lay out the roles as STATUS shows them
-  assign roles_nxt = '{
-          fenced: CHANNELS_MAX'(fence_nxt),
-          check: code_of(check_nxt),
-          mid: code_of(mid_nxt),
-          lead: code_of(lead_nxt),
-          running: BUILD_CHANNELS & ~CHANNELS_MAX'(fence_nxt)
-      };
-
-  for (genvar c = 0; c < CHANNELS; c++) begin : g_skew_nxt
-    assign skew_nxt[c] = lead_nxt[c] ? SKEW_LEAD : mid_nxt[c] ? SKEW_MID
-        : check_nxt[c] ? SKEW_CHECK : SKEW_FENCED;
   end
 
   // Register the roles, from the mode inputs in every reset cycle
   // Each role of each channel has its own flop, so that every select below
   // takes its enables straight from a register and costs one gate.
   always_ff @(posedge i_clk) begin
-    lead_r      <= lead_nxt;
-    mid_r       <= mid_nxt;
-    check_r     <= check_nxt;
-    fence_r     <= fence_nxt;
-    lead_void_r <= lead_void_nxt;
-    voting_r    <= |mid_nxt;
-    roles_r     <= roles_nxt;
-    skew_r      <= skew_nxt;
+    state_r <= state_nxt;
   end
 
-  assign o_roles  = roles_r;
-  assign o_voting = voting_r;
-  assign o_skew   = skew_r;
-  assign o_fence  = fence_r;
+  assign lead_r      = state_r.lead;
+  assign mid_r       = state_r.mid;
+  assign check_r     = state_r.check;
+  assign fence_r     = state_r.fence;
+  assign lead_void_r = state_r.lead_void;
+  assign voting_r    = state_r.voting;
+  assign roles_r     = state_r.roles;
+  assign skew_r      = state_r.skew;
+
+  assign o_roles     = roles_r;
+  assign o_voting    = voting_r;
+  assign o_skew      = skew_r;
+  assign o_fence     = fence_r;
 
   // Keep each channel's skew of the last cycles
   // Entry i holds the skew of the cycle i + 1 back. Reset fills it with the
   // skews of the new mode.
   for (genvar i = 0; i < HISTORY; i++) begin : g_history
     if (i == 0) begin : g_newest
-      assign history_nxt[i] = !i_rst_n ? skew_nxt : skew_r;
+      assign history_nxt[i] = !i_rst_n ? mode_state.skew : skew_r;
     end else begin : g_older
-      assign history_nxt[i] = !i_rst_n ? skew_nxt : history_r[i-1];
+      assign history_nxt[i] = !i_rst_n ? mode_state.skew : history_r[i-1];
     end
   end
 
