@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass, field
 
+from pmltb.modes import port_names
+
 TCM_DATA_W = 64
 TCM_CHECK_W = 8
 DATA_MASK = (1 << TCM_DATA_W) - 1
@@ -197,6 +199,7 @@ class BoundaryModel:
 
         # The samples name the lead's ports as the primary's; split mode has no skewed checker
         self.lead = "pri"
+        self.check = "chk"
         self.split = False
         self.reset()
 
@@ -247,8 +250,7 @@ class BoundaryModel:
 
     # Failure bookkeeping
     def fail(self, cycle, what, expected, seen):
-        if self.lead == "chk":
-            what = what.replace("o_pri_", "o_chk_").replace("i_pri_", "i_chk_")
+        what = port_names(what, self.lead, self.check)
         failure = Failure(cycle, what, expected, seen)
         self.failures.append(failure)
         if self.log is not None and len(self.failures) <= 20:
