@@ -445,7 +445,7 @@ class Classifier:
     def status_bits(self, build=None):
         """STATUS [26:11] and [2]: roles, suspect channel, the permanent mark and a degradation."""
         ref = self.ref
-        roles = ref.roles.status(build or ref.build) if getattr(ref, "roles", None) is not None else 0
+        roles = ref.mode_roles.status(build or ref.build) if getattr(ref, "mode_roles", None) is not None else 0
         record = self.record
         suspect = record.suspect if record is not None else 0
         permanent = record.permanent if record is not None else 0

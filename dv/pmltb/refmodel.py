@@ -261,7 +261,7 @@ class RefModel:
         self.store_strict = False
 
         # The lead takes the primary role, and split mode has no check role
-        self.roles = DEFAULT
+        self.mode_roles = DEFAULT
         self.mode = "lockstep"
         self.lead = "pri"
         self.check_channel = "chk"
@@ -322,7 +322,7 @@ class RefModel:
 
     def set_mode(self, roles):
         """Take the mode of the next run: lockstep or split mode, with any channel leading."""
-        self.roles = roles
+        self.mode_roles = roles
         self.mode = roles.name
         self.lead = roles.lead
         self.check_channel = roles.check
