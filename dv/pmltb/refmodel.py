@@ -331,6 +331,7 @@ class RefModel:
             self.boundary.lead = roles.lead
             self.boundary.check = roles.check
             self.boundary.split = roles.split
+            self.boundary.restrobe_of = self._pri_restrobe_seen
 
     def roles(self, pri, chk):
         return [(name, view) for name, view in (("pri", pri), ("chk", chk)) if view is not None]
