@@ -828,7 +828,7 @@ async def test_reset_values(dut):
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_access_errors(dut):
     """PSLVERR on unmapped offsets and read-only writes with nothing changed; byte strobes."""
-    env, regs = await start(dut, seed=62, program_ops=450)
+    env, regs = await start(dut, seed=62, program_ops=700)
     await env.reset()
 
     # Set rollback and log state so that a stray write would show
