@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from pmltb.core import ChannelCore, read_int
-from pmltb.modes import CHANNELS, Mode, after_fence, build_channels, mode_of, sampled
+from pmltb.modes import after_fence, build_channels, mode_of, sampled
 from pmltb.refmodel import SOC_PORTS, RefModel
 
 try:

@@ -1,9 +1,8 @@
 # Voting-mode reference model
 
 from pmltb.core import SKEWED_NAMES
-from pmltb.faultclass import (CAUSES, COMPARATOR, COVERED_CHANNEL, GROUP_INDEX, PARITY, REPAIRED, SUSPECT, Classifier,
-                              Record, Run, comparator_signature, covered_signature, detector_of, first_cause, odd_of,
-                              parity_signature, structure_of, suspect_of)
+from pmltb.faultclass import (CAUSES, COMPARATOR, COVERED_CHANNEL, GROUP_INDEX, PARITY, Classifier, Record,
+                              comparator_signature, detector_of, first_cause, odd_of, parity_signature, suspect_of)
 from pmltb.modes import CHANNELS, CODES, Mode
 from pmltb.refmodel import (DEGRADE_PORTS, GROUP_ORDER, ChannelStore, Finding, RefModel, Rollback, Track,
                             _ones)

@@ -1,0 +1,197 @@
+# The voting-mode reference model driven by an ideal block
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from pmltb.core import CSR_COUNT, CoreModel, CycleView, Inputs, groups_of  # noqa: E402
+from pmltb.env import BUILDS, DEFAULTS  # noqa: E402
+from pmltb.modes import CHANNELS, Mode  # noqa: E402
+from pmltb.refmodel_voting import VotingModel  # noqa: E402
+
+PROFILE = {"alu": 0.75, "nop": 0.15, "csr_cfg": 0.1}
+
+
+class IdealBlock:
+    """Presents to every channel what the model expects, so that the model sees a block that follows it."""
+
+    def __init__(self, mode, ops=400, seed=5):
+        self.params = dict(BUILDS["large"])
+        self.params.update(DEFAULTS)
+        self.model = VotingModel(self.params, build="large")
+        self.model.boundary = None
+        self.model.set_mode(mode)
+        self.model.reset()
+        self.cores = {c: CoreModel(self.params, seed, program_ops=ops, profile=PROFILE) for c in CHANNELS}
+        self.states = {c: core.initial() for c, core in self.cores.items()}
+        self.skewed = {}
+        self.flips = {}
+        self.output_flips = {}
+        self.broadcasts = []
+
+    def step(self, t):
+        model = self.model
+        timeline = model.timeline
+        mode = timeline.mode_at(t)
+        distance = model.predicted.get(t)
+        safe = model.safe_from is not None and t >= model.safe_from
+        lead_inputs = None
+        for channel in (mode.lead, mode.mid, mode.check):
+            if channel is None:
+                continue
+            core = self.cores[channel]
+            track = model.tracks[channel]
+            state = self.states[channel] ^ self.flips.pop((channel, t), 0)
+            self.states[channel] = state
+            layout = core.layout
+            addrs, csr_addr = core.read_addresses(layout.unpack(state))
+            inp = Inputs(self.params["READ_PORTS"])
+            inp.stall = int(safe or timeline.stalled(channel, t))
+            if distance is not None:
+                own = timeline.own_distance(channel, t, distance)
+                if own is not None:
+                    inp.rollback_valid = 1
+                    inp.rollback_distance = own
+                    inp.restore_valid = 1
+                    inp.restore_state = track.states.get(t - own, state) if own else state
+            skew = timeline.skew(channel, t)
+            if skew == 0:
+                accepted = [c for c in track.accepted if t - 8 + 1 <= c <= t - 1]
+                inp.csr_wr_ready = int(len(accepted) < self.params["CSR_SLOTS"] and not inp.stall)
+                inp.awready = inp.wready = inp.arready = 1
+                lead_inputs = inp
+                self.skewed[t] = inp
+            else:
+                earlier = self.skewed.get(t - skew)
+                if earlier is not None:
+                    for name in ("csr_wr_ready", "awready", "wready", "arready"):
+                        setattr(inp, name, getattr(earlier, name))
+            reads = [track.rf[a] for a in addrs]
+            inp.rf_rd_data = reads
+            inp.csr_rd_data = track.csr[csr_addr]
+            out, next_state = core.step(state, inp, reads, inp.csr_rd_data)
+            flip = self.output_flips.pop((channel, t), None)
+            if flip is not None and not inp.stall:
+                out.rf_wr = [(1, flip, 0)] + list(out.rf_wr[1:])
+            view = CycleView()
+            view.cycle = t
+            view.channel = channel
+            view.stall = inp.stall
+            view.rollback_valid = inp.rollback_valid
+            view.rollback_distance = inp.rollback_distance
+            view.restore_valid = inp.restore_valid
+            view.restore_state = inp.restore_state
+            view.state = state
+            view.pc = layout.unpack(state)["pc"]
+            view.rf_rd_addr = addrs
+            view.rf_rd_data = reads
+            view.csr_rd_addr = csr_addr
+            view.csr_rd_data = inp.csr_rd_data
+            view.csr_wr_ready = inp.csr_wr_ready
+            view.rf_writes = list(out.rf_wr)
+            view.csr_write = (out.csr_wr_valid, out.csr_wr_addr, out.csr_wr_data)
+            view.groups = groups_of(out, addrs, csr_addr)
+            view.skewed = inp.skewed()
+            view.unknown = []
+            view.restore_flip = 0
+            model.observe_core_cycle(t, channel, view)
+            if inp.restore_valid:
+                self.states[channel] = inp.restore_state
+            elif not inp.stall:
+                self.states[channel] = next_state
+        if lead_inputs is not None and lead_inputs.rollback_valid:
+            model.observe_broadcast(t, lead_inputs.rollback_distance)
+            self.broadcasts.append((t, lead_inputs.rollback_distance))
+        model.end_cycle(t, None)
+
+    def run(self, first, last):
+        for t in range(first, last):
+            self.step(t)
+
+
+def test_error_free_run():
+    block = IdealBlock(Mode(CHANNELS, "pri"))
+    block.run(0, 300)
+    assert not block.model.failures, block.model.failures[:3]
+    assert block.broadcasts == []
+    assert block.model.stall_cycles == {"pri": 0, "chk": 1, "third": 2}
+
+
+def test_state_flip_of_each_role():
+    for lead in CHANNELS:
+        for role, skew in (("lead", 0), ("mid", 1), ("check", 2)):
+            mode = Mode(CHANNELS, lead)
+            block = IdealBlock(mode)
+            block.run(0, 60)
+            channel = getattr(mode, role)
+            block.flips[(channel, 60)] = 1 << 900
+            block.run(60, 120)
+            assert block.broadcasts[:1] == [(60 - skew + 3, 4)], (lead, role, block.broadcasts)
+            assert not block.model.failures, block.model.failures[:3]
+            assert block.model.odd_code(60 - skew + 2) == CHANNELS.index(channel) + 1
+
+
+def test_output_flip_is_odd():
+    mode = Mode(CHANNELS, "pri")
+    block = IdealBlock(mode)
+    block.run(0, 50)
+    block.output_flips[("third", 52)] = 3
+    block.run(50, 100)
+    assert block.broadcasts[:1] == [(52 - 2 + 4, 4)], block.broadcasts
+    assert block.model.odd_code(52 - 2 + 3) == 3
+    assert not block.model.failures, block.model.failures[:3]
+
+
+def test_stuck_output_degrades_the_odd_channel():
+    for role in ("lead", "mid", "check"):
+        mode = Mode(CHANNELS, "pri")
+        block = IdealBlock(mode, ops=500)
+        channel = getattr(mode, role)
+        block.cores[channel].pc_faults = {}
+        block.run(0, 40)
+        pc = block.model.tracks[channel].views[39].pc + 10
+        original = block.cores[channel].step
+
+        def faulty(state, inp, reads, csr_read, pc_faults=None, core=block.cores[channel], pc=pc):
+            return CoreModel.step(core, state, inp, reads, csr_read, {pc: 5})
+
+        block.cores[channel].step = faulty
+        block.run(40, 260)
+        block.cores[channel].step = original
+        model = block.model
+        assert model.degradation is not None, (role, block.broadcasts, model.safe_from, model.safe_cause)
+        assert model.degradation.channel == channel
+        assert model.degradation.cause == 2
+        assert model.safe_from is None
+        assert not model.failures, model.failures[:3]
+        after = model.timeline.mode_at(model.degradation.cycle)
+        assert channel not in after.running and after.lockstep
+
+
+def test_second_fault_escalates_after_the_fence():
+    mode = Mode(CHANNELS, "pri")
+    block = IdealBlock(mode, ops=700)
+    block.run(0, 40)
+    for channel, pc in (("third", 60), ("pri", 200)):
+        core = block.cores[channel]
+
+        def faulty(state, inp, reads, csr_read, pc_faults=None, core=core, pc=pc):
+            return CoreModel.step(core, state, inp, reads, csr_read, {pc: 5})
+
+        core.step = faulty
+    block.run(40, 600)
+    model = block.model
+    assert model.degradation is not None and model.degradation.channel == "third"
+    assert model.safe_from is not None
+    record = model.classifier.record
+    assert record is not None and record.cause == 2 and record.permanent == 1
+    assert not model.failures, model.failures[:3]
+
+
+def test_control_registers_track():
+    block = IdealBlock(Mode(CHANNELS, "chk"))
+    block.run(0, 200)
+    for channel in CHANNELS:
+        assert len(block.model.tracks[channel].csr) == CSR_COUNT
+    assert not block.model.failures
