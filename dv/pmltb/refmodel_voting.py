@@ -499,24 +499,27 @@ class VotingModel(RefModel):
             return None, None
         return channel, self.tracks[channel].views.get(t - delay)
 
-    def _parity(self, t):
-        """Parity errors found in cycle t: taps report in t + 1, operands with the compare of their group."""
-        output_ok = not self.discarded(t - 2, t)
+    def _parity(self, t, results):
+        """Parity errors found in cycle t: taps report in t + 1, operands with the compare of their group.
+
+        An operand is checked for a group only in a cycle in which it takes part in a compare of that group.
+        """
         for point, groups in self.parity_found.pop(t, []):
-            if point in ("lead", "mid", "check"):
-                names = set(groups)
-                if "state" in names:
-                    self.parity_reports.setdefault(t, []).append((point, 1, t - 3, "state"))
-                rest = names - {"state"}
-                if rest and output_ok:
-                    mask = sum(1 << GROUP_INDEX[g] for g in rest)
-                    self.parity_reports.setdefault(t + 1, []).append((point, mask, t - 2, "output"))
-            else:
+            if point not in ("lead", "mid", "check"):
                 self.parity_reports.setdefault(t + 1, []).append((point, 0, t + 1 - TAP_AGE[point], "tap"))
+                continue
+            compared = {group for pair, differ in results.items() if point in pair for group in differ}
+            names = set(groups) & compared
+            if "state" in names:
+                self.parity_reports.setdefault(t, []).append((point, 1, t - 3, "state"))
+            rest = names - {"state"}
+            if rest:
+                mask = sum(1 << GROUP_INDEX[g] for g in rest)
+                self.parity_reports.setdefault(t + 1, []).append((point, mask, t - 2, "output"))
 
     def _compare(self, t):
-        self._parity(t)
         if t < 2:
+            self._parity(t, {})
             return
         mode = self.timeline.mode_at(t)
         roles = ("lead", "mid", "check") if mode.voting else ("lead", "check")
@@ -524,6 +527,7 @@ class VotingModel(RefModel):
         lead_channel, lead_view = operands["lead"]
         if lead_view is None or lead_view.stall:
             self.pair_results[t] = {}
+            self._parity(t, {})
             return
         output_ok = not self.discarded(t - 2, t)
         pairs = PAIRS if mode.voting else (("lead", "check"),)
@@ -539,6 +543,7 @@ class VotingModel(RefModel):
                     differ[group] = self._differs(t, first, a_channel, a_view, second, b_channel, b_view, group)
             results[(first, second)] = differ
         self.pair_results[t] = results
+        self._parity(t, results)
 
         # Report the state group in the cycle it is compared and register the output groups once
         if any(differ["state"] for differ in results.values()):

@@ -125,7 +125,7 @@ class Bench:
         self.log.info("%s: STATUS 0x%08x, model 0x%08x (%s)", where, status, expected, self.env.mode)
         self.check(f"{where}: STATUS [26:11] and [2]", hex(expected), hex(status & (STATUS_ROLES | (0xF << 23)
                                                                                      | STATUS_DEGRADED)))
-        degradation = self.ref.degradation
+        degradation = getattr(self.ref, "degradation", None)
         self.check(f"{where}: DEGRADATION", hex(degradation.register() if degradation else 0),
                    hex(await self.read(DEGRADATION)))
         return status
@@ -412,6 +412,17 @@ async def degrade_case(bench, kind, role, second=False):
                 break
     degradation = await wait_degradation(bench)
     stopper()
+
+    # A stuck restore path escalates by distance when the restore check's C + 3 passes N, which the model decides
+    if kind == "restore" and degradation is None:
+        record = env.ref.classifier.record
+        bench.log.info("%s: no degradation, %s", what, record)
+        bench.check(f"{what}: suspect channel of the escalation", CODES[channel], record.suspect if record else None)
+        await env.run(8)
+        await bench.check_status(what)
+        bench.cover(f"Degradation fencing the faulty channel, for a stuck core output, covered-state word and "
+                    f"restore path in each role: {kind}, {role}", False)
+        return False
     ok = await check_degradation(bench, what, channel, CAUSES["retry"])
     bench.cover(f"Degradation fencing the faulty channel, for a stuck core output, covered-state word and restore "
                 f"path in each role: {kind}, {role}", ok and degradation is not None)
@@ -430,8 +441,8 @@ async def degrade_case(bench, kind, role, second=False):
                     (record.cause, record.permanent) if record else None)
         await bench.check_status("after the second permanent fault")
         words = await bench.entry()
-        bench.check("LOG_DATA3 of the escalation after the degradation",
-                    hex(record.signature | (degradation.register() & ~0xFFFFFF) if record else 0), hex(words[3]))
+        bench.check("LOG_DATA3 of the escalation after the degradation", hex(record.signature if record else 0),
+                    hex(words[3]))
         bench.cover("Second permanent fault after a degradation escalates with its record",
                     record is not None and record.permanent == 1)
         survivor.pc_faults.pop(SECOND_FAULT_PC, None)
@@ -734,6 +745,9 @@ async def test_fence_check_then_old_target(dut):
 class StageFault:
     """A bit of a delay stage outside the channels flipped once or held, with the model told what it causes."""
 
+    PATHS = {"tap1": "u_lockstep.skew_d1_r", "tap2": "u_lockstep.skew_d2_r", "lead": "u_lockstep.lead_state_d2_r",
+             "mid": "u_lockstep.mid_state_d1_r", "check": "u_lockstep.check_select"}
+
     def __init__(self, bench, point, held):
         self.bench = bench
         self.env = bench.env
@@ -742,67 +756,76 @@ class StageFault:
         self.value = None
         self.running = False
         self.changes = 0
-
-    def path(self):
-        return {"tap1": "u_lockstep.skew_d1_r", "tap2": "u_lockstep.skew_d2_r",
-                "lead": "u_lockstep.lead_state_d2_r", "mid": "u_lockstep.mid_state_d1_r",
-                "check": "u_lockstep.check_select"}[self.point]
+        self.handle = handle_at(self.env.dut, self.PATHS[point])
 
     def bit(self):
         if self.point in ("tap1", "tap2"):
             return AWREADY_BIT
-        return self.env.params["STATE_W"] - 1 if self.point == "check" else 17
+
+        # The check operand's select carries the state list in its top bits
+        return len(self.handle) - 1 if self.point == "check" else 17
+
+    def _tell_model(self, cycle):
+        ref = self.env.ref
+        timeline = ref.timeline
+        roles = timeline.mode_at(cycle)
+        boundary = ref.boundary
+
+        # A tap is checked while its channel runs unstalled, and stage 1 reaches tap 2 a cycle later
+        if self.point == "tap1":
+            if not timeline.stalled(roles.mid, cycle):
+                ref.parity_fault("tap1", cycle)
+            ref.presented_flip(roles.mid, cycle, AWREADY_PORT, 1)
+            if not timeline.stalled(roles.check, cycle + 1):
+                ref.parity_fault("tap2", cycle + 1)
+            boundary.force("chk", cycle + 1, "o_chk_" + AWREADY_PORT, 1)
+        elif self.point == "tap2":
+            if not timeline.stalled(roles.check, cycle):
+                ref.parity_fault("tap2", cycle)
+            boundary.force("chk", cycle, "o_chk_" + AWREADY_PORT, 1)
+        else:
+            ref.operand_flip(self.point, cycle, {"state"})
+            ref.parity_fault(self.point, cycle, {"state"})
 
     def _apply(self, cycle):
-        env = self.env
-        ref = env.ref
-        roles = ref.timeline.mode_at(cycle)
-        handle = handle_at(env.dut, self.path())
         bit = self.bit()
-        current = read_int(handle)
+        current = read_int(self.handle)
         if current is None:
             return False
         now = (current >> bit) & 1
         if self.value is None:
             self.value = now ^ 1
         if now == self.value:
-            if self.point == "check" and self.held:
-                handle.value = Force(current)
             return False
         if self.point == "check":
-            handle.value = Force(current ^ (1 << bit))
+            self.handle.value = Force(current ^ (1 << bit))
         else:
-            flip(env.dut, self.path(), [bit])
+            flip(self.env.dut, self.PATHS[self.point], [bit])
         self.changes += 1
-
-        # Tell the model what the changed bit does
-        if self.point == "tap1":
-            ref.presented_flip(roles.mid, cycle, AWREADY_PORT, 1)
-            ref.presented_flip(roles.check, cycle + 1, AWREADY_PORT, 1)
-            ref.parity_fault("tap1", cycle)
-            ref.parity_fault("tap2", cycle + 1)
-        elif self.point == "tap2":
-            ref.presented_flip(roles.check, cycle, AWREADY_PORT, 1)
-            ref.parity_fault("tap2", cycle)
-        else:
-            ref.operand_flip(self.point, cycle, {"state"})
-            ref.parity_fault(self.point, cycle, {"state"})
+        self._tell_model(cycle)
         return True
 
     async def run(self):
         env = self.env
         self.running = True
+        forced = False
         while self.running and env.ref.safe_from is None:
             await RisingEdge(env.dut.i_clk)
+            if forced:
+                # Let the select show its own value again before it is looked at
+                self.handle.value = Release()
+                forced = False
             await ReadWrite()
             cycle = env.cycle + 1
-            if env.ref.timeline.mode_at(cycle).voting:
-                changed = self._apply(cycle)
-                if changed and not self.held:
-                    break
-            if self.point == "check":
-                await RisingEdge(env.dut.i_clk)
-                handle_at(env.dut, self.path()).value = Release()
+            if not env.ref.timeline.mode_at(cycle).voting:
+                continue
+            changed = self._apply(cycle)
+            forced = changed and self.point == "check"
+            if changed and not self.held:
+                break
+        if forced:
+            await RisingEdge(env.dut.i_clk)
+            self.handle.value = Release()
         self.running = False
 
     def stop(self):

@@ -195,3 +195,39 @@ def test_control_registers_track():
     for channel in CHANNELS:
         assert len(block.model.tracks[channel].csr) == CSR_COUNT
     assert not block.model.failures
+
+
+def test_tap_parity_flip():
+    block = IdealBlock(Mode(CHANNELS, "pri"))
+    block.run(0, 50)
+    block.model.parity_fault("tap1", 50)
+    block.model.parity_fault("tap2", 51)
+    block.run(50, 90)
+    assert block.broadcasts == [(52, 3)]
+    assert block.model.parity_signature(51) == (7 << 21)
+    assert not block.model.failures, block.model.failures[:3]
+
+
+def test_operand_parity_flip_names_no_channel():
+    block = IdealBlock(Mode(CHANNELS, "pri"))
+    block.run(0, 50)
+    block.model.operand_flip("lead", 50, {"state"})
+    block.model.parity_fault("lead", 50, {"state"})
+    block.run(50, 90)
+    assert block.broadcasts == [(51, 4)]
+    assert block.model.odd_code(50) == 0
+    assert not block.model.failures, block.model.failures[:3]
+
+
+def test_stuck_parity_escalates_without_a_fence():
+    block = IdealBlock(Mode(CHANNELS, "pri"))
+    block.run(0, 50)
+    for t in range(50, 120):
+        block.model.parity_fault("tap2", t)
+    block.run(50, 120)
+    model = block.model
+    record = model.classifier.record
+    assert model.degradation is None
+    assert record is not None and record.cause == 2 and record.suspect == 0
+    assert record.signature >> 21 == 7
+    assert not model.failures, model.failures[:3]
