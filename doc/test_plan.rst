@@ -808,10 +808,14 @@ specification before it is one for the design.
        enabled
      - Deferred like any cause 7, then escalated in k + 1 for want of a
        verdict.
-   * - Presentations to a trailing channel in its stalled cycles
-     - Checked only in cycles in which the channel is not stalled (the check
-       channel's AXI4, TCM and interrupt fields are checked in every cycle by
-       the boundary model, as in lockstep).
+   * - Presentations to a trailing channel in its stalled cycles, and what
+       a new lead is shown in the lead void
+     - Checked only in cycles in which the channel is not stalled. In
+       lockstep and split mode the boundary model still checks the check
+       channel's AXI4, TCM and interrupt fields in every cycle.
+   * - Whether a skew-line tap is checked in a cycle in which its channel is
+       stalled
+     - Not checked, so a stage fault found there makes no report.
 
 Permanent faults
 ----------------

@@ -332,6 +332,7 @@ class RefModel:
             self.boundary.check = roles.check
             self.boundary.split = roles.split
             self.boundary.restrobe_of = self._pri_restrobe_seen
+            self.boundary.skew_skip = None
 
     def roles(self, pri, chk):
         return [(name, view) for name, view in (("pri", pri), ("chk", chk)) if view is not None]

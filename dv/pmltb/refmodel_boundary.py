@@ -197,6 +197,9 @@ class BoundaryModel:
         # Tells whether the primary's stall of a cycle is a re-strobe, where the caller can see it
         self.restrobe_of = None
 
+        # Tells whether a cycle's checker presentations are left unchecked, where the caller gives it
+        self.skew_skip = None
+
         # The samples name the lead's ports as the primary's; split mode has no skewed checker
         self.lead = "pri"
         self.check = "chk"
@@ -371,6 +374,8 @@ class BoundaryModel:
     def _checker_skew(self, cycle, s):
         earlier = self.history.get(cycle - 2)
         if earlier is None or cycle < 2 or self.split:
+            return
+        if self.skew_skip is not None and self.skew_skip(cycle):
             return
         primary = self.forced.get(("pri", cycle - 2), {})
         checker = self.forced.get(("chk", cycle), {})

@@ -172,6 +172,12 @@ class VotingModel(RefModel):
             self.classifier.reset()
         if self.boundary is not None:
             self.boundary.restrobe_of = self._lead_void_or_restrobe
+            self.boundary.skew_skip = self._check_stalled
+
+    def _check_stalled(self, t):
+        # What a trailing channel is shown in a stalled cycle is left open, so only its working cycles are checked
+        check = self.timeline.mode_at(t).check
+        return check is None or self.timeline.stalled(check, t)
 
     def set_mode(self, roles):
         self.roles_start = roles
@@ -186,6 +192,7 @@ class VotingModel(RefModel):
             self.boundary.check = roles.check
             self.boundary.split = False
             self.boundary.restrobe_of = self._lead_void_or_restrobe
+            self.boundary.skew_skip = self._check_stalled
 
     def set_degradation(self, enabled):
         """Follow CONTROL [4], which enables degradation."""
