@@ -804,6 +804,9 @@ specification before it is one for the design.
      - The strobe is given, with no stall beyond the void.
    * - Doubles in one report cycle together with a retry-limit escalation
      - The verdict follows cause 7, the first in the order of causes.
+   * - A double whose named cycle is discarded, while degradation is
+       enabled
+     - Kept as a report of its channel, so it sets C like any other.
    * - A double in two channels in one report cycle while degradation is
        enabled
      - Deferred like any cause 7, then escalated in k + 1 for want of a

@@ -383,6 +383,7 @@ class VotingModel(RefModel):
         for table in (self.external_groups, self.state_flips, self.presented_flips):
             for key in [key for key in table if key[1] < t - keep]:
                 del table[key]
+        self.pair_results.pop(t - 4 * n, None)
 
     def _enter_safe(self, t, cause, codes):
         self.predicted.pop(t, None)

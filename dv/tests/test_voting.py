@@ -18,6 +18,8 @@ from pmltb.store import SCRUB_INTERVAL, Store, codeword_bit
 CONTROL = 0x008
 SELFTEST_PERIOD = 0x010
 STATUS = 0x014
+IRQ_STATUS = 0x018
+IRQ_DEGRADE = 1 << 3
 LOG_STATUS = 0x020
 LOG_INDEX = 0x024
 LOG_DATA = (0x028, 0x02C, 0x030, 0x034)
@@ -251,6 +253,7 @@ async def check_degradation(bench, what, channel, cause):
     bench.check(f"{what}: no escalation", None, env.ref.safe_from)
     await env.run(4)
     await bench.check_status(what)
+    bench.check(f"{what}: IRQ_STATUS [3]", IRQ_DEGRADE, (await bench.read(IRQ_STATUS)) & IRQ_DEGRADE)
 
     # The fence writes its own log entry in k + 1, or shares the entry of a broadcast in k + 1
     head = (await bench.read(LOG_STATUS)) >> 8
@@ -853,6 +856,12 @@ async def test_stuck_shared_stage(dut):
         record = env.ref.classifier.record
         bench.log.info("stuck bit at %s: %d changes, %s", point, fault.changes, record)
         bench.check(f"{point}: no channel fenced", None, env.ref.degradation)
+        # The escalation's entry holds the evidence of the cycle before it
+        words = await bench.entry()
+        evidence = (env.ref.safe_from or 1) - 1
+        parity = int(bool(env.ref.parity_reports.get(evidence)))
+        bench.check(f"{point}: escalation log entry [5] delay-stage parity and [4:3] no odd channel", (parity, 0),
+                    ((words[0] >> 5) & 1, (words[0] >> 3) & 3))
         bench.check(f"{point}: the record names no channel", SUSPECT_NONE, record.suspect if record else None)
         if record is not None:
             bench.check(f"{point}: delay-stage parity signature", 7, detector_of(record.signature))
