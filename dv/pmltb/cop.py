@@ -302,6 +302,8 @@ class HubCore:
         stall = read_int(getattr(dut, f"o_{lead}_stall"))
         rb_valid = read_int(getattr(dut, f"o_{lead}_rollback_valid"))
         rb_distance = read_int(getattr(dut, f"o_{lead}_rollback_distance"))
+        if rb_valid == 1 and t is not None and hasattr(env.ref, "lead_distance"):
+            rb_distance = env.ref.lead_distance(t, rb_distance)
         raw = {name: read_int(getattr(dut, f"o_{lead}_cop_{name}")) for name in ("req_ready", "rsp_valid", "rsp_data")}
         samples = []
         for port in range(self.ports):

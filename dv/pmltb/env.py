@@ -403,10 +403,12 @@ class Env:
                 if core is self.pri:
                     lead = view
             if lead.rollback_valid:
-                self.broadcasts.append((cycle, lead.rollback_distance))
-                self.ref.observe_broadcast(cycle, lead.rollback_distance)
+                # Broadcasts are kept with C in the lead's timeline
+                distance = self.ref.lead_distance(cycle, lead.rollback_distance)
+                self.broadcasts.append((cycle, distance))
+                self.ref.observe_broadcast(cycle, distance)
                 for callback in self._callbacks:
-                    callback(cycle, lead.rollback_distance)
+                    callback(cycle, distance)
 
     async def _enter_reset(self):
         """Keep the channels running until the block's reset takes hold, then reset them.

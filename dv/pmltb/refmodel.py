@@ -333,6 +333,7 @@ class RefModel:
             self.boundary.split = roles.split
             self.boundary.restrobe_of = self._pri_restrobe_seen
             self.boundary.skew_skip = None
+            self.boundary.distance_of = None
 
     def roles(self, pri, chk):
         return [(name, view) for name, view in (("pri", pri), ("chk", chk)) if view is not None]
@@ -369,6 +370,10 @@ class RefModel:
     # Hooks from the environment
     def observe_core_cycle(self, cycle, channel, outputs):
         self.pending.setdefault(cycle, {})[channel] = outputs
+
+    def lead_distance(self, t, own):
+        """The broadcast's C from the distance on the lead's port, which are equal in lockstep and split mode."""
+        return own
 
     def observe_broadcast(self, cycle, distance):
         self.broadcasts[cycle] = distance

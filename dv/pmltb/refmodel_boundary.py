@@ -200,6 +200,9 @@ class BoundaryModel:
         # Tells whether a cycle's checker presentations are left unchecked, where the caller gives it
         self.skew_skip = None
 
+        # Gives the broadcast's C from the distance on the lead's port, where the two can differ
+        self.distance_of = None
+
         # The samples name the lead's ports as the primary's; split mode has no skewed checker
         self.lead = "pri"
         self.check = "chk"
@@ -284,6 +287,8 @@ class BoundaryModel:
         self.last_cycle = cycle
         broadcast = bool(s["o_pri_rollback_valid"])
         distance = s["o_pri_rollback_distance"] if broadcast else 0
+        if broadcast and self.distance_of is not None:
+            distance = self.distance_of(cycle, distance)
         stalled = bool(s["o_pri_stall"])
 
         # A re-strobe stalls the primary for one cycle after a broadcast

@@ -173,6 +173,7 @@ class VotingModel(RefModel):
         if self.boundary is not None:
             self.boundary.restrobe_of = self._lead_void_or_restrobe
             self.boundary.skew_skip = self._check_stalled
+            self.boundary.distance_of = self.lead_distance
 
     def _check_stalled(self, t):
         # What a trailing channel is shown in a stalled cycle is left open, so only its working cycles are checked
@@ -193,6 +194,7 @@ class VotingModel(RefModel):
             self.boundary.split = False
             self.boundary.restrobe_of = self._lead_void_or_restrobe
             self.boundary.skew_skip = self._check_stalled
+            self.boundary.distance_of = self.lead_distance
 
     def set_degradation(self, enabled):
         """Follow CONTROL [4], which enables degradation."""
@@ -241,6 +243,17 @@ class VotingModel(RefModel):
 
     def roles_at(self, cycle):
         return self.timeline.mode_at(cycle)
+
+    def lead_distance(self, t, own):
+        """The broadcast's C in the lead's timeline from the distance on the lead's port, C - s(k - C)."""
+        lead = self.timeline.lead_at(t)
+        predicted = self.predicted.get(t)
+        if predicted is not None and self.timeline.own_distance(lead, t, predicted) == own:
+            return predicted
+        for distance in range(own, own + 3):
+            if self.timeline.own_distance(lead, t, distance) == own:
+                return distance
+        return own
 
     def _lead_void_or_restrobe(self, t):
         if t in self.timeline.voids:
@@ -292,8 +305,9 @@ class VotingModel(RefModel):
                 self.fail(t, f"unknown value on {view.channel} inputs", "0 or 1", ", ".join(view.unknown[:6]))
 
         # Check the broadcast of this cycle
+        # The lead's port gives its own distance, which differs from C only for a target before a lead fence
+        seen = self.lead_distance(t, lead.rollback_distance) if lead.rollback_valid else None
         predicted = self.predicted.pop(t, None)
-        seen = lead.rollback_distance if lead.rollback_valid else None
         if seen is not None and seen != predicted and self.link_check is not None \
                 and (predicted is None or seen > predicted) and self.link_check(t, seen):
             self.link_broadcasts.append((t, seen))
@@ -307,7 +321,8 @@ class VotingModel(RefModel):
         elif predicted is None and seen is not None:
             self.fail(t, f"o_{mode.lead}_rollback_valid", "no broadcast", f"broadcast with C = {seen}")
         elif predicted is not None and seen != predicted:
-            self.fail(t, f"o_{mode.lead}_rollback_distance", predicted, seen)
+            self.fail(t, f"o_{mode.lead}_rollback_distance", timeline.own_distance(mode.lead, t, predicted),
+                      lead.rollback_distance)
         if seen is not None:
             self.broadcasts[t] = seen
             timeline.broadcast(t, seen)

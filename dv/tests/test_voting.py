@@ -9,7 +9,7 @@ from cocotb.triggers import ReadWrite, RisingEdge
 
 from pmltb.core import MODE_RUN, mix_profile, mix_write_rate, read_int
 from pmltb.cover import cover
-from pmltb.env import make_env
+from pmltb.env import Injection, make_env
 from pmltb.faultclass import CAUSES, STATUS_DEGRADED, STATUS_ROLES, SUSPECT_NONE, detector_of
 from pmltb.held import flip, handle_at
 from pmltb.modes import CHANNELS, CODES, Mode, every_mode, sampled
@@ -40,6 +40,7 @@ AWREADY_PORT = "axi_awready"
 FAULT_PC = 60
 SECOND_FAULT_PC = 400
 REGISTER = 6
+READ_PC = 48
 
 SMALL = os.environ.get("PML_BUILD") == "small"
 if SMALL:
@@ -227,6 +228,19 @@ def register_script(ops, register=REGISTER, first=20):
     return script
 
 
+def single_read_script(ops, register=REGISTER, first=20, read=READ_PC):
+    """Write one register early and read it in one operation only.
+
+    A double found by the read of the report cycle itself is found again in the broadcast cycle, where it
+    escalates at once, so a word that degrades must not be read in two cycles in a row.
+    """
+    script = {first: {"kind": "alu", "dest0": register, "dest1": None}}
+    for pc in range(first + 1, ops):
+        sources = [register] * 4 if pc == read else [0] * 4
+        script[pc] = {"kind": "alu", "dest0": 9, "dest1": None, "srcs": sources, "csr_src": 0}
+    return script
+
+
 def alu_script(ops, points):
     script = {}
     for pc in points:
@@ -306,7 +320,6 @@ async def upset_case(bench, role, kind):
         cycle, location, address = await find_read(env, channel)
         bench.store.deposit(channel, "rf_word", location, [codeword_bit("rf_word", env.params, "data", 3)])
         skew = SKEWS[role]
-        from pmltb.env import Injection
         injection = Injection(channel, "covered", "rf_word", 3, cycle, cycle + 2, 2 + skew)
         await rollback_once(bench, what + f", x{address} read in {cycle}", injection)
         return
@@ -351,7 +364,6 @@ async def test_three_differ(dut):
     await RisingEdge(dut.i_clk)
     await ReadWrite()
     env.chk.inject_state_flip(bits[2])
-    from pmltb.env import Injection
     injection = Injection("all", "state", "state", bits[0], cycle, cycle + 3, 4)
     await rollback_once(bench, "state of one lead cycle flipped in every channel", injection, odd=None)
     low = (await bench.entry())[0]
@@ -476,10 +488,10 @@ async def test_permanent_faults_degrade(dut):
 async def test_double_degrades(dut):
     """An uncorrectable covered-state double in each role fences that channel with cause 7."""
     ops = 500
-    env, bench = await start(dut, seed=205, program_ops=ops, profile="noaxi", script=register_script(ops))
+    env, bench = await start(dut, seed=205, program_ops=ops, profile="noaxi", script=single_read_script(ops))
     for index, role in enumerate(("lead", "mid", "check")):
         if index:
-            await restart(bench, VOTING["pri"], script=register_script(ops))
+            await restart(bench, VOTING["pri"], script=single_read_script(ops))
         channel = channel_of_role(env, role)
         cycle, location, address = await find_read(env, channel)
         bits = [codeword_bit("rf_word", env.params, "data", 2), codeword_bit("rf_word", env.params, "data", 9)]
@@ -687,8 +699,8 @@ async def fence_then_old_target(dut, seed, role):
     from test_links import Bench as LinkBench
     from pmltb.cop import LinkReports
     ops = 600
-    env, bench = await start(dut, seed=seed, program_ops=ops, budget=30000, profile="noaxi",
-                             script=register_script(ops))
+    script = single_read_script if role == "lead" else register_script
+    env, bench = await start(dut, seed=seed, program_ops=ops, budget=30000, profile="noaxi", script=script(ops))
     links = LinkBench(env, seed, cop={"latency": 2, "depth": 8}, hub={"total": None, "rate": 0.5, "ready": 1.0})
     links.reach = REACH[env.build]
     links.port.start()
@@ -697,7 +709,7 @@ async def fence_then_old_target(dut, seed, role):
     results = {}
     for variant in ("link", "state"):
         if variant == "state":
-            await restart(bench, VOTING["pri"], script=register_script(ops))
+            await restart(bench, VOTING["pri"], script=script(ops))
             env.ref.link_check = reports.check
         channel = channel_of_role(env, role)
         if role == "lead":

@@ -16,19 +16,21 @@ PROFILE = {"alu": 0.75, "nop": 0.15, "csr_cfg": 0.1}
 class IdealBlock:
     """Presents to every channel what the model expects, so that the model sees a block that follows it."""
 
-    def __init__(self, mode, ops=400, seed=5):
+    def __init__(self, mode, ops=400, seed=5, script=None):
         self.params = dict(BUILDS["large"])
         self.params.update(DEFAULTS)
         self.model = VotingModel(self.params, build="large")
         self.model.boundary = None
         self.model.set_mode(mode)
         self.model.reset()
-        self.cores = {c: CoreModel(self.params, seed, program_ops=ops, profile=PROFILE) for c in CHANNELS}
+        self.cores = {c: CoreModel(self.params, seed, program_ops=ops, profile=PROFILE, script=script)
+                      for c in CHANNELS}
         self.states = {c: core.initial() for c, core in self.cores.items()}
         self.skewed = {}
         self.flips = {}
         self.output_flips = {}
         self.broadcasts = []
+        self.lead_ports = []
 
     def step(self, t):
         model = self.model
@@ -67,9 +69,11 @@ class IdealBlock:
                 if earlier is not None:
                     for name in ("csr_wr_ready", "awready", "wready", "arready"):
                         setattr(inp, name, getattr(earlier, name))
-            reads = [track.rf[a] for a in addrs]
+            store = model.stores[channel]
+            reads = [model._expected_read(t, channel, store.rf, track.rf[a], a) for a in addrs]
+            reads = [0 if value is None else value for value in reads]
             inp.rf_rd_data = reads
-            inp.csr_rd_data = track.csr[csr_addr]
+            inp.csr_rd_data = model._expected_read(t, channel, store.csr, track.csr[csr_addr], csr_addr) or 0
             out, next_state = core.step(state, inp, reads, inp.csr_rd_data)
             flip = self.output_flips.pop((channel, t), None)
             if flip is not None and not inp.stall:
@@ -101,8 +105,10 @@ class IdealBlock:
             elif not inp.stall:
                 self.states[channel] = next_state
         if lead_inputs is not None and lead_inputs.rollback_valid:
-            model.observe_broadcast(t, lead_inputs.rollback_distance)
-            self.broadcasts.append((t, lead_inputs.rollback_distance))
+            distance = model.lead_distance(t, lead_inputs.rollback_distance)
+            model.observe_broadcast(t, distance)
+            self.broadcasts.append((t, distance))
+            self.lead_ports.append((t, lead_inputs.rollback_distance))
         model.end_cycle(t, None)
 
     def run(self, first, last):
@@ -231,3 +237,74 @@ def test_stuck_parity_escalates_without_a_fence():
     assert record is not None and record.cause == 2 and record.suspect == 0
     assert record.signature >> 21 == 7
     assert not model.failures, model.failures[:3]
+
+
+def single_read_script(ops, register=6, first=12, read=40):
+    """Write one register early and read it in one operation only."""
+    script = {first: {"kind": "alu", "dest0": register, "dest1": None}}
+    for pc in range(first + 1, ops):
+        sources = [register] * 4 if pc == read else [0] * 4
+        script[pc] = {"kind": "alu", "dest0": 9, "dest1": None, "srcs": sources, "csr_src": 0}
+    return script
+
+
+def run_to_read(block, channel, read=40):
+    """Run until the channel's next operation reads the register, and return that cycle."""
+    t = 0
+    while True:
+        block.step(t)
+        t += 1
+        view = block.model.tracks[channel].views.get(t - 1)
+        if view is not None and view.pc == read - 1 and not view.stall:
+            return t
+
+
+def test_double_in_a_word_read_on_consecutive_cycles_escalates():
+    block = IdealBlock(Mode(CHANNELS, "pri"), ops=300, script=single_read_script(300, read=40) | {
+        41: {"kind": "alu", "dest0": 9, "dest1": None, "srcs": [6] * 4, "csr_src": 0}})
+    t = run_to_read(block, "pri")
+    block.model.upset(t, "pri", "rf_word", 6, [2, 9])
+    block.run(t, t + 8)
+    assert block.model.degradation is None
+    assert block.model.safe_from == t + 3 and block.model.safe_codes == {7}
+
+
+def test_double_fences_the_lead_and_an_old_target_restores_by_the_old_skew():
+    mode = Mode(CHANNELS, "pri")
+    block = IdealBlock(mode, ops=300, script=single_read_script(300))
+    t = run_to_read(block, "pri")
+    model = block.model
+    assert model.store_location("pri", "rf", 6, t) == ("rf_word", 6)
+    model.upset(t, "pri", "rf_word", 6, [2, 9])
+    block.run(t, t + 4)
+    k = t + 2
+    assert block.broadcasts == [(k, 2)], block.broadcasts
+    assert model.degradation is not None and model.degradation.channel == "pri" and model.degradation.cause == 7
+    assert k + 1 in model.timeline.voids
+
+    # The check channel replays in k + 4; a state flip there is reported in k + 4 naming the lead void k + 1
+    assert [w for w in range(k + 1, k + 6) if model.timeline.stalled("third", w)] == [k + 1, k + 2, k + 3]
+    block.flips[("third", k + 4)] = 1 << 800
+    block.run(t + 4, t + 20)
+    assert block.broadcasts[1:2] == [(k + 5, 8)], block.broadcasts
+    assert block.lead_ports[1] == (k + 5, 7)
+    assert model.timeline.own_distance("chk", k + 5, 8) == 7
+    assert model.timeline.own_distance("third", k + 5, 8) == 6
+    assert model.safe_from is None
+    assert not model.failures, model.failures[:3]
+
+
+def test_check_fence_then_state_report_escalates_by_distance():
+    mode = Mode(CHANNELS, "pri")
+    block = IdealBlock(mode, ops=300, script=single_read_script(300))
+    t = run_to_read(block, "third")
+    model = block.model
+    model.upset(t, "third", "rf_word", 6, [2, 9])
+    block.run(t, t + 4)
+    assert model.degradation is not None and model.degradation.channel == "third"
+    k = model.degradation.cycle - 1
+    first = next(w for w in range(k + 1, k + 6) if not model.timeline.stalled("chk", w))
+    block.flips[("chk", first)] = 1 << 800
+    block.run(t + 4, t + 30)
+    assert model.safe_from == first + 1
+    assert 1 in model.safe_codes
