@@ -2054,3 +2054,22 @@ async def voting_ignored_in_small(dut):
         assert kinds(events, "escalate") == [("escalate", 56, ESC_RETRY)], events
         assert not kinds(events, "fence") and not kinds(events, "degrade"), events
     dut._log.info("voting input ignored in the two-channel build")
+
+
+@cocotb.test()
+async def records_by_channel(dut):
+    """The record takes covered-state signatures in the order of the physical
+    channels, whichever channel leads."""
+    h = await setup(dut)
+    pri = store_signature(0, 1, 4)
+    chk = store_signature(1, 3, 2)
+    both = Reports(ch_store=[True, True], ch_tag=[True, True], ch_sig=[pri, chk])
+    for lead in (0, 1):
+        h.lockstep(lead)
+        seen = await report_run(h, [both] * 4)
+        assert record_of(seen) == (ESC_RETRY, pri, SUSPECT_PRI, 1), (lead, record_of(seen))
+        h.lockstep(lead)
+        seen = await report_run(h, [both] * 3 + [Reports(ch_store=[False, True], ch_sig=[0, chk])])
+        assert record_of(seen) == (ESC_RETRY, chk, SUSPECT_CHK, 1), (lead, record_of(seen))
+        dut._log.info("lead %d: the primary's candidate comes first, the checker's when alone", lead)
+    h.lockstep(0)
