@@ -49,7 +49,7 @@ SAMPLED = (
      "i_m_axi_rvalid", "o_m_axi_rready", "i_irq_valid", "o_irq_ready", "i_irq_id",
      "i_pri_tcm_req", "i_pri_tcm_addr", "o_tcm_req", "o_tcm_addr", "i_tcm_rdata",
      "o_pri_tcm_data", "o_pri_tcm_poison", "o_pri_irq_valid", "o_pri_irq_id",
-     "o_degrade_channel", "o_degrade_cause", "o_degrade_signature", "o_pri_restore_valid"]
+     "o_degrade_channel", "o_degrade_cause", "o_degrade_signature"]
     + ["i_pri_axi_" + f for f in AW_FIELDS + W_FIELDS + AR_FIELDS]
     + ["o_m_axi_" + f for f in AW_FIELDS + W_FIELDS + AR_FIELDS]
     + ["i_m_axi_" + f for f in B_FIELDS + R_FIELDS]
