@@ -57,6 +57,8 @@ class IdealBlock:
                     inp.rollback_distance = own
                     inp.restore_valid = 1
                     inp.restore_state = track.states.get(t - own, state) if own else state
+                    if own:
+                        inp.restore_state ^= model._snapshot_mask(channel, t - own)
             skew = timeline.skew(channel, t)
             if skew == 0:
                 accepted = [c for c in track.accepted if t - 8 + 1 <= c <= t - 1]
@@ -308,3 +310,27 @@ def test_check_fence_then_state_report_escalates_by_distance():
     block.run(t + 4, t + 30)
     assert model.safe_from == first + 1
     assert 1 in model.safe_codes
+
+
+def test_lead_fenced_with_a_restrobe_due():
+    mode = Mode(CHANNELS, "pri")
+    block = IdealBlock(mode, ops=500)
+    block.run(0, 40)
+    model = block.model
+    pc = model.tracks["pri"].views[39].pc + 10
+    core = block.cores["pri"]
+    core.step = lambda state, inp, reads, csr_read, pc_faults=None: CoreModel.step(core, state, inp, reads, csr_read,
+                                                                                    {pc: 5})
+    t = 40
+    while not model.deferrals:
+        block.step(t)
+        t += 1
+    k = max(model.deferrals)
+    target = k - model.predicted[k]
+    model.upset(t, "pri", "snapshot", target, [72 * 3 + 21])
+    block.run(t, k + 12)
+    assert model.degradation is not None and model.degradation.channel == "pri"
+    assert k + 1 not in model.timeline.restrobes
+    assert [w for w in range(k + 1, k + 6) if model.timeline.stalled("third", w)] == [k + 1, k + 2, k + 3]
+    assert model.safe_from is None
+    assert not model.failures, model.failures[:3]
