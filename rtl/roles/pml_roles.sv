@@ -156,7 +156,6 @@ module pml_roles
   localparam int PRESENT_W = $bits(present_t);
 
   mode_e                    mode_nxt;
-  mode_e                    mode_r;
   logic     [ CHANNELS-1:0] lead_nxt;
   logic     [ CHANNELS-1:0] check_nxt;
   logic     [ CHANNELS-1:0] fence_nxt;
@@ -187,15 +186,15 @@ module pml_roles
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r  <= mode_nxt;
       lead_r  <= lead_nxt;
       check_r <= check_nxt;
       fence_r <= fence_nxt;
     end
   end
 
-  assign o_mode = mode_r;
-  assign o_split = mode_r != MODE_LOCKSTEP;
+  assign o_mode = fence_r[PRIMARY] ? MODE_SPLIT_CHK
+      : (fence_r[CHECKER] ? MODE_SPLIT_PRI : MODE_LOCKSTEP);
+  assign o_split = ~|check_r;
   assign o_fence = fence_r;
 
   // Stall the lead from the first edge of reset
@@ -205,17 +204,33 @@ module pml_roles
   // Present to the lead in neither reset nor the safe state
   assign lead_present = ~lead_stall;
 
-  // Select the lead's requests and the reports of each role
+  // Select the lead's requests
+  // The primary leads unless another channel's lead flop is set. This select
+  // lies on the path from the checker's request ports into the boundary units,
+  // and an AND-OR over every channel's lead flop came out slower there in
+  // synthesis.
   always_comb begin
-    lead_request = '0;
+    lead_request = i_request[PRIMARY];
+    for (int channel = PRIMARY + 1; channel < CHANNELS; channel++) begin
+      if (lead_r[channel]) lead_request = i_request[channel];
+    end
+  end
+
+  // Select the lead's reports and control-write ready
+  always_comb begin
     o_lead_report = '0;
-    o_check_report = '0;
     lead_csr_wr_ready = 1'b0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      lead_request |= i_request[channel] & {REQUEST_W{lead_r[channel]}};
       o_lead_report |= i_report[channel] & {REPORT_W{lead_r[channel]}};
-      o_check_report |= i_report[channel] & {REPORT_W{check_r[channel]}};
       lead_csr_wr_ready |= i_csr_wr_ready[channel] & lead_r[channel];
+    end
+  end
+
+  // Select the reports of the check role
+  always_comb begin
+    o_check_report = '0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      o_check_report |= i_report[channel] & {REPORT_W{check_r[channel]}};
     end
   end
 
