@@ -636,7 +636,7 @@ module pml_top
           store_signature: chk_store_signature
       };
 
-  // Coprocessor presentations to the lead
+  // Coprocessor link reports and presentations
   logic [   COP_PORTS-1:0]                     link_valid;
   logic [   COP_PORTS-1:0][         AGE_W-1:0] link_age;
   logic [   COP_PORTS-1:0]                     link_req_ready;
