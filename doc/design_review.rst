@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second set of cases came from a later reading of the plan, a third (E)
 from a review of the later work on per-channel decoding and on check bits in
-covered state, and a fourth (S) from a review of split mode, write-time
-encoding and the TCM history codewords. Each fault below was fixed in the
+covered state, a fourth (S) from a review of split mode, write-time
+encoding and the TCM history codewords, and a fifth (V) from a review of
+three-channel voting mode. Each fault below was fixed in the
 plan, and the last column names the test or run that covers it. The rules themselves are in
 the interface specification.
 
@@ -340,3 +341,66 @@ the interface specification.
        ``test_tcm_history_double``; ``test_tcm_held_one_side``: a forced
        correction term on either side; ``test_tcm_skew_line``), TCM,
        skew-line and checker-presentation unit tests
+   * - V1
+     - The broadcast of cycle 100 with C = 4 fences the lead, and the mid
+       channel leads from cycle 102. A link report in cycle 101 names the
+       lead's cycle 95, so the broadcast of cycle 102 has C = 7. With its new
+       skew of 0 the former mid channel restores its own cycle 95, the start
+       of the lead's cycle 94, repeats a cycle and sends its requests into
+       the commit buffer twice. A mid channel that moves to skew 2, the
+       delayed-write invalidation, the invalidate-write count and the drop
+       at the full window go wrong in the same way.
+     - Wrong restore of one channel, duplicated requests, retries to
+       escalation
+     - The roles unit keeps each channel's skew for the last N + 4 cycles.
+       Every restore, invalidation, count and drop of a channel for a target
+       T of the lead uses the channel's own cycle T + s(T), so its distance
+       is C - s(T).
+     - ``test_voting`` (``test_fence_lead_then_old_target``,
+       ``test_fence_check_then_old_target``: a lead fence and a check fence,
+       each followed within N cycles by a link report and by a comparator
+       state report that name a cycle before the fence, restore the model's
+       state in every running channel with no escalation)
+   * - V2
+     - A bit of the skew line's first stage (a commit-buffer ready) sticks
+       at 1. The mid and check channels both see it and agree, so the lead
+       is odd at every replay, the retry limit fences the healthy lead, and
+       the two channels left still read through the stuck stage and
+       escalate. A stuck bit in the second stage, in a comparator delay stage
+       or in a role select in front of the compare trees does the same to
+       the check channel or the lead.
+     - Healthy channel fenced and the wrong channel recorded, then
+       escalation
+     - In voting mode every delay stage outside one channel, and every role
+       select in front of the compare trees, carries even parity over its
+       fields that no channel decodes. A parity error is a report that names
+       no channel, a comparator report in the same report cycle names none
+       either, and a parity candidate blocks the degradation.
+     - ``test_voting`` (``test_stuck_shared_stage``: a bit held stuck at
+       each parity check point ends with no channel fenced and an escalation
+       whose record names no channel; ``test_shared_stage_flip``: a single
+       flip at each check point rolls back once with the C of its check
+       point)
+   * - V3
+     - The broadcast of cycle k fences the lead, whose snapshot decode in k
+       found a single. The re-strobe rule and the fence rule each stall the
+       check channel once more, so it replays the first cycle in k + 5 while
+       the new lead replays it in k + 2.
+     - Skew of 3 after the degradation, then mismatches and escalation
+     - A re-strobe of a channel fenced in the same cycle is void, with no
+       strobe and no stall anywhere, and the fence rule alone sets the
+       others' stalls.
+     - ``test_voting`` (``test_fence_lead_with_restrobe``: a single in the
+       lead's restored snapshot in the broadcast that fences it ends with
+       the model's egress and no escalation)
+   * - V4
+     - The degrading broadcast is the retry above the limit. A TCM single
+       within N cycles of its restore is another retry above the limit for
+       the two channels left, and the run's stored signatures belong to the
+       fenced channel.
+     - Needless escalation
+     - The fence clears the retry count and the run's candidates, and the
+       next broadcast starts a new run.
+     - ``test_voting`` (``test_tcm_after_degradation``: a TCM single in the
+       first N cycles after a degradation rolls back once with no
+       escalation)

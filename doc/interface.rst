@@ -1,9 +1,12 @@
 Pumlumon-DCLS interface specification
 =====================================
 
-Pumlumon-DCLS sits between two copies of a core and the rest of the SoC. The
-primary channel drives the SoC. The checker channel runs the same program two
-cycles later and is fed exactly what the primary saw. The block keeps each
+Pumlumon-DCLS sits between two copies of a core, or three in the Large build,
+and the rest of the SoC. The primary channel drives the SoC. The checker
+channel runs the same program two cycles later and is fed exactly what the
+primary saw. A third channel, when it runs, takes the middle place one cycle
+behind the primary, so that the comparator can tell which channel is wrong
+(see Voting mode). The block keeps each
 channel's covered state (the integer register file, 64 control registers and
 the state list) together with the history needed to undo the last N cycles.
 Detectors (the duplex comparator and the TCM checker) report errors with an
@@ -35,6 +38,10 @@ One RTL source serves both builds. The wrappers ``pml_top_large`` and
      - Meaning
      - Large
      - Small
+   * - ``CHANNELS``
+     - Core-facing channels
+     - 3
+     - 2
    * - ``XLEN``
      - Register and control-register width
      - 64
@@ -76,6 +83,14 @@ One RTL source serves both builds. The wrappers ``pml_top_large`` and
      - 1024
      - 1024
 
+The Small build keeps two channels because it is the build sized for area. A
+third channel would add a full set of covered state (register file, control
+file, shadow ring and their check bits), a set of presentation decoders, a
+compare tree and a skew-line tap, which is the area the Small build exists
+to save. Nothing in the boundary
+units, the links or the TCM checker is copied for the third channel of the
+Large build.
+
 The delayed-write buffer holds N times ``ISSUE`` entries (16 in Large, 4 in
 Small). The TCM word is 64 data bits and 8 check bits in both builds. Fixed
 field widths are in the package ``pml_pkg``: 5-bit register addresses, 6-bit
@@ -93,7 +108,7 @@ Clocks and resets
      - Clock
      - Reset
      - Frequency
-   * - Core (both channels, SoC AXI4, TCM, interrupts, APB)
+   * - Core (every channel, SoC AXI4, TCM, interrupts, APB)
      - ``i_clk``
      - ``i_rst_n``
      - 400 MHz
@@ -108,13 +123,15 @@ synchronously. In the core domain the units leave reset at the second rising
 edge at which ``i_rst_n`` is sampled high, and the coordinator and the port
 gates one edge later, so cycle 0 begins at the third such edge.
 
-Cycle 0 is the first core cycle in which ``o_pri_stall`` is low. From the first
-rising edge at which ``i_rst_n`` is sampled low until cycle 0, both stalls are
-high and every core-domain valid and ready that the block drives is low
+Cycle 0 is the first core cycle in which the lead's stall is low (see Modes).
+From the first rising edge at which ``i_rst_n`` is sampled low until cycle 0,
+every channel's stall is high and every core-domain valid and ready that the
+block drives is low
 (``o_apb_pready`` included), so no core-domain port accepts a transfer. The
-coprocessor ports follow their own resets and the link rules below. An access presented in cycle 0 is
-accepted. The checker is stalled in
-cycles 0 and 1, because it executes the primary's cycle 0 in cycle 2.
+coprocessor ports follow their own resets and the link rules below. An
+access presented in cycle 0 is accepted. A channel of skew s is stalled in
+cycles 0 to s - 1, because it executes the lead's cycle 0 in cycle s, so the
+checker in lockstep is stalled in cycles 0 and 1.
 
 A core-domain reset drops every uncommitted egress entry and every replay-log
 entry. A write burst never leaves in part because of a reset: a burst whose
@@ -127,9 +144,11 @@ Ports
 -----
 
 Each channel has the same core-facing ports, with the prefix ``pri`` for the
-primary and ``chk`` for the checker. Directions are seen from the block.
+primary (channel 0), ``chk`` for the checker (channel 1) and ``third`` for the
+third channel (channel 2), which only the Large build has. Directions are seen
+from the block.
 
-.. list-table:: Per-channel ports (``X`` is ``pri`` or ``chk``)
+.. list-table:: Per-channel ports (``X`` is ``pri``, ``chk`` or ``third``)
    :header-rows: 1
 
    * - Port
@@ -266,9 +285,14 @@ primary and ``chk`` for the checker. Directions are seen from the block.
        ``o_escalate_suspect``, ``o_escalate_permanent``
      - out
      - Escalation record (see Escalation record), held until core reset
-   * - ``i_split``, ``i_split_lead``
+   * - ``o_degrade_channel``, ``o_degrade_cause``, ``o_degrade_signature``
+     - out
+     - Degradation record (see Degradation), held until core reset. Zero in
+       the Small build.
+   * - ``i_mode_run``, ``i_mode_lead``
      - in
-     - Operating mode, sampled in core reset (see Split mode)
+     - Running channels (3 bits, bit i for channel i) and lead channel
+       (2 bits), sampled in core reset (see Modes)
 
 Multi-dimensional ports are packed with element 0 in the least significant bits.
 
@@ -305,18 +329,25 @@ else that the core must restore is in its state list, which it presents on
 Timing conventions
 ------------------
 
-Cycles are numbered in the primary's timeline. The checker executes the
-primary's cycle x in cycle x + 2, and every input of the checker is the
-primary's input of two cycles earlier. This includes the AXI4 readies, the R,
-B and interrupt presentations, the control-register write ready, the TCM data
+Every running channel has a skew, the number of cycles by which it trails the
+lead: 0 for the lead, 2 for the check channel and, in voting mode, 1 for the
+mid channel (see Modes). Cycles are numbered in the lead's timeline. A channel
+of skew s executes the lead's cycle x in cycle x + s, and every input of it is
+the lead's input of s cycles earlier. This includes the AXI4 readies, the R, B
+and interrupt presentations, the control-register write ready, the TCM data
 and poison flag, and the coprocessor traffic. Only the register-file,
-control-register and restore data come from the checker's own copies.
+control-register and restore data come from the channel's own copies. In the
+default mode, lockstep with the primary leading, the primary has skew 0 and
+the checker skew 2, and most of this document is written for that case.
+Modes gives the rule by which it applies to every other channel and role.
 
 The R, B, interrupt and coprocessor response payloads, and every TCM word
 that comes from the TCM checker's history or correction entries, cross the
 skew line as stored codewords with their check bits, next to the valids and
-flags that the primary was shown. The checker decodes its own copy at the end
-of the skew line, so its payload never passes through the primary's decoder.
+flags that the lead was shown. The skew line is tapped after one cycle for
+the mid channel and after two for the check channel. Each channel that does
+not lead decodes its own copy from its tap with its own decoders, so its
+payload never passes through the lead's decoder.
 
 A detector presents a report in cycle r with an age a. The age names cycle
 r - a, the oldest cycle whose work may have used suspect data. The state at the
@@ -326,22 +357,53 @@ cycle. The distance is C = a + 1, and C runs from 1 to N.
 
 In the broadcast cycle:
 
-- the primary sees ``o_pri_rollback_valid`` with ``o_pri_rollback_distance`` =
-  C, and ``o_pri_restore_valid`` with ``o_pri_restore_state`` equal to the
-  ``i_pri_state`` it presented in cycle k - C;
-- at the end of the cycle every covered register (register file, control
-  registers, state list) is loaded with its value at the start of cycle k - C;
+- the lead sees its rollback valid (``o_pri_rollback_valid`` in the default
+  mode) with distance C, and its restore valid with the restore state equal
+  to the state list it presented in cycle k - C;
+- at the end of the cycle every covered register of the lead (register file,
+  control registers, state list) is loaded with its value at the start of
+  cycle k - C;
 - the work of cycles k - C to k is discarded, and every unit ignores the writes
-  and handshakes that either channel presents in cycle k;
-- for C of 2 or more the checker sees its own rollback with distance C - 2 and
-  its own state of cycle k - C + 2 (for C = 2 that is its current state); for
-  C = 1 it sees no rollback and completes cycle k normally;
-- the checker is then stalled in cycles k + 1 and k + 2, and in cycle k + 3 it
-  executes the replayed cycle with the inputs that the primary received in
-  cycle k + 1.
+  and handshakes that any channel presents in cycle k;
+- a channel of skew s is restored to its own state of cycle k - C + s, which
+  is its state at the start of the lead's cycle k - C. For C above s it sees
+  its own rollback with distance C - s. For C = s it sees a rollback with
+  distance 0, which keeps its current state. For C below s it sees no
+  rollback and completes cycle k normally. The checker in lockstep therefore
+  gets distance C - 2, distance 0 for C = 2 and no rollback for C = 1;
+- the channel of skew s is then stalled in cycles k + 1 to k + s, and in
+  cycle k + s + 1 it executes the replayed cycle with the inputs that the lead
+  received in cycle k + 1.
 
-A distance of 0, seen only by the checker, discards the current cycle's writes
-and handshakes and restores the current state.
+A distance of 0, seen only by a channel that does not lead, discards the
+current cycle's writes and handshakes and restores the current state.
+
+The stalls of the channels that do not lead follow from one rule. Outside
+reset and the safe state, which stall every channel, a running channel of
+skew s is stalled in cycle w exactly when a broadcast fell in one of the
+cycles w - s to w - 1, or the lead was stalled in cycle w - s (cycles before
+cycle 0 count as stalled). Apart from reset and the safe state, the lead
+itself is stalled only in its re-strobe cycles (see Restore) and in the lead
+void, the first cycle after a degradation that fences the lead (see
+Degradation).
+
+A channel's skew changes only when a degradation fences another channel, from
+the first cycle after the degrading broadcast (see Degradation). Let s(x) be
+the skew that a channel has in cycle x. The channel then executes the lead's
+cycle T in its own cycle T + s(T), and the rules above hold as follows:
+
+- a broadcast in cycle k with distance C restores every running channel, a
+  new lead included, to its own state of cycle k - C + s(k - C), with
+  distance C - s(k - C), and every rule that works back in the channel's own
+  cycles uses that distance: the
+  invalidation of delayed-write and sparse-buffer entries, the
+  invalidate-write count and the drop of the entry that leaves the window,
+  which happens when the channel's own distance is N;
+- the stall rule takes s(w), the skew in the cycle of the stall.
+
+The boundary units keep working with C in the lead's timeline. The roles
+unit keeps each channel's skew for the last N + 4 cycles for the first rule.
+Degradation gives an example.
 
 The example below shows a comparator report for the primary's cycle 10 with
 N = 8. Cycles 10 to 14 are discarded and cycle 15 replays cycle 10.
@@ -395,12 +457,12 @@ Detectors and distances
      - Report cycle
      - Age
      - C (both builds)
-   * - Comparator, output groups of primary cycle t
+   * - Comparator, output groups of the lead's cycle t
      - t + 3 (compared in t + 2, registered once)
      - 3
      - 4
-   * - Comparator, state group of primary cycle t
-     - t + 2 (compared in the cycle the checker's state arrives)
+   * - Comparator, state group of the lead's cycle t
+     - t + 2 (compared in the cycle the check channel's state arrives)
      - 3 (names t - 1, whose work produced the state)
      - 4
    * - TCM single or double error, request in cycle q
@@ -411,27 +473,53 @@ Detectors and distances
      - see the link protocol
      - up to N - 1
      - up to N
-   * - Primary covered-state check: read of cycle t, tag in cycle r
+   * - Covered-state check of a channel of skew s, in its own cycles: read
+       of cycle t, tag in cycle r
      - t + 1, r
-     - 1 (0 for a tag report whose named cycle is discarded)
-     - 2 (1)
-   * - Checker covered-state check, in the checker's own cycles
-     - t + 1, r
-     - 3, as the checker's cycle x is the primary's x - 2 (2 for a tag
+     - 1 + s, as the channel's cycle x is the lead's x - s (s for a tag
        report whose named cycle is discarded)
+     - 2 + s (1 + s)
+   * - Lead covered-state check (s = 0)
+     - t + 1, r
+     - 1 (0)
+     - 2 (1)
+   * - Mid covered-state check, voting mode (s = 1)
+     - t + 1, r
+     - 2 (1)
+     - 3 (2)
+   * - Check covered-state check (s = 2), the checker in lockstep
+     - t + 1, r
+     - 3 (2)
      - 4 (3)
-   * - Restore check of either channel, restore in cycle k with distance C
+   * - Restore check of any channel, restore in cycle k with distance C
      - k + 2 (k + 3 after a re-strobe)
      - C + 2 (C + 3), naming the restore's target k - C
      - C + 3 (C + 4)
+   * - Skew-line parity at tap 1, voting mode, found in cycle w
+     - w + 1
+     - 2 (names w - 1, the mid's cycle in w)
+     - 3
+   * - Skew-line parity at tap 2, voting mode, found in cycle w
+     - w + 1
+     - 3 (names w - 2, the check's cycle in w)
+     - 4
+   * - Comparator operand parity, voting mode, group of the lead's cycle t
+     - as the comparator report of that group
+     - 3
+     - 4
 
 The comparator groups are the state list, register writes, control-register
 writes, AXI4 requests and readies, TCM requests, the interrupt acknowledge,
 coprocessor traffic, and read addresses. A payload is compared only when its
 valid is high. Readies, the acknowledge and read addresses are always compared.
-Output groups are compared only for primary cycles that were neither stalled
-nor discarded, and only when the checker is not stalled. The state group is
-compared whenever neither side is stalled.
+In lockstep the comparator compares the lead with the check channel, and in
+voting mode it compares every pair of the three (see Voter). The lead's
+outputs are taken two cycles late and the check channel's as they come, so
+both sides of a compare in cycle t + 2 belong to the lead's cycle t. Output
+groups are compared only for lead cycles that were neither stalled nor
+discarded, and only when the other channel of the pair is not stalled. The
+state group is compared whenever neither side is stalled. The parity rows
+apply in voting mode only (see Delay-stage parity).
 
 Coordinator
 -----------
@@ -447,21 +535,31 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   restore from the snapshot of cycle x - C', so the report names x - C' - 1
   instead, and escalates if that cycle is itself a broadcast cycle. Otherwise,
   if x is discarded, the report is dropped.
-- A covered-state report names x = r - 1 (primary) or x = r - 3 (checker).
-  When x is discarded, a read report is dropped like an output report. A tag
-  report (see Tag checks) names x + 1 instead, the cycle that its channel was
+- A covered-state report of a channel concerns the reads of its own cycle
+  w = r - 1 and names the lead's cycle x = w - s(w), with s(w) the channel's
+  skew in that cycle. With a steady skew s that is x = r - 1 - s: r - 1 for
+  the lead, r - 2 for the mid and r - 3 for the check channel. When x is
+  discarded, a read report is dropped like an output report. A tag report
+  (see Tag checks) names instead the lead's cycle r - s(r) of the channel's
+  own cycle r (x + 1 with a steady skew), the cycle that its channel was
   executing, because the reads of that cycle used the flipped tag. It is
-  dropped only when x + 1 is discarded too, which happens only in a cycle in
-  which the reporting channel is stalled and does no work (the primary's
-  re-strobe cycle, the checker's stalled cycles after a broadcast). A primary
-  tag report in the first cycle after a broadcast or a re-strobe therefore
-  gives C = 1. For a tag report, a cycle before cycle 0 counts as discarded:
-  a primary tag report in cycle 0 gives C = 1, a checker tag report in cycle 2
-  gives C = 3, and one in cycle 0 or 1, when the checker has not started, is
+  dropped only when that cycle is discarded too, which happens only in a
+  cycle in which the reporting channel is stalled and does no work (the
+  lead's re-strobe cycle, the stalled cycles of another channel after a
+  broadcast). A lead tag report in the first cycle after a broadcast or a
+  re-strobe therefore gives C = 1. For a tag report, a cycle before cycle 0
+  counts as discarded: a tag report of a channel of skew s in cycle s gives
+  C = 1 + s (C = 1 for the lead in cycle 0, C = 3 for the checker in cycle
+  2), and one in an earlier cycle, before the channel has started, is
   dropped.
 - A restore-check report names the target k - C of the restore it checks
   (see Restore check), and is dropped like an output report if a later
   broadcast has discarded that cycle.
+- In voting mode a skew-line parity report names x = r - 2 (tap 1) or
+  x = r - 3 (tap 2) and is dropped like an output report when x is
+  discarded. A parity report of a comparator operand is kept, dropped and
+  retargeted exactly as a comparator report of the same group and cycle
+  would be (see Delay-stage parity).
 - The kept report that names the oldest cycle sets C = r + 1 - x.
 - A state report in the first cycle after a restore of C' therefore gives
   C = C' + 5. That is within N only after a TCM rollback in the Large build, so
@@ -477,6 +575,9 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   Link check bits), and a double error in covered state (see Check bits on
   covered state). The overflow is registered, so the escalation is decided
   in the cycle after the write that caused it.
+- In voting mode with degradation enabled, an escalation with cause 2 (retry
+  limit) or 7 (stored state) becomes a broadcast, and the next cycle decides
+  between a degradation and the escalation (see Degradation).
 
 Retry window
 ~~~~~~~~~~~~
@@ -493,7 +594,9 @@ broadcast in cycle r + 1.
 
 - The broadcast is a retry when fewer than N + 1 of the cycles k to r - 1 were
   counted. Its retry count is then the previous count plus 1, otherwise it
-  is 0. The first broadcast after reset is not a retry.
+  is 0. The first broadcast after reset is not a retry, and neither is the
+  first broadcast after a degradation, because the fence clears the count
+  and the window (see Degradation).
 - The retry-limit check uses the same window. The report escalates with
   cause 2 (retry limit) when the broadcast would be a retry and the count
   already equals the limit or exceeds it. The other escalation causes do not
@@ -521,7 +624,7 @@ Safe state
 On escalation the coordinator enters the safe state at the end of the cycle and
 never broadcasts again until core reset. In the safe state:
 
-- both stalls are high;
+- every channel's stall is high;
 - every egress entry that has not been presented is dropped, and no new AW or
   AR is presented (one already presented stays valid until accepted, as AXI4
   requires);
@@ -529,7 +632,7 @@ never broadcasts again until core reset. In the safe state:
   data and strobes are all zero, through WLAST, which comes from the held
   burst length;
 - R and B responses from the SoC are accepted and discarded, and nothing is
-  presented to either channel;
+  presented to any channel;
 - ``o_safe_state_req`` rises once the egress is idle (no burst in progress and
   no transaction outstanding) or ``SAFE_TIMEOUT`` cycles after escalation,
   whichever comes first, and stays high until core reset. The escalation
@@ -545,7 +648,9 @@ the outputs below from the second cycle of the safe state until core reset,
 so it is there before ``o_safe_state_req`` can rise, and zero before. It is in
 ``STATUS``, ``ESCALATION_SIGNATURE`` and the escalation's log entry from the
 cycle after. The record is worked out a cycle after the escalation is
-decided, to keep the classification off the coordinator's decision path.
+decided, to keep the classification off the coordinator's decision path. An
+escalation deferred in voting mode (see Degradation) begins its safe state a
+cycle later, and the same timing holds from that first cycle.
 
 .. list-table::
    :header-rows: 1
@@ -560,15 +665,16 @@ decided, to keep the classification off the coordinator's decision path.
      - 24
      - signature of the fault, below
    * - ``o_escalate_suspect``
-     - 2
-     - 0 none, 1 primary, 2 checker, 3 unknown
+     - 3
+     - 0 none, 1 primary, 2 checker, 3 third, 7 unknown
    * - ``o_escalate_permanent``
      - 1
      - the fault repeated in every broadcast of the retry run
 
 Every report has a signature. Bits [23:21] name the detector (0 none,
-1 comparator, 2 primary covered state, 3 checker covered state, 4 TCM, 5 link)
-and [20:0] the location, with every bit not listed zero:
+1 comparator, 2 primary covered state, 3 checker covered state, 4 TCM, 5 link,
+6 third channel's covered state, 7 delay-stage parity) and [20:0] the
+location, with every bit not listed zero:
 
 .. list-table::
    :header-rows: 1
@@ -577,8 +683,9 @@ and [20:0] the location, with every bit not listed zero:
      - Location
    * - Comparator
      - [7:0] the groups that mismatched in the report cycle, bit i for group i
-       in the order of the comparator groups. The state and output reports of
-       one cycle share one signature.
+       in the order of the comparator groups, [9:8] the odd channel (0 none,
+       1 primary, 2 checker, 3 third; always 0 outside voting mode). The
+       state and output reports of one cycle share one signature.
    * - Covered state
      - [11:8] structure (0 register-file word, 1 ring tag, 2 control-file
        word, 3 sparse-buffer tag, 4 scrub read, 5 snapshot slice, 6 ring
@@ -589,6 +696,12 @@ and [20:0] the location, with every bit not listed zero:
      - [15:0] word address
    * - Link
      - [0] port
+   * - Delay-stage parity
+     - [10:8] check point (0 skew-line tap 1, 1 skew-line tap 2, 2 lead
+       operand, 3 mid operand, 4 check operand), [7:0] the groups with a
+       parity error at that check point, bit i for comparator group i (0 for
+       the skew-line taps). With several check points in one report cycle,
+       the first in this order gives the signature.
 
 A covered-state signature names the physical channel, whatever its role. Each
 channel gives at most one per cycle, for the first of its findings in this
@@ -598,8 +711,9 @@ read report, its tag reports from the lowest entry, the restore check.
 
 A retry run begins with a broadcast that is not a retry. The signatures of
 every report kept in its report cycle are the run's candidates, at most one
-for each detector (the comparator, the lead's covered state, the checker's
-covered state in lockstep, the TCM and each link port). At each later
+for each detector (the comparator, the covered state of each running
+channel, the TCM, each link port and, in voting mode, the delay-stage
+parity). At each later
 broadcast of the run, and in the report cycle that escalates with cause 2,
 a candidate stays only if the same detector has a kept report with the same
 signature in that report cycle. A covered-state word (structures 0, 2, 4, 6
@@ -609,101 +723,747 @@ was dropped is not taken for a stuck one. A retry-limit escalation with a
 candidate left is marked permanent.
 
 The record's signature is the first candidate left, in the order primary
-covered state, checker covered state, comparator, TCM, link (lowest port).
-For every other escalation, and for a retry-limit escalation with no candidate
-left, it is the first signature in the same order among the reports of the
-escalating report cycle. A covered-state double gives its own signature, and
-an escalation with no report (an overflow or a held-data fault) gives 0. The
-suspect channel follows from the signature: primary or checker for a
-covered-state signature, unknown for a comparator one, none otherwise.
+covered state, checker covered state, third channel's covered state,
+delay-stage parity, comparator, TCM, link (lowest port). For every other
+escalation, and for a retry-limit escalation with no candidate left, it is the
+first signature in the same order among the reports of the escalating report
+cycle. A covered-state double gives its own signature, and an escalation with
+no report (an overflow or a held-data fault) gives 0. The suspect channel
+follows from the signature: the channel of a covered-state signature, the odd
+channel of a comparator signature that names one, unknown for a comparator
+signature that names none, and none otherwise. A delay-stage parity signature
+names no channel, because the stage lies outside every channel.
 
 The system controller should treat as a permanent fault an escalation marked
-permanent, or two escalations in a row with the same cause and signature. With
-a suspect channel, restart the block with a core reset into split mode with
-the other channel leading. With the channel unknown, restart it in split mode
-with each channel leading in turn while the core's own self-test library runs.
-One escalation of another cause cannot tell a permanent fault from a
-transient one, which is why the second rule exists: a stuck bit in a
-channel's restore path, for example, escalates by distance after every reset
-with the same restore-check signature.
+permanent, or two escalations in a row with the same cause and signature. One
+escalation of another cause cannot tell a permanent fault from a transient
+one, which is why the second rule exists: a stuck bit in a channel's restore
+path, for example, escalates by distance after every reset with the same
+restore-check signature. For a permanent fault, restart the block with a core
+reset and the running channels below, and hold every core that does not run
+in reset or stop its clock. A channel fenced by an earlier degradation stays
+out of the running set unless the table under Degradation says otherwise.
 
-Split mode
-----------
+.. list-table:: Restart after a permanent fault
+   :header-rows: 1
+   :widths: 35 65
 
-The block runs in one of three modes. In lockstep, the default, both channels
-run as the rest of this document describes. In split mode one channel, the
-lead, runs alone and the other is fenced. Split mode gives up the duplex
-comparison and keeps every check that one channel's own detectors make (TCM
-SECDED, check bits on covered state, held-data codes, link cuts), with
-micro-rollback for each of them. It is meant for a block whose other channel
-has a permanent fault (see Escalation record).
+   * - Record
+     - Running channels after the restart
+   * - Suspect channel c
+     - Every channel that ran, except c: lockstep of the other two after
+       voting mode, split mode with the other channel leading after
+       lockstep.
+   * - Suspect unknown
+     - Run each channel that ran alone, in split mode, while the core's own
+       self-test library runs, and restart with the channels that pass it.
+   * - Suspect none, TCM or link signature
+     - The same channels as before, because the fault lies outside the
+       channels.
+   * - Suspect none, delay-stage parity signature
+     - Lockstep of any two healthy channels for check point 3 (the mid
+       operand, used only in voting mode), and otherwise split mode with any
+       healthy channel leading, because every mode with two or more running
+       channels uses the other stages.
 
-.. list-table::
+Modes
+-----
+
+The block runs one, two or three of its channels. With three running, which
+only the Large build can do, it is in voting mode, with two in lockstep and
+with one in split mode. One running channel is the lead. It drives the
+boundary units and has skew 0. In lockstep the other running channel is the
+check channel, with skew 2. In voting mode the other two are the mid channel,
+with skew 1, and the check channel, with skew 2. A channel that does not run
+is fenced. The default is lockstep of the primary and the checker with the
+primary leading, which is the mode that the rest of this document describes,
+and the third channel is then fenced.
+
+.. list-table:: Mode inputs
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Input
+     - Bits
+     - Meaning
+   * - ``i_mode_run``
+     - 3
+     - Running channels, bit i for channel i (0 primary, 1 checker, 2 third)
+   * - ``i_mode_lead``
+     - 2
+     - Number of the lead channel
+
+The mode changes only through a core reset. ``i_mode_run`` and
+``i_mode_lead`` are sampled in every cycle in which the synchronized core
+reset is asserted, and the mode register holds the value of the last such
+cycle until the next core reset, so cycle 0 runs in the new mode. A change of
+the inputs outside reset has no effect. The APB registers are reset with the
+core, so the system controller must hold the inputs across the reset. The
+sampled value is taken as follows:
+
+- a bit of ``i_mode_run`` for a channel that the build lacks (bit 2 in the
+  Small build) is dropped;
+- when no bit is left, or ``i_mode_lead`` names a channel outside the set
+  that is left (3 always does), the default applies: channels 0 and 1 run and
+  channel 0 leads;
+- every other running set and lead is taken as it is, lockstep with the
+  checker leading, lockstep of the checker and the third channel and split
+  mode of the third channel included.
+
+Inputs tied to zero therefore select the default in either build.
+
+.. list-table:: Roles
    :header-rows: 1
 
-   * - Mode
-     - ``i_split``, ``i_split_lead``
-     - Lead
-     - Check role
-     - Fenced
-   * - 0, lockstep
-     - 0, any
-     - primary
-     - checker
+   * - Running channels
+     - Lead (skew 0)
+     - Mid (skew 1)
+     - Check (skew 2)
+     - Mode
+   * - 0, 1 and 2
+     - 0
+     - 1
+     - 2
+     - voting
+   * - 0, 1 and 2
+     - 1
+     - 2
+     - 0
+     - voting
+   * - 0, 1 and 2
+     - 2
+     - 0
+     - 1
+     - voting
+   * - any two
+     - either of them
      - none
-   * - 1, split with the primary leading
-     - 1, 0
-     - primary
+     - the other
+     - lockstep
+   * - any one
+     - that channel
      - none
-     - checker
-   * - 2, split with the checker leading
-     - 1, 1
-     - checker
      - none
-     - primary
+     - split
 
-The mode changes only through a core reset. ``i_split`` and ``i_split_lead``
-are sampled in every cycle in which the synchronized core reset is asserted,
-and the mode register holds the value of the last such cycle until the next
-core reset, so cycle 0 runs in the new mode. A change of the inputs outside
-reset has no effect. The APB registers are reset with the core, so the system
-controller must hold the inputs across the reset. ``STATUS`` shows the mode.
+In voting mode the mid channel is the first running channel after the lead in
+the order lead + 1, lead + 2 (modulo 3), and the check channel is the other.
+
+Registers, outputs, signatures and log entries name a channel by its code: 0
+none, 1 primary, 2 checker, 3 third. The suspect channel of an escalation
+adds 7 for unknown. ``STATUS`` shows the running channels, the lead, mid and
+check channels and the fenced channels (see Error management and
+registers).
 
 Every rule of this document that names the primary belongs to the lead, and
-every rule that names the checker belongs to the check role, except that
-counters, log fields, signatures and the suspect channel name the physical
+every rule that names the checker belongs to the check channel. Where a rule
+gives the checker something two cycles after the primary, a channel of skew s
+gets it s cycles after the lead, so the mid channel gets it one cycle after.
+Counters, log fields, signatures and the suspect channel name the physical
 channel whatever its role (``COUNT[9]`` counts the primary channel's singles
-in every mode, for example). A checker that
-leads behaves exactly as the primary does in lockstep. It gets its readies,
-its R, B, interrupt and coprocessor presentations, its TCM data and poison
-flag and its control-write ready directly, with no skew, it gets the
-rollback command with distance C and the restore of C cycles back, it is not
-stalled after a broadcast, it is stalled for its own re-strobe, and its
-covered-state reports have age 1 (C = 2). The boundary units (commit buffer,
-replay buffer, TCM checker and links) take the lead's requests: its AW, W and
-AR channels, its TCM request, its interrupt acknowledge, its coprocessor
-requests and response readies and its control-register writes.
+in every mode, for example). Any channel that leads behaves exactly as the
+primary does in the default mode. It gets its readies, its R, B, interrupt
+and coprocessor presentations, its TCM data and poison flag and its
+control-write ready directly, with no skew, it gets the rollback command with
+distance C and the restore of C cycles back, it is not stalled after a
+broadcast, it is stalled for its own re-strobe, and its covered-state reports
+have age 1 (C = 2). The boundary units (commit buffer, replay buffer, TCM
+checker and links) take the lead's requests: its AW, W and AR channels, its
+TCM request, its interrupt acknowledge, its coprocessor requests and response
+readies and its control-register writes. The requests of every other channel
+go only to the comparator.
 
-The fenced channel is stalled from the first cycle after reset. Every valid
-presented to it is low, every data field presented to it is zero (restore
-state and rollback distance included, and its register-file and
-control-register read data, because its files take no write), it gets no
-rollback and no restore, and everything it drives is ignored. Its covered-state
-checks, scrubber and reports are off, so it raises no report and no count. In
-split mode the comparator is off, so no comparator report, compare-tree
-disagreement or latent-fault count can arise, and the self-tests are TCM
-decoder self-tests only, one every period. Hold the fenced core in reset, or
-stop its clock, as well.
+The roles are registered, so each role select adds one gate level: one in
+front of each boundary unit's request inputs, one in front of each channel's
+presentations (the lead's own presentations, the skew line after one or two
+cycles, or zero) and one in front of each operand of the comparator.
+
+A fenced channel is stalled from the first cycle after reset, or from its
+fence (see Degradation), until the next core reset. Every valid presented to
+it is low, every data field presented to it is zero (restore state and
+rollback distance included, and its register-file and control-register read
+data, because its files take no write), it gets no rollback and no restore,
+and everything it drives is ignored. A channel fenced by a degradation is the
+exception for read data: its read ports go on returning what its files held
+at the fence, because a gate there would lengthen the register read path. Its covered-state checks, scrubber and
+reports are off, so it raises no report and no count. In split mode the
+comparator is off, so no comparator report, compare-tree disagreement or
+latent-fault count can arise, and the self-tests are TCM decoder self-tests
+only, one every period. Hold a fenced core in reset, or stop its clock, as
+well.
 
 Every target of the block (restore in the cycle after the error is registered,
 no error-free stalls, the throttle, one egress beat per cycle with exactly N
-added, the cross-domain bound) holds with either channel leading.
+added, the cross-domain bound) holds with any channel leading, in every mode.
+
+Split mode
+~~~~~~~~~~
+
+In split mode one channel runs alone. Split mode gives up the duplex
+comparison and keeps every check that one channel's own detectors make (TCM
+SECDED, check bits on covered state, held-data codes, link cuts), with
+micro-rollback for each of them. It is meant for a block whose other
+channels have a permanent fault (see Escalation record).
 
 Split mode detects no permanent fault in the lead's own logic, in its core or
 in the block's decoders of its channel, because only the duplex comparison
 could. A permanent fault in the lead escalates as in lockstep, and there is no
 further mode to fall back to. The core's own periodic self-test and the TCM
 decoder self-tests remain.
+
+Voting mode
+-----------
+
+In voting mode the three channels of the Large build run, with the roles and
+skews given under Modes. Transient errors are rolled back exactly as in
+lockstep, and every detector keeps its distance. The comparator compares
+every pair of channels, so when one channel differs from the two others it
+can name that channel, the odd channel. A permanent fault in one channel,
+which in lockstep escalates at the retry limit, here fences that channel
+without a reset, and the block carries on in lockstep with the other two.
+This is a degradation. A second permanent fault after it escalates with its
+record, as in lockstep.
+
+The mid channel follows every rule of a channel of skew 1. Its inputs and
+presentations are the lead's of one cycle earlier, from tap 1 of the skew
+line. Its covered-state read reports have C = 3, and its tag reports C = 2
+when the named cycle is discarded. A broadcast in k restores it to its own
+state of cycle k - C + 1 with distance C - 1 (distance 0 for C = 1). It is
+stalled in cycle k + 1 after every broadcast, and in cycle k + 2 as well when
+the lead re-strobes in k + 1. Its requests go only to the comparator.
+
+.. list-table:: Rollback of C = 4 in voting mode, lead 0, after an output
+   mismatch in cycle 10
+   :header-rows: 1
+
+   * - Cycle
+     - Lead (channel 0)
+     - Mid (channel 1)
+     - Check (channel 2)
+     - Block
+   * - 10
+     - executes 10 (bad output)
+     - executes 9
+     - executes 8
+     -
+   * - 12
+     - executes 12
+     - executes 11
+     - executes 10
+     - compares the outputs of 10, the lead's from two cycles back and the
+       mid's from one
+   * - 13
+     - executes 13
+     - executes 12
+     - executes 11
+     - report r = 13, age 3, registered
+   * - 14
+     - restore strobe, state of 10
+     - rollback C - 1 = 3, state of 11 (its cycle 10)
+     - rollback C - 2 = 2, state of 12 (its cycle 10)
+     - broadcast k = 14, C = 4, odd channel 0 known
+   * - 15
+     - replays 10
+     - stalled
+     - stalled
+     -
+   * - 16
+     - replays 11
+     - replays 10 with the lead's inputs of 15
+     - stalled
+     -
+   * - 17
+     - replays 12
+     - replays 11
+     - replays 10 with the lead's inputs of 15
+     -
+
+Voter
+~~~~~
+
+The Large build has three compare trees and the Small build two. In voting
+mode tree 0 compares the lead with the check channel, tree 1 the lead with
+the mid channel and tree 2 the mid channel with the check channel. In
+lockstep trees 0 and 1 both compare the lead with the check channel, as the
+two trees of the Small build do, and tree 2 is idle. Every tree compares the
+comparator groups at the one compare point: the lead's outputs and state list
+delayed by two cycles, the mid channel's by one and the check channel's as
+they come. Every comparator report therefore has C = 4, whichever pair
+reports.
+
+A pair is compared in cycle t + 2 for the lead's cycle t. Its output groups
+are compared when the lead was not stalled in t, t has not been discarded,
+and neither channel of the pair was stalled in its own cycle t + s. Its state
+group is compared when the lead was not stalled in t and neither channel of
+the pair was stalled in t + s. A pair with a fenced channel is never
+compared. Payloads follow the rules of Detectors and distances.
+
+A group is reported when any pair compared in that cycle differs in it.
+Every comparator report rolls back every running channel, with C = 4, because
+a channel that trails the lead can only be brought level with the others by
+restoring all of them.
+
+.. list-table:: Odd channel of one group
+   :header-rows: 1
+
+   * - Lead and mid
+     - Lead and check
+     - Mid and check
+     - The group names
+   * - differ
+     - differ
+     - agree
+     - the lead
+   * - differ
+     - agree
+     - differ
+     - the mid channel
+   * - agree
+     - differ
+     - differ
+     - the check channel
+   * - differ
+     - differ
+     - differ
+     - no channel
+   * - differ
+     - agree
+     - agree
+     - no channel, and a latent comparator fault
+   * - agree
+     - differ
+     - agree
+     - no channel, and a latent comparator fault
+   * - agree
+     - agree
+     - differ
+     - no channel, and a latent comparator fault
+
+A report names an odd channel only when every group reported in its report
+cycle (the state group compared in that cycle and the output groups compared
+in the cycle before) names the same channel. It names none when two groups
+name different channels or any group names none, when the report cycle also
+has a delay-stage parity report, kept or not, and when a reported group was
+compared in a cycle in which one of its trees was under self-test, because
+that group has only two pair results then. The odd channel is worked out from
+registered pair results in the cycle after the report, off the path that sets
+C. It goes into the report's signature (see Escalation record), the log entry
+and ``COUNT[16]`` to ``COUNT[18]``, by physical channel.
+
+One pair that differs while the other two agree is a set of results that no
+single odd channel explains, so one of the three trees is wrong. It is a
+latent comparator fault, counted in ``COUNT[7]`` and raising ``IRQ_STATUS``
+bit 2 at most once a cycle, as a disagreement of the two trees is in
+lockstep. The group is still reported, because the tree that differs may be
+the one that is right. The group under self-test is left out of this check in
+the cycle of the test. In voting mode the comparator self-test walks the
+three trees (see Error management and registers).
+
+Delay-stage parity
+~~~~~~~~~~~~~~~~~~
+
+A delay stage that is not inside one channel lies outside every channel's
+fault region, yet in voting mode it feeds two channels or serves whichever
+channel holds a role. A stuck bit there makes two channels agree against a
+healthy third, and the vote would fence the healthy one. Such stages are the
+two stages of the skew line and the comparator's delay stages, together with
+the role selects in front of the comparator's operands. In voting mode each
+of them carries even parity, and a parity error is a report that names no
+channel.
+
+Stage 1 of the skew line (``skew_d1_r``) holds the lead's presentations of
+the cycle before and feeds the mid channel (tap 1) and stage 2. Stage 2
+(``skew_d2_r``) feeds the check channel (tap 2). One parity bit covers the
+fields of a stage that no channel decodes: every valid and ready
+(``csr_wr_ready``, ``awready``, ``wready``, ``arready``, ``bvalid``,
+``rvalid``, ``irq_valid``, and ``cop_req_ready`` and ``cop_rsp_valid`` of each
+port), the TCM held flag, the three poison copies and the TCM codeword, 87
+bits in all. The TCM codeword has check bits, but every channel takes a live
+word raw, so they protect nothing on the way. The R, B, interrupt and
+coprocessor response codewords are left out, because each channel decodes and
+corrects its own copy. The bit is computed from the lead's presentations as
+they enter stage 1 and moves with them into stage 2. The output of each stage
+is checked in every cycle in which the channel at its tap runs, and the
+result is registered, so a parity error found in cycle w is reported in
+w + 1.
+
+For the comparator, each channel computes the even parity of each comparator
+group of its own outputs and state list, one bit a group, before any role
+select. The bits travel with the channel's operand through the role select
+and the delay stages (two for the lead, one for the mid channel, none for the
+check channel) and are checked where each operand enters the compare trees,
+for every group in every cycle in which the operand takes part in a compare
+of that group. The parity covers every bit of the group, payloads whose valid
+is low included, and is checked on the operand before a self-test flip goes
+in. The state group's result is reported with the state report of that
+compare and the output groups' results are registered with theirs.
+
+.. list-table:: Parity check points
+   :header-rows: 1
+
+   * - Code
+     - Check point
+     - Covers
+     - Report
+     - Age, C
+   * - 0
+     - Skew-line tap 1
+     - stage 1
+     - w + 1, found in w, where the mid channel used the lead's cycle w - 1
+     - 2, 3
+   * - 1
+     - Skew-line tap 2
+     - stages 1 and 2
+     - w + 1, found in w, where the check channel used the lead's cycle
+       w - 2
+     - 3, 4
+   * - 2
+     - Lead operand
+     - role select, two delay stages
+     - as a comparator report of the same group and cycle
+     - 3, 4
+   * - 3
+     - Mid operand
+     - role select, one delay stage
+     - as a comparator report of the same group and cycle
+     - 3, 4
+   * - 4
+     - Check operand
+     - role select
+     - as a comparator report of the same group and cycle
+     - 3, 4
+
+A parity report of an operand is kept, dropped and retargeted exactly as a
+comparator report of the same group and cycle would be. A comparator report
+in a report cycle with any parity report names no odd channel. At tap 2 and
+at the operands, the parity report and the comparator report that the same
+fault causes fall in the same report cycle. At tap 1 the comparator report
+would come a cycle later, and the rollback that the parity report sets has
+discarded its cycle by then, so it is dropped. A fault in stage 1 is also
+found at tap 2 a cycle after tap 1, in a cycle that the same rollback has
+discarded.
+
+Parity is checked only while three channels run. In lockstep and split mode,
+in either build, no parity is checked and the block behaves exactly as the
+rest of this document describes. That is enough, because with two channels
+the comparator never names a channel. A stuck bit in a stage reaches one side
+of the one compare, shows as a mismatch that names no channel, and at the
+retry limit escalates with the suspect unknown, so it never fences a channel.
+
+Degradation
+~~~~~~~~~~~
+
+A degradation fences a channel without a reset. It happens only in voting
+mode, and only while bit 4 of ``CONTROL`` is set, which it is after reset.
+With the bit clear, voting mode escalates as lockstep does. Two escalations
+can become a degradation:
+
+- A retry-limit escalation (cause 2) whose run the classifier marks permanent
+  with a verdict that names one channel c: every candidate left that names a
+  channel names c, at least one does, and no delay-stage parity candidate is
+  left. A covered-state candidate (the restore check included) names its
+  channel, and a comparator candidate its odd channel.
+- A stored-state escalation (cause 7) whose doubles, in the report cycle, are
+  all in channel c's state. While degradation is enabled in voting mode, a
+  double is also a report of its channel. A double found by a read or tag
+  check has the age that a single found there would have, one found by the
+  scrubber the age of a read report of the scrub read's cycle, and one in a
+  restored snapshot, found in the cycle after the restore, names the restore's
+  target, as a restore check does.
+
+Where the block would escalate with cause 2 or 7 in report cycle r, it
+broadcasts the rollback instead, as an ordinary retry in k = r + 1, with C
+set by the kept reports as usual. It does so only when the report cycle has
+no cause of escalation but these two and its kept reports allow a broadcast
+(C at most N, no cycle before cycle 0 named). The classifier works on report
+cycle r in cycle k, as it does for every record, and its verdict takes effect
+in k + 1:
+
+- with a verdict naming channel c, c is fenced from cycle k + 1 until the
+  next core reset, and the block carries on in lockstep with the other two;
+- without one, the block escalates in k + 1, the first cycle of the safe
+  state, with the record that it would have had in r (cause, signature,
+  suspect channel and permanent mark), one cycle later than lockstep would.
+  No broadcast is given in k + 1, even when a report of cycle k asked for
+  one.
+
+The broadcast in k counts as a retry like any other, so after a retry-limit
+deferral without a verdict the retry count reads one above the limit in the
+safe state.
+
+Cycle k decides its own reports as usual, with two exceptions. The retry
+limit does not apply to them, because the verdict of the same cycle either
+fences a channel, which starts a new run, or escalates. A double found in k
+escalates at once and is not deferred again. An escalation decided in k takes
+precedence over the verdict: no channel is fenced and the record is that of
+cycle k. A broadcast decided in k falls in k + 1, together with the fence,
+and is the first broadcast of the new run.
+
+.. list-table:: Fence from cycle k + 1
+   :header-rows: 1
+   :widths: 12 63 25
+
+   * - Fenced
+     - Change
+     - Cost beyond the rollback
+   * - Mid
+     - Nothing else changes.
+     - none
+   * - Check
+     - The mid channel becomes the check channel, with skew 2. By the stall
+       rule it is stalled in k + 2 as well as in k + 1, and in k + 3 it
+       replays the lead's cycle k + 1 from tap 2.
+     - one stall of the new check channel, none of the lead
+   * - Lead
+     - The mid channel becomes the lead. The old lead's work in k + 1 is
+       discarded as in a lead re-strobe, so k + 1 is a lead cycle without
+       work, the lead void. The boundary units see a stalled lead in it, and
+       the coordinator treats it as a lead re-strobe. The new lead is stalled
+       in k + 1, which is its ordinary stall as the mid channel, replays cycle
+       k - C in k + 2 with no skew and takes its presentations directly from
+       then on. The check channel is stalled in k + 1 to k + 3, one more
+       cycle by the stall rule, and replays in k + 4.
+     - one lead cycle, as a lead re-strobe costs
+
+A degradation therefore costs at most one stall beyond its rollback. A
+re-strobe in cycle k + 1 is handled as follows:
+
+- a re-strobe of the channel fenced in k + 1 is void: no strobe is given and
+  no channel is stalled for it, so the fence rule alone sets the others'
+  stalls;
+- after a lead fence, a re-strobe of the new lead in k + 1 falls in the lead
+  void and adds nothing;
+- a re-strobe of a lead that is not fenced adds its cycle as usual, and the
+  stall rule gives the other channel its extra stall (after a check fence the
+  new check channel is then stalled in k + 1 to k + 3);
+- a broadcast in k + 1 takes precedence over the lead void, as it does over a
+  re-strobe. The new lead then takes that broadcast with its own distance, no
+  cycle is void, and the stalls follow from the broadcast.
+
+The fence ends the retry run. It clears the retry count, the retry window
+and the run's candidates, so the first broadcast from k + 1 on starts a new
+run and is not a retry, and the two channels left have the whole retry limit
+for their own errors. The
+restore target, the replay logs, the commit buffer, the TCM checker and the
+links work in the lead's timeline and see nothing of the fence but the lead
+void.
+
+.. list-table:: Lead fenced by the broadcast of cycle 14, C = 4, lead 0
+   :header-rows: 1
+
+   * - Cycle
+     - Channel 0
+     - Channel 1
+     - Channel 2
+     - Block
+   * - 14
+     - restore strobe, state of 10
+     - rollback 3, state of 11 (its cycle 10)
+     - rollback 2, state of 12 (its cycle 10)
+     - broadcast k = 14, C = 4, verdict names channel 0
+   * - 15
+     - fenced
+     - stalled, now the lead
+     - stalled
+     - lead void
+   * - 16
+     - fenced
+     - replays 10
+     - stalled
+     -
+   * - 17
+     - fenced
+     - replays 11
+     - stalled
+     -
+   * - 18
+     - fenced
+     - replays 12
+     - replays 10 with channel 1's inputs of 16
+     -
+
+.. list-table:: Check channel fenced by the broadcast of cycle 14, C = 4,
+   lead 0
+   :header-rows: 1
+
+   * - Cycle
+     - Channel 0
+     - Channel 1
+     - Channel 2
+     - Block
+   * - 14
+     - restore strobe, state of 10
+     - rollback 3, state of 11 (its cycle 10)
+     - rollback 2, state of 12 (its cycle 10)
+     - broadcast k = 14, C = 4, verdict names channel 2
+   * - 15
+     - replays 10
+     - stalled
+     - fenced
+     -
+   * - 16
+     - replays 11
+     - stalled, now the check channel
+     - fenced
+     -
+   * - 17
+     - replays 12
+     - replays 10 with the lead's inputs of 15
+     - fenced
+     -
+
+The channel that changes its role at a fence changes its skew, from 1 to 0 or
+from 1 to 2, and a later rollback to a target before the fence uses its old
+skew (see Timing conventions). In the Large build, the broadcast of cycle 100
+with C = 4 fences the lead, channel 0, and channel 1 leads from cycle 102. In
+cycle 101 a link report names the lead's cycle 95, which is older than the
+fence's target 96, so the broadcast of cycle 102 has C = 7. Channel 1 had
+skew 1 in cycle 95, so it goes back to its own cycle 96 with distance 6, and
+channel 2, with skew 2, to its own cycle 97 with distance 5. With the new
+skew of 0, channel 1 would restore its own cycle 95, which is the start of
+the lead's cycle 94, and would send the requests of cycle 94 into the commit
+buffer a second time.
+
+.. list-table:: A report older than the fence, C = 7 after a lead fence
+   :header-rows: 1
+
+   * - Cycle
+     - Channel 1
+     - Channel 2
+     - Block
+   * - 100
+     - rollback 3, its state of 97
+     - rollback 2, its state of 98
+     - broadcast k = 100, C = 4, verdict names channel 0
+   * - 101
+     - stalled, now the lead
+     - stalled
+     - lead void, link report naming 95
+   * - 102
+     - rollback 6 (7 - s(95) = 7 - 1), its state of 96
+     - rollback 5 (7 - 2), its state of 97
+     - broadcast k = 102, C = 7
+   * - 103
+     - replays 95
+     - stalled
+     -
+   * - 104
+     - replays 96
+     - stalled
+     -
+   * - 105
+     - replays 97
+     - replays 95 with channel 1's inputs of 103
+     -
+
+The invalidations of the delayed-write ring and the sparse buffer, the
+invalidate-write count and the drop at the full window of both channels use
+the same distances.
+
+Each degradation leaves a record: the fenced channel, the cause that it
+replaced (2 or 7) and the signature that named the channel, which is the
+record's signature of the retry-limit escalation or the covered-state
+signature of the double. It is on the outputs below from cycle k + 1 until
+core reset, and zero before. It is in ``DEGRADATION`` and ``STATUS`` from the
+cycle after, the log writes an entry in k + 1, and ``IRQ_STATUS`` bit 3 is
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Bits
+     - Contents
+   * - ``o_degrade_channel``
+     - 2
+     - the fenced channel's code, 0 until a degradation
+   * - ``o_degrade_cause``
+     - 3
+     - the cause that the degradation replaced, 2 (retry limit) or 7
+       (stored state)
+   * - ``o_degrade_signature``
+     - 24
+     - the signature that named the channel, laid out as under Escalation
+       record
+
+The block needs nothing from the system controller to carry on after a
+degradation. The system controller should stop the fenced core's clock or
+hold it in reset, and should leave the channel out of the running set at
+later core resets after a cause-2 degradation, which marks a permanent
+fault. A cause-7 degradation can come from two upsets in one word, so the
+channel may run again after the next core reset. A second cause-7
+degradation of the same channel with the same signature is a permanent
+fault.
+
+Targets and timing
+~~~~~~~~~~~~~~~~~~
+
+In voting mode, and after each kind of degradation, the block meets the
+targets of lockstep: restore in the cycle after the error is registered, no
+error-free stalls, the throttle under 1%, one egress beat per cycle with
+exactly N added, and the cross-domain bound. A degradation costs at most one
+stall beyond its rollback, as the fence table gives.
+
+The 3:1 role selects add one gate level to the path from the lead's request
+ports to the boundary units. In both builds the check channel's state operand
+passes one role select before the compare trees, and in the Large build the
+OR of the pairs' results adds one more level to the path from the check
+channel's state list to the coordinator. The vote and the classifier's
+verdict stay a cycle behind the decision.
+
+Fault injection in voting mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tests deposit or force bits in these places from outside, below
+``pml_top_large.u_top``. The third channel's covered state has the paths of
+Fault-injection points below ``g_third.u_third_chan``, and its presentation
+decoders those of the checker's decoders below ``g_third.u_third_present``.
+The third channel's instances sit in the generate block ``g_third``, which
+only the Large build elaborates.
+
+.. list-table:: Voting-mode storage
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Storage
+     - Path
+     - Layout
+   * - Skew line, stages 1 and 2
+     - ``u_lockstep.skew_d1_r``, ``u_lockstep.skew_d2_r``
+     - as in Skew line fields
+   * - Skew-line parity
+     - ``u_lockstep.skew_d1_parity_r``, ``u_lockstep.skew_d2_parity_r``
+     - one bit each, moving with its stage
+   * - Lead operand, state list
+     - ``u_lockstep.lead_state_d1_r``, ``u_lockstep.lead_state_d2_r``
+     - ``STATE_W`` bits
+   * - Lead operand, output groups
+     - ``u_lockstep.lead_outputs_d1_r``, ``u_lockstep.lead_outputs_d2_r``
+     - the output groups packed from the top in comparator order, register
+       writes highest and read addresses lowest
+   * - Lead operand parity
+     - ``u_lockstep.lead_parity_d1_r``, ``u_lockstep.lead_parity_d2_r``
+     - 8 bits, bit i for group i
+   * - Mid operand
+     - ``u_lockstep.mid_state_d1_r``, ``u_lockstep.mid_outputs_d1_r``,
+       ``u_lockstep.mid_parity_d1_r``
+     - as the lead operand
+   * - Group parity of each channel (a net, for a force)
+     - ``u_pri_bundle.o_parity``, ``u_chk_bundle.o_parity``,
+       ``g_third.u_third_bundle.o_parity``
+     - 8 bits, bit i for group i
+   * - Outputs of the operand role selects (nets, for a force)
+     - ``u_lockstep.lead_select``, ``u_lockstep.mid_select``,
+       ``u_lockstep.check_select``
+     - the state list in the top ``STATE_W`` bits, then the output groups as
+       above
+
+Each stage is loaded at every clock edge. A flip deposited into a stage in
+cycle t is seen by the stage's own consumer in cycle t and moves into the
+next stage at the end of t. A flip in ``skew_d1_r`` therefore reaches the mid
+channel in t and the check channel in t + 1, one in a first lead stage
+reaches the compare in t + 1, and one in ``skew_d2_r``, a second lead stage
+or a mid stage is seen in t only. A parity bit moves with its stage.
 
 Covered state
 -------------
@@ -729,16 +1489,16 @@ Each channel has 64 control registers of ``XLEN`` bits, reset to zero, with one
 write port and one read port. Reads follow the register-file rules.
 
 A write is accepted when ``i_X_csr_wr_valid`` and ``o_X_csr_wr_ready`` are both
-high in a cycle that is neither a broadcast nor stalled. The checker's ready is
-the primary's ready of two cycles earlier. The sparse buffer holds at most M
+high in a cycle that is neither a broadcast nor stalled. A channel of skew s
+gets the lead's ready of s cycles earlier. The sparse buffer holds at most M
 accepted writes of the last N cycles. The ready depends on registered state
 only: outside a stalled cycle, it is low in cycle x exactly when M writes
 were accepted in cycles x - N + 1 to x - 1. Like every ready to the primary,
 it is low in a stalled cycle. Writes discarded by a rollback no longer count. A write refused by the ready waits in the core, which is the
 only stall the block imposes on error-free work. A write offered in a broadcast
 cycle is not accepted. An accepted write that the buffer cannot hold (only
-possible if the checker's state differs from the primary's) is an overflow and
-escalates.
+possible in a channel whose state differs from the lead's) is an overflow and
+escalates, in voting mode too.
 
 State list
 ~~~~~~~~~~
@@ -820,15 +1580,16 @@ check finds an error in its valid bit or tag in t (its data may never have
 been written, and the tag report covers the read). A read of an entry whose
 tag check finds only a check-bit single is checked as usual. In t + 1 a decoder per read port checks the codeword:
 
-- a single error in a data bit is a report in cycle t + 1 with age 1 (C = 2
-  for the primary; the checker's report is aged in the primary's timeline,
-  age 3 and C = 4), and the corrected codeword is written back through the
-  repair port;
+- a single error in a data bit is a report in cycle t + 1 with age 1 in the
+  channel's own cycles (C = 2 for the lead, and C = 2 + s for a channel of
+  skew s, whose report is aged in the lead's timeline), and the corrected
+  codeword is written back through the repair port;
 - a single error in a check bit means that the word the core read was right.
   It raises no report, and the corrected codeword is written back and counted
   in the same way. A check bit stuck in one word is therefore repaired on
   every read of it and never rolls back;
-- a double error escalates with cause 7 (stored state).
+- a double error escalates with cause 7 (stored state), or in voting mode
+  can fence the channel instead (see Degradation).
 
 Reads are checked in every cycle out of reset, stalled or not. A report whose
 named cycle is discarded is dropped by the coordinator like any other, but its
@@ -843,8 +1604,9 @@ buffer therefore has its ``{valid, tag}`` codeword decoded in every cycle r, an
 entry written in r - 1 included:
 
 - a single in the valid bit or the tag is corrected at the end of r (the
-  entry's own flops) and is a tag report in cycle r with age 1, because the
-  reads of r - 1 may already have used the flipped bit. When cycle r - 1 is
+  entry's own flops) and is a tag report in cycle r with age 1 in the
+  channel's own cycles, because the reads of r - 1 may already have used the
+  flipped bit. When cycle r - 1 is
   discarded the report names cycle r instead (see Coordinator), because the
   reads of r used the flipped bit too;
 - a single in a check bit is corrected at the end of r and counted, with no
@@ -902,24 +1664,27 @@ end of k with the snapshot's slot. In cycle k + 1:
 
 A broadcast in k + 1 always has a distance of 2 or more, because every report
 of cycle k that could give C = 1 names cycle k, which the broadcast in k
-discards. It therefore rolls the checker back as well, and neither channel
-re-strobes in k + 1.
+discards. It therefore rolls back every running channel that does not lead as
+well, and no channel re-strobes in k + 1.
 
-A re-strobe of the primary stalls the primary in cycle k + 1 (``o_pri_stall``
-high with ``o_pri_restore_valid``), and cycle k + 1 becomes a discarded cycle:
-no report may name it and no unit keeps its work. The primary replays cycle
-k - C in cycle k + 2 instead of k + 1, and every presentation that the
-primary would have received in k + 1 moves to k + 2 (the TCM history word of
-cycle k - C among them). The checker, which is stalled in k + 1 and k + 2
-after every broadcast, is also stalled in k + 3, so it replays in k + 4 with
-the inputs of the primary's cycle k + 2 and the skew is kept. A re-strobe of
-the checker falls in its stall and changes nothing else. For the coordinator
-the re-strobe cycle acts as the restore cycle: a state report about the state
-of k + 2 names the cycle before the snapshot's cycle, as for the first cycle
+A re-strobe of the lead stalls the lead in cycle k + 1 (``o_pri_stall`` high
+with ``o_pri_restore_valid`` in the default mode), and cycle k + 1 becomes a
+discarded cycle: no report may name it and no unit keeps its work. The lead
+replays cycle k - C in cycle k + 2 instead of k + 1, and every presentation
+that the lead would have received in k + 1 moves to k + 2 (the TCM history
+word of cycle k - C among them). Every other running channel, of skew s, is
+stalled in k + 1 to k + s after every broadcast and, by the stall rule, also
+in k + 1 + s, so it replays in k + 2 + s with the inputs of the lead's cycle
+k + 2 and the skew is kept. The checker in lockstep is therefore stalled in
+k + 1 to k + 3 and replays in k + 4. A re-strobe of a channel that does not
+lead falls in its stall and changes nothing else, and a re-strobe of a
+channel fenced in k + 1 is void (see Degradation). For the coordinator the
+re-strobe cycle acts as the restore cycle: a state report about the state of
+k + 2 names the cycle before the snapshot's cycle, as for the first cycle
 after a restore.
 
 A restore from an upset snapshot therefore takes one more cycle than a clean
-one. A checker rolled back by distance 0 restores its current state, which is
+one. A channel rolled back by distance 0 restores its current state, which is
 not stored and not checked.
 
 Restore check
@@ -936,12 +1701,13 @@ re-strobe), because the encoder on the state port and the coordinator's
 decision do not fit in one cycle. These are the stored check bits
 corrected by the slice's syndrome, so a check-bit single in the snapshot, or a
 data single about to be re-strobed, raises nothing, and after a re-strobe
-they are the corrected slices' check bits. Any difference is a restore-check report of that channel. It
-names cycle k - C, the target of the restore it checks, for either channel,
-so it gives a distance of C + 3 after a broadcast and C + 4 after a
-re-strobe, and above N it escalates with cause 1 like any other report. A
-checker rolled back by distance 0, or not rolled back (C = 1), has no restore
-to check. In split mode the restore check is the only check of the restore
+they are the corrected slices' check bits. Any difference is a
+restore-check report of that channel. It names the lead's cycle k - C, the
+target of the restore it checks, for every channel whatever its skew, so it
+gives a distance of C + 3 after a broadcast and C + 4 after a re-strobe, and
+above N it escalates with cause 1 like any other report. A channel rolled
+back by distance 0, or not rolled back (C below its skew), has no restore to
+check. In split mode the restore check is the only check of the restore
 path.
 
 Scrubbing
@@ -957,8 +1723,8 @@ repaired through the repair port at the end of t + 2, with the lowest
 priority, and is dropped if the word is written at the end of t, t + 1 or
 t + 2 or if the port is taken; a double escalates with cause 7. A scrub
 single raises no report, because no work used the word. A dropped scrub
-repair is found again in the next sweep, or by a read. Both channels'
-scrubbers step in the same cycles. ``SCRUB_PROGRESS`` gives the primary's
+repair is found again in the next sweep, or by a read. The scrubbers of all
+running channels step in the same cycles. ``SCRUB_PROGRESS`` gives the lead's
 next word and the number of sweeps completed.
 
 The first scrub read after reset is in cycle ``SCRUB_INTERVAL`` - 1, counted
@@ -974,8 +1740,9 @@ instead.
 Counting and logging
 ~~~~~~~~~~~~~~~~~~~~
 
-``COUNT[9]`` and ``COUNT[10]`` count the cycles in which the primary and the
-checker, respectively, found at least one single error in their covered state
+``COUNT[9]``, ``COUNT[10]`` and ``COUNT[13]`` count the cycles in which the
+primary, the checker and the third channel, respectively, found at least one
+single error in their covered state
 (read, tag or scrub check, or the decode of a restored snapshot), check-bit
 singles included. A restore-check report is not a single error and is not
 counted there. The checks go on in the safe state and their singles are still
@@ -992,7 +1759,9 @@ coprocessor response with a corrected single error. Request payloads are
 corrected in the port's clock domain and are not counted.
 
 Every double error in covered state escalates with cause 7, and the
-escalation's log entry names the channel and the structure.
+escalation's log entry names the channel and the structure. In voting mode a
+double confined to one channel fences that channel instead (see
+Degradation).
 
 What each upset does
 ~~~~~~~~~~~~~~~~~~~~
@@ -1000,7 +1769,7 @@ What each upset does
 .. list-table::
    :header-rows: 1
 
-   * - Upset (one channel)
+   * - Upset (one channel of skew s)
      - Single
      - Double
    * - Snapshot slice, restored
@@ -1011,23 +1780,23 @@ What each upset does
      - overwritten within N cycles, nothing
      - nothing
    * - Ring or sparse-buffer data, read
-     - report, C = 2 (checker C = 4), repair
+     - report, C = 2 + s, repair
      - escalation
    * - Ring or sparse-buffer data, not read
      - retired with it into the file, found there
      - same
    * - Ring or sparse-buffer valid or tag
-     - report, C = 2 (checker C = 4), corrected at once; C = 1 (checker
-       C = 3) when the cycle before is discarded
+     - report, C = 2 + s, corrected at once; C = 1 + s when the cycle before
+       is discarded
      - escalation
    * - Entry in the cycle after its write, read in that cycle
-     - report, C = 2 (checker C = 4), repair
+     - report, C = 2 + s, repair
      - escalation
    * - A check bit of any covered codeword
      - no report, repaired or corrected, counted
      - escalation, as a double in the data
    * - Register-file or control-file word, read
-     - report, C = 2 (checker C = 4), repair
+     - report, C = 2 + s, repair
      - escalation
    * - Register-file or control-file word, not read
      - repaired by the scrubber
@@ -1039,11 +1808,11 @@ What each upset does
 Fault-injection points
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Tests deposit flips into these flops from outside, below ``u_pri_chan`` and
-``u_chk_chan``; the design has no injection hook. The delayed-write ring
-writes slot ``u_irf.slot_r`` at the end of the current cycle and the shadow
-ring slot ``u_shadow.slot_r``; the slot of the cycle before is one lower,
-modulo N.
+Tests deposit flips into these flops from outside, below ``u_pri_chan``,
+``u_chk_chan`` and, in the Large build, ``g_third.u_third_chan``; the design
+has no injection hook. The delayed-write ring writes slot ``u_irf.slot_r`` at
+the end of the current cycle and the shadow ring slot ``u_shadow.slot_r``; the
+slot of the cycle before is one lower, modulo N.
 
 .. list-table::
    :header-rows: 1
@@ -1258,7 +2027,7 @@ reaches one channel only and is reported by the comparator in the same way.
 
 The SoC therefore never receives a request built from a corrupt field. An
 upset in the storage of a log is corrected or escalated by the log before
-either channel can use the entry, so the comparator does not report it.
+any channel can use the entry, so the comparator does not report it.
 
 The response of each coprocessor port crosses the skew line in the same way,
 as the codeword of the response that the hub presents (payload in [63:0],
@@ -1356,8 +2125,8 @@ To find an entry's slot:
   last delivery. A flip deposited into the presented entry is seen in the same
   cycle.
 
-Each presentation is decoded twice, once for each channel, by the decoders in
-the table below. Every decoder has a net ``correction`` as wide as its data,
+Each presentation is decoded once for each running channel, by the decoders
+in the table below. Every decoder has a net ``correction`` as wide as its data,
 and its output is the received data XOR ``correction``, so a testbench can
 force a wrong or stuck correction term. The decoded payload net of the primary
 lies after its decoder and feeds only the primary's ports, so forcing one of
@@ -1365,7 +2134,12 @@ its bits models an upset after the decoder. A force in cycle t changes what
 the primary or the checker sees in cycle t. The checker's cycle t carries the
 primary's presentation of cycle t - 2. The bits of each ``correction`` net are
 those of the entry's data, listed under Boundary storage, and those of a
-coprocessor response are the 64 payload bits.
+coprocessor response are the 64 payload bits. The primary's decoders in the
+table below serve whichever channel leads. Every channel also has its own set
+of the checker's decoders, used whenever it does not lead: ``u_pri_present``
+for the primary, ``u_chk_present`` for the checker and, in the Large build,
+``g_third.u_third_present`` for the third channel, each fed from its own
+select of the skew line's taps.
 
 .. list-table:: Presentation decoders
    :header-rows: 1
@@ -1396,11 +2170,13 @@ coprocessor response are the 64 payload bits.
      - ``u_chk_present.g_cop[p].u_dec``
      - ``link_rsp_data[p]``
 
-The skew line holds the primary's presentations in two registers,
+The skew line holds the lead's presentations in two registers,
 ``u_lockstep.skew_d1_r`` and ``u_lockstep.skew_d2_r``. Each is loaded at every
-clock edge, and the checker decodes ``skew_d2_r`` in the cycle that follows.
-A flip deposited into ``skew_d2_r`` is seen by the checker until the next
-clock edge, and one deposited into ``skew_d1_r`` is seen in the next cycle.
+clock edge. The check channel decodes ``skew_d2_r`` in the cycle that
+follows, and in voting mode the mid channel decodes ``skew_d1_r``. A flip
+deposited into ``skew_d2_r`` is seen by the check channel until the next
+clock edge, and one deposited into ``skew_d1_r`` is seen by the mid channel
+until then and by the check channel in the next cycle.
 Each codeword keeps the bit order of its stored entry, and a response
 codeword has its payload in [63:0] and its check bits in [71:64]. The TCM codeword has its data in [63:0] and its
 check bits in [71:64] as well.
@@ -1501,7 +2277,7 @@ A single upset in a held codeword is therefore corrected on both sides and
 counted in ``COUNT[11]``. An upset in one poison copy is outvoted. A held
 codeword that the primary's decoder finds uncorrectable while its poison
 copies vote low was a good word hit by two upsets. It is delivered with poison
-high, so no wrong word reaches either channel, and it escalates with cause 6
+high, so no wrong word reaches any channel, and it escalates with cause 6
 (held data) as an uncorrectable held entry does: the finding is in the cycle
 of the delivery and the safe state begins two cycles later. An upset on one
 side's decode path reaches one channel only and is found by the comparator.
@@ -1766,16 +2542,17 @@ are also in the C header ``sw/pml_regs.h``.
    * - 0x000
      - ``ID``
      - RO
-     - 0x504D4C01
+     - 0x504D4C02, the layout of this document
    * - 0x004
      - ``CONFIG``
      - RO
      - [3:0] N, [7:4] M, [11:8] ``ISSUE``, [15:12] ``READ_PORTS``,
-       [19:16] ``COP_PORTS``, [27:20] ``XLEN``
+       [19:16] ``COP_PORTS``, [27:20] ``XLEN``, [29:28] ``CHANNELS``
    * - 0x008
      - ``CONTROL``
      - RW
-     - [3:0] retry limit, reset to ``RETRY_LIMIT``
+     - [3:0] retry limit, reset to ``RETRY_LIMIT``, [4] degradation enable
+       (see Degradation), reset to 1, with no effect in the Small build
    * - 0x00C
      - ``SAFE_TIMEOUT``
      - RW
@@ -1790,20 +2567,24 @@ are also in the C header ``sw/pml_regs.h``.
    * - 0x014
      - ``STATUS``
      - RO
-     - [0] safe state, [1] safe-state request, [7:4] retry count,
-       [10:8] cause of the escalation (0 none, 1 distance, 2 retry limit,
-       3 overflow, 4 target before reset, 5 link, 6 held data, 7 stored
-       state), [12:11] mode (0 lockstep, 1 split with the primary leading,
-       2 split with the checker leading), [14:13] suspect channel of the
-       escalation (0 none, 1 primary, 2 checker, 3 unknown), [15] the
-       escalation is marked permanent. When several causes arrive in one
-       cycle, the first of overflow, held data, stored state, target before
-       reset, distance, link and retry limit is given.
+     - [0] safe state, [1] safe-state request, [2] a channel has been fenced
+       by a degradation, [7:4] retry count, [10:8] cause of the escalation
+       (0 none, 1 distance, 2 retry limit, 3 overflow, 4 target before
+       reset, 5 link, 6 held data, 7 stored state), [13:11] running
+       channels (bit i for channel i), [15:14] lead channel, [17:16] mid
+       channel, [19:18] check channel, [22:20] fenced channels (bit i for
+       a channel of the build that does not run), [25:23] suspect channel of
+       the escalation (0 none, 1 primary, 2 checker, 3 third, 7 unknown),
+       [26] the escalation is marked permanent. Channels in [19:14] are
+       codes (0 none, 1 primary, 2 checker, 3 third). When several causes
+       arrive in one cycle, the first of overflow, held data, stored state,
+       target before reset, distance, link and retry limit is given. The
+       channel fields change from the first cycle of a fence on.
    * - 0x018
      - ``IRQ_STATUS``
      - W1C
-     - [0] rollback, [1] escalation, [2] latent fault. An event in the same
-       cycle as the clearing write keeps its bit set.
+     - [0] rollback, [1] escalation, [2] latent fault, [3] degradation. An
+       event in the same cycle as the clearing write keeps its bit set.
    * - 0x01C
      - ``IRQ_ENABLE``
      - RW
@@ -1830,9 +2611,11 @@ are also in the C header ``sw/pml_regs.h``.
    * - 0x034
      - ``LOG_DATA3``
      - RO
-     - [23:0] the escalation signature of the entry copied by the last read
-       of ``LOG_DATA0`` (0 for an entry that is not an escalation), 0 after
-       reset
+     - [23:0] the escalation or degradation signature of the entry copied by
+       the last read of ``LOG_DATA0`` (0 for an entry that records neither),
+       [25:24] the code of the channel that the entry's degradation fenced,
+       [28:26] the cause that it replaced (0 for an entry without a
+       degradation), 0 after reset
    * - 0x040 + 4i
      - ``COUNT[i]``
      - RO
@@ -1844,8 +2627,9 @@ are also in the C header ``sw/pml_regs.h``.
      - ``COUNT_CLEAR``
      - WO
      - [8:0] write 1 to clear ``COUNT[i]``, [9] write 1 to clear
-       ``LOG_LOST``, [13:10] write 1 to clear ``COUNT[9]`` to ``COUNT[12]``.
-       Reads return 0.
+       ``LOG_LOST``, [13:10] write 1 to clear ``COUNT[9]`` to ``COUNT[12]``,
+       [19:14] write 1 to clear ``COUNT[13]`` to ``COUNT[18]``. Reads
+       return 0.
    * - 0x074
      - ``LOG_UNREAD``
      - RO
@@ -1868,16 +2652,34 @@ are also in the C header ``sw/pml_regs.h``.
      - ``ESCALATION_SIGNATURE``
      - RO
      - [23:0] signature of the escalation record, 0 until an escalation
+   * - 0x0A4
+     - ``DEGRADATION``
+     - RO
+     - [23:0] signature of the degradation record, [25:24] code of the
+       fenced channel, [28:26] the cause that the degradation replaced (2
+       retry limit, 7 stored state), 0 until a degradation
    * - 0x090 + 4(i - 9)
      - ``COUNT[i]``
      - RO
      - [31:0] saturating counter i, from 9 to 12: primary covered-state
        singles, checker covered-state singles, boundary held-data singles,
        link response singles (see Check bits on covered state)
+   * - 0x0B0 + 4(i - 13)
+     - ``COUNT[i]``
+     - RO
+     - [31:0] saturating counter i, from 13 to 18: third channel's
+       covered-state singles, delay-stage parity reports, degradations,
+       comparator reports that name the primary, the checker and the third
+       channel as the odd channel (see Voting mode). Each counts cycles with
+       at least one such event, and all stay 0 in the Small build.
 
 The log is a ring of eight entries. An entry is written in every broadcast
-cycle and in the cycle an escalation is signalled, and holds the evidence of the
-report cycle.
+cycle, in the cycle an escalation is signalled and in the first cycle of a
+fence, one entry for whatever falls in one cycle, and holds the evidence of
+the cycle before it, the report cycle. The fence and an escalation deferred
+in voting mode (see Degradation) therefore write their entry in k + 1 with
+the evidence of cycle k, and the evidence of report cycle r is in the entry
+of the broadcast in k.
 
 .. list-table:: Log entry
    :header-rows: 1
@@ -1907,12 +2709,25 @@ report cycle.
      - Covered state of the report cycle: [18] primary report, [17] checker
        report (a read, tag or restore-check report), [16] double error, [15] the double is the checker's, [14:12]
        structure of the double (0 register-file word, 1 ring tag, 2
-       control-file word, 3 sparse-buffer tag, 4 scrub read, 5 snapshot)
+       control-file word, 3 sparse-buffer tag, 4 scrub read, 5 snapshot).
+       With doubles in several channels the first of primary, checker and
+       third channel is named.
    * - [11]
      - The escalation is marked permanent (0 in other entries)
-   * - [10:9]
-     - Suspect channel of the escalation (0 in other entries)
-   * - [8:0]
+   * - [10:8]
+     - Suspect channel of the escalation, as in ``STATUS`` (0 in other
+       entries)
+   * - [7]
+     - Third channel's covered-state report
+   * - [6]
+     - The double is the third channel's
+   * - [5]
+     - Delay-stage parity report
+   * - [4:3]
+     - Odd channel of the comparator reports, as a channel code
+   * - [2]
+     - A channel was fenced in this cycle (see ``LOG_DATA3`` for which)
+   * - [1:0]
      - Zero
 
 Every counter holds 32 bits and stops at 0xFFFFFFFF. A counter steps one cycle
@@ -1925,6 +2740,9 @@ disagreement of the compare trees and a failed TCM self-test) leave
 ``COUNT[7]`` at 2. Events of cycle w - 2 and earlier are cleared
 and events from cycle w on are counted as usual, so no event is lost. A bit
 written as 0, or in a byte whose strobe is low, leaves its counter alone.
+The event of ``COUNT[16]`` to ``COUNT[18]`` is the cycle after the report,
+in which the odd channel is known, so they step a cycle after the comparator
+counters for the same report.
 Note that the read of a counter and its clearing write are two accesses, so
 events counted between them never reach software. Where every event matters,
 keep the last value read and take differences instead of clearing. At a
@@ -1985,6 +2803,20 @@ three cycles after. Every counter steps one cycle after its event, so
 a self-test started just before ``SELFTEST_PERIOD`` is cleared is still counted
 up to four cycles later.
 
+In voting mode the comparator self-tests walk the three trees: the groups in
+order in tree 0, then in tree 1, then in tree 2. Each group's flipped bit
+moves up once it has been tested in all three trees. The flip goes into the
+lead's delayed operand for trees 0 and 1 and into the mid channel's delayed
+operand for tree 2, while the other two trees carry the traffic and report.
+Any 24 times ``STATE_W`` consecutive comparator self-tests (24,576) therefore
+test every bit of every group in every pair, which takes 48 times ``STATE_W``
+periods (49,152) with a comparator self-test every second period. A latent
+fault in voting mode is a self-test that does not see its flip, or a group in
+which one pair differs alone (see Voter). After a degradation the next
+comparator self-test starts the lockstep order again from tree 0 and group 0,
+and each group keeps its flipped bit and forgets in which trees it has been
+tested.
+
 Limitations
 -----------
 
@@ -1994,7 +2826,8 @@ Limitations
   distance plus 5, and in split mode nothing does.
 - A bit stuck in one snapshot slot is corrected by the re-strobe on every
   restore from that slot, so it never escalates and is never marked
-  permanent. Only ``COUNT[9]`` or ``COUNT[10]`` shows it.
+  permanent. Only the channel's single-error counter (``COUNT[9]``,
+  ``COUNT[10]`` or ``COUNT[13]``) shows it.
 
 - Covered state is protected word by word: three or more flips in one
   codeword can be miscorrected, and two words of one channel with a single
@@ -2022,3 +2855,30 @@ Limitations
   not counted. The control state of the boundary buffers (pointers,
   occupancy counts and monitors) and of the links (pointers, void marks,
   monitors, pending cuts and the guard stage) holds no check bits.
+- The lead's requests pass the lead select on their way to the boundary
+  units, which encode them, and the comparator takes each channel's requests
+  from its ports. A fault in the select or before the encoders is not
+  compared, in any mode.
+- The decoders that present to the lead (the primary's decoders under
+  Presentation decoders) serve whichever channel leads and carry no parity.
+  In voting mode a fault in them makes the lead odd, the block fences a
+  healthy lead, and the fault then escalates in the channels left with a
+  comparator signature that names no channel, so the degradation record
+  names the wrong channel.
+- Two faults in one R, B, interrupt or coprocessor response codeword of a
+  skew-line stage reach the mid and check channels alike, and the lead is
+  then taken for the odd channel. Delay-stage parity finds an odd number of
+  flips in a group; an even number passes.
+- A double in a snapshot restored with C = N - 1 or N names a target more
+  than N cycles back, so in voting mode it escalates with cause 7 as in
+  lockstep.
+- A comparator report whose group was compared while one of its trees was
+  under self-test names no channel. If that happens in a report cycle of a
+  retry run, the run loses its comparator candidate and escalates instead of
+  degrading. With a self-test period of P cycles, a run of n report cycles
+  meets this with a chance of at most n / P.
+- Only causes 2 and 7 can degrade. An overflow, held-data or link
+  escalation in voting mode escalates as in lockstep, even when one
+  channel's state caused it.
+- A fenced core keeps running until the system controller stops it or holds
+  it in reset. The block ignores it.

@@ -511,27 +511,40 @@ C = 1 comes from the coprocessor links and from a primary tag report in the
 first cycle after a broadcast or a re-strobe, which ``test_tag_after_broadcast``
 reaches, or in cycle 0, which ``test_tag_before_start`` reaches.
 
+Modes
+-----
+
+The testbench presents the mode inputs ``i_mode_run`` and ``i_mode_lead``
+through every core reset and takes the roles from them, lockstep of the
+primary and the checker unless a test asks for another mode, so every other
+test runs in that mode unchanged. A test changes the mode with
+``env.reset(mode=...)``, where the mode is a running set with its lead (the
+names ``lockstep``, ``primary``, ``checker``, ``third`` and ``voting`` cover
+the common ones), or with ``env.reset(raw=(run, lead))``, which presents the
+two values as they are and expects the mode that the sampling rules give. In
+the Large build there is a channel model on the third channel's ports too,
+the same pseudo-core seeded identically.
+
+The channel model of the lead takes the primary's role everywhere: it is fed
+directly with no skew, the reference model checks it with every rule of the
+primary, the boundary model samples its ports, and the covered-state deposits
+go into its own ``pml_chan``. The check channel takes the checker's role with
+skew 2, and in voting mode the mid channel is checked against the lead's
+presentations of one cycle earlier. Every channel that does not run is
+fenced. In every cycle the testbench drives each input port of a fenced
+channel with random values (writes, reads, state list, AXI4 requests and
+readies, TCM request, interrupt acknowledge and coprocessor traffic), and
+from cycle 0 on it checks that the fenced channel's stall is high and that
+every other output of that channel is zero. In the Large build this includes
+the third channel in lockstep. Failures name the channel's own ports.
+``STATUS`` [22:11] must give the running, lead, mid, check and fenced
+channels of the mode in every read.
+
 Split mode
-----------
+~~~~~~~~~~
 
-The testbench presents the mode inputs ``i_split`` and ``i_split_lead`` through
-every core reset and takes the mode from them, lockstep unless a test asks for
-another, so every other test runs in lockstep unchanged. A test changes the
-mode with ``env.reset(mode=...)``, where the mode is ``lockstep``, ``primary``
-(split with the primary leading) or ``checker`` (split with the checker
-leading).
-
-In split mode the channel model of the lead channel takes the primary's role
-everywhere: it is fed directly with no skew, the reference model checks it
-with every rule of the primary, the boundary model samples its ports, and the
-covered-state deposits go into its own ``pml_chan``. No channel takes the
-check role, so the model runs no comparator and expects no stall of a second
-channel. The other channel is fenced. In every cycle the testbench drives
-each input port of the fenced channel with random values (writes, reads, state
-list, AXI4 requests and readies, TCM request, interrupt acknowledge and
-coprocessor traffic), and from cycle 0 on it checks that the fenced channel's
-stall is high and that every other output of that channel is zero. Failures
-name the channel's own ports.
+In split mode no channel takes the check role, so the model runs no
+comparator and expects no stall of a second channel.
 
 The stress bench runs in split mode with only the faults that the lead's own
 checks can find: TCM flips, coprocessor rollbacks, held-data and link
@@ -547,7 +560,7 @@ outputs is not injected, because no comparator would find it.
    * - ``test_split_traffic``
      - In each split mode, traffic with interrupts and backpressure to the
        end of the program against the golden run, a TCM single and a TCM
-       double error each rolled back as in lockstep, ``STATUS`` [12:11], and
+       double error each rolled back as in lockstep, ``STATUS`` [22:11], and
        ``COUNT[0]``, ``COUNT[1]`` and ``COUNT[7]`` at zero with the self-tests
        running every 5 cycles.
    * - ``test_split_covered_state``
@@ -577,9 +590,6 @@ coprocessor link tests, section "Clock phases and port frequencies". They run
 the lockstep phase sweeps at 250 MHz with a ring tag flip of the lead in place
 of the state-list flip.
 
-Cover points
-~~~~~~~~~~~~
-
 .. list-table:: Split-mode cover points
    :header-rows: 1
    :widths: 60 40
@@ -606,6 +616,220 @@ Cover points
        ignored
      - ``test_split_mode_change``
 
+Voting mode
+~~~~~~~~~~~
+
+In voting mode the reference model keys every channel by its physical name
+and keeps, for each cycle, the roles and skews that the mode and any fence
+give. From them it predicts every stall by the one stall rule, every
+channel's own distance C - s(T) for a broadcast with target T, the restore
+state and the invalidations of each channel in its own cycles, and the
+channel at each operand of the compare point. It runs the three compare trees
+on the channels' own outputs, works out the odd channel of each report cycle
+and counts a group in which one pair differs alone as a latent fault. With
+the self-tests running it also accepts an odd channel of none, because a
+report in the cycle of a comparator self-test names no channel and the
+self-test phase is not visible at the ports. Covered-state reports are aged by
+the reporting channel's skew. Delay-stage parity errors are stimulus that the
+test describes to the model (the check point, the cycle in which it is found
+and, for an operand, the groups), together with the presentations or operands
+that the flipped bit changes.
+
+The coordinator of the model defers a retry-limit or stored-state escalation
+to a broadcast while degradation is enabled, decides the verdict in the
+broadcast cycle from the run's candidates or the channel of the doubles, and
+then either fences the channel from the next cycle, with its record on
+``o_degrade_channel``, ``o_degrade_cause`` and ``o_degrade_signature``, in
+``DEGRADATION`` and in ``STATUS``, or escalates a cycle later with the record
+of the report cycle. The environment takes the roles left by the fence from
+the model in the cycle after the degrading broadcast, so the fenced channel
+is driven at random and checked from then on (its read data excepted), and
+the boundary model samples the new lead.
+
+The timing rules of the model are checked without a simulator by
+``pytest dv/tests/model``: the roles and sampling tables, the rollback, fence
+and stall tables of the specification, the example of a report older than a
+lead fence, the odd-channel table and the verdict, and runs of the model
+against an ideal block that follows its predictions, with an upset in each
+role and a stuck output in each role ending in the expected degradation.
+
+.. list-table:: Voting-mode tests (``test_voting``, Large build)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_voting_traffic``
+     - Traffic with interrupts, backpressure and self-tests every 5 cycles
+       with each lead, one lead state flip rolled back, the end of the
+       program against the golden run, ``COUNT[7]`` at zero and
+       ``COUNT[13]`` to ``COUNT[18]`` against the model.
+   * - ``test_single_upsets``
+     - With each lead, a state flip, an output flip and a register-file word
+       single in the lead, the mid and the check channel, each rolled back
+       once (C = 4, and C = 2 + s for the word) with the odd channel in the
+       log entry.
+   * - ``test_three_differ``
+     - The state of one lead cycle flipped in all three channels: one
+       rollback that names no channel.
+   * - ``test_permanent_faults_degrade``
+     - A stuck core output, a stuck register-file word and a stuck restore
+       data bit in the lead, the mid and the check channel, each ending in a
+       degradation that fences that channel, with the record in the
+       registers and the fence's log entry, and traffic to the end of the
+       program. After each check-channel case a stuck output in the new lead
+       escalates with a permanent retry-limit record.
+   * - ``test_double_degrades``
+     - A double in a register-file word of each role, fenced with cause 7.
+   * - ``test_degradation_in_flight``
+     - A degradation of the mid channel with W beats held back on the
+       egress, replay deliveries pending, a TCM correction entry live and
+       coprocessor traffic on both ports.
+   * - ``test_degradation_disabled``
+     - ``CONTROL`` [4] cleared: a stuck output escalates with cause 2 and no
+       channel is fenced.
+   * - ``test_reset_in_degradation``
+     - A core reset in the cycle of the degrading broadcast, accesses from
+       the first cycle out of reset, voting mode again with ``DEGRADATION``
+       at zero.
+   * - ``test_every_mode``
+     - Every running set and lead of the Large build through reset (lockstep
+       of the checker and the third channel and split mode of the third
+       included), with traffic, one rollback where a comparator runs, and
+       the fenced channels driven at random.
+   * - ``test_mode_inputs``
+     - Both builds: raw mode inputs sampled by the rules (a missing channel
+       dropped, the default for an empty set or a lead outside it), and the
+       inputs changed in running cycles with no effect.
+   * - ``test_fenced_at_random``
+     - A check-channel degradation with the fenced channel driven at random
+       to the end of the program.
+   * - ``test_fence_lead_then_old_target``,
+       ``test_fence_check_then_old_target``
+     - Design review V1: a lead fence and a check fence, each followed by a
+       coprocessor rollback over the newest responses and, after a new
+       degradation, by a state flip of the check channel in its first
+       replayed cycle, so that a report names a cycle before the fence's
+       target. Every running channel must restore its own cycle T + s(T).
+   * - ``test_stuck_shared_stage``
+     - Design review V2: a bit held at each parity check point (a commit
+       buffer ready in each skew-line stage, a state bit of the lead and mid
+       delay stages and of the check operand's select), ending with no
+       channel fenced and a record with a delay-stage parity signature and
+       no suspect.
+   * - ``test_shared_stage_flip``
+     - Design review V2: one flip at each check point, one rollback with
+       C = 3 at tap 1 and C = 4 elsewhere.
+   * - ``test_fence_lead_with_restrobe``
+     - Design review V3: a single in the lead's restored snapshot in the
+       broadcast that fences it, with the egress checked and no escalation.
+   * - ``test_tcm_after_degradation``
+     - Design review V4: a TCM single right after the fence, one rollback
+       and no escalation.
+   * - ``test_voting_targets``
+     - Error-free runs with each lead (W latency exactly N, no core-side
+       ready low, stalls only in the mid's cycle 0 and the check's cycles 0
+       and 1), the throttle at the mix under 1%, the broadcast in the cycle
+       after a TCM report, and a fence of each role with at most one lead
+       stall beyond the rollback and the same figures after it.
+   * - ``test_voting_cross_domain``
+     - The hub-rollback phase sweep of the coprocessor link tests in voting
+       mode, every second phase, 250 MHz.
+   * - ``test_voting_stress_1``, ``test_voting_stress_2``
+     - 2,500 cycles of spaced random upsets (state, outputs, covered state,
+       TCM) in every role at 20 times the write mix, fixed seeds.
+   * - ``test_voting_campaign``
+     - The long form of the stress run. It runs only when
+       ``PML_VOTING_CAMPAIGN`` gives a cycle count, outside CI.
+
+Every test but ``test_mode_inputs`` skips itself in the Small build, and the
+module logs why.
+
+.. list-table:: Voting-mode cover points
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Test
+   * - Voting traffic with self-tests to the end of the program, each lead
+     - ``test_voting_traffic``
+   * - Single upsets in every role rolled back once with the odd channel
+     - ``test_single_upsets``
+   * - Three channels differing in one group: one rollback naming no channel
+     - ``test_three_differ``
+   * - Degradation fencing the faulty channel, for a stuck core output,
+       covered-state word and restore path in each role
+     - ``test_permanent_faults_degrade``
+   * - Second permanent fault after a degradation escalates with its record
+     - ``test_permanent_faults_degrade``
+   * - Covered-state double degrading each role
+     - ``test_double_degrades``
+   * - Degradation with a burst, a re-delivery, a TCM entry and a cut in
+       flight
+     - ``test_degradation_in_flight``
+   * - Degradation disabled: a permanent fault escalates
+     - ``test_degradation_disabled``
+   * - Core reset in mid-degradation, voting mode again from cycle 0
+     - ``test_reset_in_degradation``
+   * - Every running set and lead through reset
+     - ``test_every_mode``
+   * - Mode inputs sampled in reset and ignored outside it, each build
+     - ``test_mode_inputs``
+   * - Degraded channel driven at random to the end of the program
+     - ``test_fenced_at_random``
+   * - A restore to a target before a lead and a check fence in every running
+       channel, by a link report and by a state report
+     - ``test_fence_lead_then_old_target``,
+       ``test_fence_check_then_old_target``
+   * - Stuck delay-stage bit escalating with no channel named, each check
+       point
+     - ``test_stuck_shared_stage``
+   * - Lead fenced in the broadcast whose snapshot re-strobes, no escalation
+     - ``test_fence_lead_with_restrobe``
+   * - TCM single within N cycles of a degradation rolled back once
+     - ``test_tcm_after_degradation``
+   * - Voting stress with upsets in every role
+     - ``test_voting_stress_1``, ``test_voting_stress_2``
+
+Undecided cases
+~~~~~~~~~~~~~~~
+
+The specification does not decide the cases below. The model takes the
+reading given, and a failure in one of them is a question for the
+specification before it is one for the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Reading taken by the model
+   * - Read data of a channel fenced by a degradation, where delayed writes
+       were pending at the fence
+     - Not checked.
+   * - The lead's control-register ready in the first N cycles after a lead
+       fence
+     - From the new lead's accepted writes, counted in its own cycles.
+   * - A re-strobe of the new lead in the lead void
+     - The strobe is given, with no stall beyond the void.
+   * - Doubles in one report cycle together with a retry-limit escalation
+     - The verdict follows cause 7, the first in the order of causes.
+   * - A double whose named cycle is discarded, while degradation is
+       enabled
+     - Kept as a report of its channel, so it sets C like any other.
+   * - A double in two channels in one report cycle while degradation is
+       enabled
+     - Deferred like any cause 7, then escalated in k + 1 for want of a
+       verdict.
+   * - Presentations to a trailing channel in its stalled cycles, and what
+       a new lead is shown in the lead void
+     - Checked only in cycles in which the channel is not stalled. In
+       lockstep and split mode the boundary model still checks the check
+       channel's AXI4, TCM and interrupt fields in every cycle.
+   * - Whether a skew-line tap is checked in a cycle in which its channel is
+       stalled
+     - Not checked, so a stage fault found there makes no report.
+
 Permanent faults
 ----------------
 
@@ -622,7 +846,7 @@ escalation and in the escalation cycle, the record from the second cycle of
 the safe state on, and zero again after the core reset. While it waits for an
 escalation the test reads ``STATUS`` and ``ESCALATION_SIGNATURE`` back to
 back, with one idle cycle in five so that both parities of the setup cycle
-occur. ``STATUS`` [15:13] and the signature must be zero in every read set up
+occur. ``STATUS`` [26:23] and the signature must be zero in every read set up
 before the third cycle of the safe state and give the record from then on.
 After each escalation the test reads ``STATUS``, ``ESCALATION_SIGNATURE``, the
 escalation's log entry with ``LOG_DATA3``, and the log entry before it, which

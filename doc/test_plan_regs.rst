@@ -360,6 +360,11 @@ Limits
   ``STATUS`` by the lockstep tests.
 - ``i_apb_pprot`` is held at zero, since the specification gives it no
   meaning.
+- The registers of voting mode (``DEGRADATION``, ``COUNT[13]`` to
+  ``COUNT[18]``, ``STATUS`` [2], the log entry's bits [7:2] and
+  ``LOG_DATA3`` [28:24]) are checked at zero here, where no test runs the
+  third channel, and against the reference model by ``test_voting``. The
+  reset value of ``STATUS`` is that of the mode's roles.
 - The covered-state tests run on the scripted core of the boundary tests,
   which writes and reads registers on its program steps and takes no
   notice of the read data, so no comparator report follows an upset read.

@@ -3,6 +3,7 @@
 module pml_coord_check
   import pml_pkg::*;
 #(
+    parameter int CHANNELS = 2,
     parameter int WINDOW = 8,
     parameter int LINK_PORTS = 2,
     localparam int TIMEOUT_W = 16,
@@ -15,28 +16,35 @@ module pml_coord_check
     input logic [TIMEOUT_W-1:0] i_safe_timeout,
     input logic                 i_egress_idle,
     input logic                 i_link_wait,
-    input logic                 i_restrobe,
-    input logic                 i_check_restrobe,
+    input logic                 i_lead_restrobe,
+    input logic                 i_voting,
+    input logic                 i_degrade_enable,
 
-    input logic                  i_cmp_state_valid,
-    input logic                  i_cmp_output_valid,
-    input logic                  i_tcm_valid,
-    input logic [LINK_PORTS-1:0] i_link_valid,
-    input logic                  i_pri_store_valid,
-    input logic                  i_pri_store_tag,
-    input logic                  i_chk_store_valid,
-    input logic                  i_chk_store_tag,
-    input logic                  i_overflow,
-    input logic                  i_data_fault,
-    input logic                  i_store_fault,
-    input logic                  i_lead_restore_fail,
-    input logic                  i_check_restore_fail,
+    input logic [CHANNELS-1:0][SKEW_CODE_W-1:0] i_skew,
+
+    input logic                                   i_cmp_state_valid,
+    input logic                                   i_cmp_output_valid,
+    input logic                                   i_parity_tap1,
+    input logic                                   i_parity_tap2,
+    input logic [           2:0]                  i_parity_state,
+    input logic [           2:0][GROUP_COUNT-1:1] i_parity_output,
+    input logic                                   i_tcm_valid,
+    input logic [LINK_PORTS-1:0]                  i_link_valid,
+    input logic                                   i_data_fault,
+
+    input logic   [CHANNELS-1:0] i_store_report,
+    input logic   [CHANNELS-1:0] i_store_tag,
+    input logic   [CHANNELS-1:0] i_store_double,
+    input store_e [CHANNELS-1:0] i_store_where,
+    input logic   [CHANNELS-1:0] i_restore_fail,
+    input logic   [CHANNELS-1:0] i_restrobe,
+    input logic   [CHANNELS-1:0] i_overflow,
 
     input logic                     o_rollback_valid,
     input logic       [ DIST_W-1:0] o_rollback_distance,
-    input logic                     o_chk_rollback_valid,
-    input logic                     o_pri_stall,
-    input logic                     o_chk_stall,
+    input logic                     o_lead_stall,
+    input logic                     o_fence_valid,
+    input chan_e                    o_fence_channel,
     input logic                     o_safe_state,
     input logic                     o_safe_request,
     input logic       [RETRY_W-1:0] o_retry_count,
@@ -46,54 +54,73 @@ module pml_coord_check
     input signature_t               o_escalate_signature,
     input suspect_e                 o_escalate_suspect,
     input logic                     o_escalate_permanent,
+    input logic                     o_degrade_valid,
+    input chan_e                    o_degrade_channel,
+    input escalate_e                o_degrade_cause,
+    input signature_t               o_degrade_signature,
+    input logic                     o_degraded,
 
-    input logic [TIMEOUT_W-1:0] safe_elapsed_r
+    input logic [TIMEOUT_W-1:0] safe_elapsed_r,
+    input logic                 deferred_r
 );
 
-  logic                             first_r = 1'b1;
-  logic [          2:1]             broadcast_r;
-  logic [          3:1]             restrobe_r;
-  logic [          3:1][DIST_W-1:0] distance_r;
-  logic [          1:0]             cycle_r;
-  logic [          3:0]             discarded;
-  logic [          3:0]             gone;
-  logic                             store_alone;
-  logic                             pri_alone;
-  logic                             chk_alone;
-  logic                             pri_kept;
-  logic                             chk_kept;
-  logic                             pri_early;
-  logic                             chk_early;
-  logic [   DIST_W-1:0]             store_distance;
-  logic                             store_kept_r;
-  logic                             store_dropped_r;
-  logic                             store_reset_r;
-  logic [   DIST_W-1:0]             store_distance_r;
-  logic                             safe_r;
-  logic                             safe_idle_r;
-  logic [TIMEOUT_W-1:0]             timeout_r;
-  logic [ELAPSED_W-1:0]             elapsed_r;
-  logic [ELAPSED_W-1:0]             bound;
-  logic [ELAPSED_W-1:0]             timer;
-  logic [COUNTED_W-1:0]             counted_r;
-  logic                             window_open;
-  logic                             open_r;
-  logic [  RETRY_W-1:0]             count_r;
-  logic                             live_r;
-  logic                             restore_alone;
-  logic [     DIST_W:0]             restore_distance;
-  logic                             restore_undone;
-  logic                             restore_kept_r;
-  logic                             restore_dropped_r;
-  logic [     DIST_W:0]             restore_distance_r;
-  logic [    SIG_W+5:0]             record;
-  logic [    SIG_W+5:0]             record_r;
-  logic                             escalated_r;
+  logic                                   first_r = 1'b1;
+  logic  [          2:1]                  broadcast_r;
+  logic  [          3:1]                  restrobe_r;
+  logic  [          3:1][     DIST_W-1:0] distance_r;
+  logic  [          1:0]                  cycle_r;
+  logic  [ CHANNELS-1:0][SKEW_CODE_W-1:0] skew_r;
+  logic  [          3:0]                  discarded;
+  logic  [          3:0]                  gone;
+  logic                                   others_quiet;
+  logic                                   store_alone;
+  logic  [ CHANNELS-1:0]                  store_one;
+  logic  [ CHANNELS-1:0]                  store_kept;
+  logic  [ CHANNELS-1:0]                  store_early;
+  logic  [ CHANNELS-1:0][            1:0] named_age;
+  logic  [ CHANNELS-1:0][            1:0] own_age;
+  logic  [   DIST_W-1:0]                  store_distance;
+  logic                                   store_kept_r;
+  logic                                   store_dropped_r;
+  logic                                   store_reset_r;
+  logic  [   DIST_W-1:0]                  store_distance_r;
+  logic                                   safe_r;
+  logic                                   safe_idle_r;
+  logic  [TIMEOUT_W-1:0]                  timeout_r;
+  logic  [ELAPSED_W-1:0]                  elapsed_r;
+  logic  [ELAPSED_W-1:0]                  bound;
+  logic  [ELAPSED_W-1:0]                  timer;
+  logic  [COUNTED_W-1:0]                  counted_r;
+  logic                                   window_open;
+  logic                                   open_r;
+  logic  [  RETRY_W-1:0]                  count_r;
+  logic  [  RETRY_W-1:0]                  count_next;
+  logic                                   live_r;
+  logic                                   restore_alone;
+  logic  [     DIST_W:0]                  restore_distance;
+  logic                                   restore_undone;
+  logic                                   restore_kept_r;
+  logic                                   restore_dropped_r;
+  logic  [     DIST_W:0]                  restore_distance_r;
+  logic  [    SIG_W+6:0]                  record;
+  logic  [    SIG_W+6:0]                  record_r;
+  logic                                   escalated_r;
+  logic                                   deferred_k_r;
+  logic                                   fence_r;
+  chan_e                                  fence_channel_r;
+  logic                                   voting_r;
+  logic                                   enable_r;
+  logic  [    SIG_W+4:0]                  degrade_record;
+  logic  [    SIG_W+4:0]                  degrade_record_r;
+  logic                                   degraded_r;
 
   // Remember the last broadcasts and the time in the safe state
   always_ff @(posedge i_clk) begin
     first_r   <= 1'b0;
     timeout_r <= i_safe_timeout;
+    skew_r    <= i_skew;
+    voting_r  <= i_voting;
+    enable_r  <= i_degrade_enable;
     if (!i_rst_n) begin
       cycle_r     <= '0;
       broadcast_r <= '0;
@@ -105,7 +132,7 @@ module pml_coord_check
     end else begin
       if (cycle_r != 2'd3) cycle_r <= cycle_r + 2'd1;
       broadcast_r <= {broadcast_r[1], o_rollback_valid};
-      restrobe_r  <= {restrobe_r[2:1], i_restrobe};
+      restrobe_r  <= {restrobe_r[2:1], i_lead_restrobe};
       distance_r  <= {distance_r[2:1], o_rollback_valid ? o_rollback_distance : DIST_W'(0)};
       safe_r      <= o_safe_state;
       safe_idle_r <= o_safe_state & i_egress_idle;
@@ -115,10 +142,10 @@ module pml_coord_check
 
   // Mark the discarded cycles r - a for a up to 3
   // A broadcast in r - j with distance C discards r - j - C to r - j, and a
-  // re-strobe discards its own cycle.
+  // re-strobe or a lead void discards its own cycle.
   always_comb begin
     for (int a = 0; a <= 3; a++) begin
-      discarded[a] = (a == 0) ? i_restrobe : restrobe_r[a];
+      discarded[a] = (a == 0) ? i_lead_restrobe : restrobe_r[a];
       if (o_rollback_valid && 32'(o_rollback_distance) >= a) discarded[a] = 1'b1;
       for (int j = 1; j <= a; j++) begin
         if (distance_r[j] != '0 && 32'(distance_r[j]) >= a - j) discarded[a] = 1'b1;
@@ -131,24 +158,31 @@ module pml_coord_check
     for (int a = 0; a <= 3; a++) gone[a] = discarded[a] || 32'(cycle_r) < a;
   end
 
-  // Follow one covered-state report that comes alone
-  // A tag report about a gone cycle names the next one, unless that cycle is
-  // gone as well. A read report about a cycle before cycle 0 is kept and
-  // escalates, so it is followed by a property of its own.
-  assign store_alone = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid && !i_tcm_valid
-      && i_link_valid == '0 && !i_overflow && !i_data_fault && !i_store_fault
-      && !i_lead_restore_fail && !i_check_restore_fail;
-  assign pri_alone = store_alone && i_pri_store_valid && !i_chk_store_valid;
-  assign chk_alone = store_alone && i_chk_store_valid && !i_pri_store_valid;
-  assign pri_kept = i_pri_store_tag ? !gone[1] || !gone[0] : !discarded[1];
-  assign chk_kept = i_chk_store_tag ? !gone[3] || !gone[2] : !discarded[3];
-  assign pri_early = !i_pri_store_tag && cycle_r < 2'd1;
-  assign chk_early = !i_chk_store_tag && cycle_r < 2'd3;
+  // Follow one covered-state report of one channel that comes alone
+  // The read names the lead's cycle r - 1 - s(r - 1), and a tag report about a
+  // gone cycle the channel's own cycle r - s(r), unless that cycle is gone as
+  // well. A read report about a cycle before cycle 0 is kept and escalates, so
+  // it is followed by a property of its own.
+  assign others_quiet = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid && !i_tcm_valid
+      && i_link_valid == '0 && !i_parity_tap1 && !i_parity_tap2 && i_parity_state == '0
+      && i_parity_output == '0 && i_overflow == '0 && !i_data_fault && i_store_double == '0;
+  assign store_alone = others_quiet && i_restore_fail == '0 && i_store_report != '0
+      && (i_store_report & (i_store_report - 1'b1)) == '0;
 
   always_comb begin
     store_distance = '0;
-    if (pri_alone) store_distance = gone[1] ? DIST_W'(1) : DIST_W'(2);
-    if (chk_alone) store_distance = gone[3] ? DIST_W'(3) : DIST_W'(4);
+    for (int c = 0; c < CHANNELS; c++) begin
+      named_age[c] = 2'(skew_r[c]) + 2'd1;
+      own_age[c] = 2'(i_skew[c]);
+      store_one[c] = store_alone && i_store_report[c];
+      store_kept[c] = i_store_tag[c] ? !gone[named_age[c]] || !gone[own_age[c]]
+          : !discarded[named_age[c]];
+      store_early[c] = !i_store_tag[c] && cycle_r < named_age[c];
+      if (store_one[c]) begin
+        store_distance = (i_store_tag[c] && gone[named_age[c]]) ? DIST_W'(own_age[c]) + DIST_W'(1)
+            : DIST_W'(named_age[c]) + DIST_W'(1);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -158,22 +192,19 @@ module pml_coord_check
       store_reset_r    <= 1'b0;
       store_distance_r <= '0;
     end else begin
-      store_kept_r     <= (pri_alone && pri_kept && !pri_early)
-          || (chk_alone && chk_kept && !chk_early);
-      store_dropped_r <= (pri_alone && !pri_kept) || (chk_alone && !chk_kept);
-      store_reset_r <= (pri_alone && pri_kept && pri_early) || (chk_alone && chk_kept && chk_early);
+      store_kept_r     <= |(store_one & store_kept & ~store_early);
+      store_dropped_r  <= |(store_one & ~store_kept);
+      store_reset_r    <= |(store_one & store_kept & store_early);
       store_distance_r <= store_distance;
     end
   end
 
-  // Follow one restore-check report that comes alone
+  // Follow one channel's restore-check report that comes alone
   // It names the target of the broadcast two cycles back, or of the broadcast
   // three cycles back when the channel re-strobed in between. A broadcast in
   // the report cycle or the one before that reaches the target drops it.
-  assign restore_alone = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid && !i_tcm_valid
-      && i_link_valid == '0 && !i_overflow && !i_data_fault && !i_store_fault
-      && !i_pri_store_valid && !i_chk_store_valid
-      && (i_lead_restore_fail || i_check_restore_fail);
+  assign restore_alone = others_quiet && i_store_report == '0 && i_restore_fail != '0
+      && (i_restore_fail & (i_restore_fail - 1'b1)) == '0;
   assign restore_distance = (distance_r[2] != '0) ? (DIST_W + 1)'(distance_r[2]) + 3'd3
       : (DIST_W + 1)'(distance_r[3]) + 3'd4;
   assign restore_undone = (o_rollback_valid
@@ -192,20 +223,31 @@ module pml_coord_check
     end
   end
 
-  // Keep the escalation record of the last cycle
+  // Keep the escalation and degradation records of the last cycle
   assign record = {o_record_cause, o_escalate_permanent, o_escalate_suspect, o_escalate_signature};
+  assign degrade_record = {o_degrade_channel, o_degrade_cause, o_degrade_signature};
 
   always_ff @(posedge i_clk) begin
     record_r <= record;
+    degrade_record_r <= degrade_record;
     if (!i_rst_n) begin
       escalated_r <= 1'b0;
+      deferred_k_r <= 1'b0;
+      fence_r <= 1'b0;
+      fence_channel_r <= CHAN_NONE;
+      degraded_r <= 1'b0;
     end else begin
       escalated_r <= o_escalate_valid;
+      deferred_k_r <= deferred_r;
+      fence_r <= o_fence_valid;
+      fence_channel_r <= o_fence_channel;
+      degraded_r <= o_degraded;
     end
   end
 
   // Count the cycles without a link wait since the last broadcast
-  assign window_open = o_rollback_valid || counted_r < COUNTED_W'(WINDOW + 1);
+  // A fence closes the window.
+  assign window_open = (o_rollback_valid || counted_r < COUNTED_W'(WINDOW + 1)) && !o_fence_valid;
 
   always_ff @(posedge i_clk) begin
     open_r  <= window_open;
@@ -215,10 +257,14 @@ module pml_coord_check
       live_r    <= 1'b0;
     end else begin
       live_r <= 1'b1;
-      if (o_rollback_valid) counted_r <= COUNTED_W'(!i_link_wait);
+      if (o_fence_valid) counted_r <= COUNTED_W'(WINDOW + 1);
+      else if (o_rollback_valid) counted_r <= COUNTED_W'(!i_link_wait);
       else if (!i_link_wait && counted_r < COUNTED_W'(WINDOW + 1)) counted_r <= counted_r + 1'b1;
     end
   end
+
+  // Step the retry count, which stops at its top value
+  assign count_next = (count_r == '1) ? count_r : count_r + 1'b1;
 
   // Set the request deadline, never before the cycle after the first
   // safe-state cycle
@@ -235,17 +281,31 @@ module pml_coord_check
     if (safe_r && i_rst_n) assume (i_safe_timeout == timeout_r);
   end
 
-  // Re-strobe only in the cycle after a broadcast, restore checks two or three after
-  // The check role re-strobes only after a restore of its own (C of 3 or more)
-  // and not when a broadcast of C = 2 or more rolls it back again.
+  // Re-strobe only in the cycle after a broadcast and never beside one
+  // Restore checks come two or three cycles after a broadcast, and a restored
+  // snapshot's double in the cycle after.
   always_comb begin
-    if (i_rst_n && i_restrobe) assume (broadcast_r[1] && !o_rollback_valid);
-    if (i_rst_n && i_check_restrobe) begin
-      assume (distance_r[1] >= DIST_W'(3) && !(o_rollback_valid && o_rollback_distance >= DIST_W'(2)));
+    if (i_rst_n && (i_lead_restrobe || i_restrobe != '0)) begin
+      assume (broadcast_r[1] && !o_rollback_valid);
     end
-    if (i_rst_n && (i_lead_restore_fail || i_check_restore_fail)) begin
-      assume (distance_r[2] != '0 || distance_r[3] != '0);
+    if (i_rst_n && i_restore_fail != '0) assume (distance_r[2] != '0 || distance_r[3] != '0);
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (i_rst_n && i_store_double[c] && i_store_where[c] == STORE_SNAPSHOT) begin
+        assume (broadcast_r[1]);
+      end
     end
+  end
+
+  // Keep a fenced channel fenced and silent, and voting mode off after a fence
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (i_rst_n && skew_r[c] == SKEW_FENCED) assume (i_skew[c] == SKEW_FENCED);
+      if (i_skew[c] == SKEW_FENCED) begin
+        assume (!i_store_report[c] && !i_store_double[c] && !i_restore_fail[c] && !i_restrobe[c]
+            && !i_overflow[c]);
+      end
+    end
+    if (i_rst_n && (fence_r || degraded_r)) assume (!i_voting);
   end
 
   a_distance_range :
@@ -254,18 +314,14 @@ module pml_coord_check
       && 32'(o_rollback_distance) <= WINDOW));
   a_safe_quiet :
   assert property (@(posedge i_clk)
-      !i_rst_n || !o_safe_state || (!o_rollback_valid && !o_chk_rollback_valid
-      && o_pri_stall && o_chk_stall));
+      !i_rst_n || !o_safe_state || (!o_rollback_valid && !o_fence_valid && o_lead_stall));
   a_safe_sticky :
   assert property (@(posedge i_clk) !i_rst_n || !safe_r || o_safe_state);
-  a_checker_stall :
-  assert property (@(posedge i_clk) !i_rst_n || broadcast_r == '0 || o_chk_stall);
-  a_restrobe_stall :
-  assert property (@(posedge i_clk) !i_rst_n || !i_restrobe || (o_pri_stall && o_chk_stall));
-  a_restrobe_checker_stall :
-  assert property (@(posedge i_clk) !i_rst_n || restrobe_r[2:1] == '0 || o_chk_stall);
+  a_lead_stall :
+  assert property (@(posedge i_clk) !i_rst_n || o_lead_stall == (o_safe_state || i_lead_restrobe));
   a_restrobe_safe :
-  assert property (@(posedge i_clk) !i_rst_n || !i_restrobe || !o_safe_state || o_escalate_valid);
+  assert property (@(posedge i_clk)
+      !i_rst_n || !i_lead_restrobe || !o_safe_state || o_escalate_valid);
   a_request_in_safe :
   assert property (@(posedge i_clk) !i_rst_n || !o_safe_request || o_safe_state);
   a_request_when_idle :
@@ -277,17 +333,18 @@ module pml_coord_check
       && (o_safe_state || elapsed_r == '0));
   a_retry_step :
   assert property (@(posedge i_clk) !i_rst_n || !live_r || !o_rollback_valid
-      || o_retry_count == (open_r ? count_r + 1'b1 : '0));
+      || o_retry_count == (open_r ? count_next : '0));
   a_retry_held :
   assert property (@(posedge i_clk) !i_rst_n || !live_r || o_rollback_valid
       || o_retry_count == (open_r ? count_r : '0));
   a_store_kept :
   assert property (@(posedge i_clk) !i_rst_n || !store_kept_r
-      || (o_escalate_valid && o_escalate_cause == ESC_RETRY)
+      || (o_escalate_valid && (o_escalate_cause == ESC_RETRY
+      || (deferred_k_r && o_escalate_cause == ESC_STORE)))
       || (o_rollback_valid && o_rollback_distance == store_distance_r));
   a_store_dropped :
   assert property (@(posedge i_clk) !i_rst_n || !store_dropped_r
-      || (!o_rollback_valid && !o_escalate_valid));
+      || (!o_rollback_valid && (!o_escalate_valid || deferred_k_r)));
   a_restore_kept :
   assert property (@(posedge i_clk) !i_rst_n || !restore_kept_r || o_escalate_valid
       || (o_rollback_valid && (DIST_W + 1)'(o_rollback_distance) == restore_distance_r));
@@ -296,7 +353,7 @@ module pml_coord_check
       || 32'(restore_distance_r) <= WINDOW || o_escalate_valid);
   a_restore_dropped :
   assert property (@(posedge i_clk) !i_rst_n || !restore_dropped_r
-      || (!o_rollback_valid && !o_escalate_valid));
+      || (!o_rollback_valid && (!o_escalate_valid || deferred_k_r)));
   a_record_quiet :
   assert property (@(posedge i_clk) !i_rst_n || (o_safe_state && !o_escalate_valid) || record == '0);
   a_record_held :
@@ -308,6 +365,31 @@ module pml_coord_check
   a_store_reset :
   assert property (@(posedge i_clk) !i_rst_n || !store_reset_r
       || (!o_rollback_valid && o_escalate_valid && o_escalate_cause == ESC_RESET));
+  a_deferral_voting :
+  assert property (@(posedge i_clk) !i_rst_n || !deferred_r
+      || (CHANNELS == 3 && voting_r && enable_r && o_rollback_valid));
+  a_fence_deferral :
+  assert property (@(posedge i_clk) !i_rst_n || !o_fence_valid
+      || (deferred_r && o_rollback_valid && !o_safe_state && o_fence_channel != CHAN_NONE
+      && 32'(o_fence_channel) <= CHANNELS));
+  a_deferral_decided :
+  assert property (@(posedge i_clk) !i_rst_n || !deferred_k_r || (fence_r != o_escalate_valid));
+  a_deferral_no_broadcast :
+  assert property (@(posedge i_clk) !i_rst_n || !deferred_k_r || fence_r || !o_rollback_valid);
+  a_fence_once :
+  assert property (@(posedge i_clk) !i_rst_n || !o_degraded || !o_fence_valid);
+  a_fence_run :
+  assert property (@(posedge i_clk) !i_rst_n || !fence_r
+      || (o_degrade_valid && o_degraded && o_degrade_channel == fence_channel_r
+      && o_retry_count == '0 && !o_safe_state));
+  a_degrade_pulse :
+  assert property (@(posedge i_clk) !i_rst_n || !live_r || o_degrade_valid == fence_r);
+  a_degrade_record :
+  assert property (@(posedge i_clk) !i_rst_n || (o_degraded
+      ? (o_degrade_cause == ESC_RETRY || o_degrade_cause == ESC_STORE)
+      : degrade_record == '0));
+  a_degrade_held :
+  assert property (@(posedge i_clk) !i_rst_n || !degraded_r || degrade_record == degrade_record_r);
 `else
   logic checks_on;
 
@@ -324,26 +406,21 @@ module pml_coord_check
 
   a_safe_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_safe_state |-> !o_rollback_valid && !o_chk_rollback_valid && o_pri_stall && o_chk_stall)
-  else $error("broadcast or running channel in the safe state");
+      o_safe_state |-> !o_rollback_valid && !o_fence_valid && o_lead_stall)
+  else $error("broadcast, fence or running lead in the safe state");
 
   a_safe_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_safe_state |=> o_safe_state)
   else $error("safe state left without reset");
 
-  a_checker_stall :
+  a_lead_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_rollback_valid |=> o_chk_stall ##1 o_chk_stall)
-  else $error("checker not stalled for two cycles after a broadcast");
-
-  a_restrobe_stall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_restrobe |-> o_pri_stall && o_chk_stall ##1 o_chk_stall ##1 o_chk_stall)
-  else $error("primary running in a re-strobe or checker not stalled for three cycles");
+      o_lead_stall == (o_safe_state || i_lead_restrobe))
+  else $error("lead stall %0d outside the safe state and the re-strobes", o_lead_stall);
 
   a_restrobe_safe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_restrobe && o_safe_state |-> o_escalate_valid)
+      i_lead_restrobe && o_safe_state |-> o_escalate_valid)
   else $error("re-strobe after the first cycle of the safe state");
 
   a_request_in_safe :
@@ -367,12 +444,10 @@ module pml_coord_check
 
   a_retry_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      live_r && o_rollback_valid |-> o_retry_count == (open_r ? count_r + 1'b1 : '0))
+      live_r && o_rollback_valid |-> o_retry_count == (open_r ? count_next : '0))
   else
     $error(
-        "retry count %0d after a broadcast, expected %0d",
-        o_retry_count,
-        open_r ? count_r + 1'b1 : '0
+        "retry count %0d after a broadcast, expected %0d", o_retry_count, open_r ? count_next : '0
     );
 
   a_retry_held :
@@ -385,7 +460,8 @@ module pml_coord_check
 
   a_store_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      store_kept_r |-> (o_escalate_valid && o_escalate_cause == ESC_RETRY)
+      store_kept_r |-> (o_escalate_valid && (o_escalate_cause == ESC_RETRY
+      || (deferred_k_r && o_escalate_cause == ESC_STORE)))
       || (o_rollback_valid && o_rollback_distance == store_distance_r))
   else
     $error(
@@ -397,7 +473,7 @@ module pml_coord_check
 
   a_store_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      store_dropped_r |-> !o_rollback_valid && !o_escalate_valid)
+      store_dropped_r |-> !o_rollback_valid && (!o_escalate_valid || deferred_k_r))
   else $error("covered-state report about discarded work was acted on");
 
   a_restore_kept :
@@ -416,7 +492,7 @@ module pml_coord_check
 
   a_restore_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      restore_dropped_r |-> !o_rollback_valid && !o_escalate_valid)
+      restore_dropped_r |-> !o_rollback_valid && (!o_escalate_valid || deferred_k_r))
   else $error("restore check about an undone target was acted on");
 
   a_record_quiet :
@@ -443,11 +519,64 @@ module pml_coord_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       store_reset_r |-> !o_rollback_valid && o_escalate_valid && o_escalate_cause == ESC_RESET)
   else $error("read report about a cycle before cycle 0 gave cause %0d", o_escalate_cause);
+
+  a_deferral_voting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      deferred_r |-> CHANNELS == 3 && voting_r && enable_r && o_rollback_valid)
+  else $error("deferral outside voting mode with degradation enabled, or without a broadcast");
+
+  a_fence_deferral :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_fence_valid |-> deferred_r && o_rollback_valid && !o_safe_state
+      && o_fence_channel != CHAN_NONE && 32'(o_fence_channel) <= CHANNELS)
+  else $error("fence of channel code %0d outside the broadcast of a deferral", o_fence_channel);
+
+  a_deferral_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      deferred_k_r |-> fence_r != o_escalate_valid)
+  else $error("deferral neither fenced nor escalated, or both");
+
+  a_deferral_no_broadcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      deferred_k_r && !fence_r |-> !o_rollback_valid)
+  else $error("broadcast beside the escalation of a deferral");
+
+  a_fence_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_degraded |-> !o_fence_valid)
+  else $error("second fence after a degradation");
+
+  a_fence_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      fence_r |-> o_degrade_valid && o_degraded && o_degrade_channel == fence_channel_r
+      && o_retry_count == '0 && !o_safe_state)
+  else $error("fence without its record, or with retry count %0d", o_retry_count);
+
+  a_degrade_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      live_r |-> o_degrade_valid == fence_r)
+  else $error("degradation pulse outside the cycle after a fence");
+
+  a_degrade_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_degraded ? (o_degrade_cause == ESC_RETRY || o_degrade_cause == ESC_STORE)
+      : degrade_record == '0)
+  else
+    $error(
+        "degradation record %0h without a degradation or of cause %0d",
+        degrade_record,
+        o_degrade_cause
+    );
+
+  a_degrade_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      degraded_r |-> degrade_record == degrade_record_r)
+  else $error("degradation record changed after the fence");
 `endif
 
 endmodule
 
 bind pml_coord pml_coord_check #(
+    .CHANNELS  (CHANNELS),
     .WINDOW    (WINDOW),
     .LINK_PORTS(LINK_PORTS)
 ) u_check (
@@ -456,26 +585,31 @@ bind pml_coord pml_coord_check #(
     .i_safe_timeout      (i_safe_timeout),
     .i_egress_idle       (i_egress_idle),
     .i_link_wait         (i_link_wait),
-    .i_restrobe          (i_restrobe),
-    .i_check_restrobe    (i_check_restrobe),
+    .i_lead_restrobe     (i_lead_restrobe),
+    .i_voting            (i_voting),
+    .i_degrade_enable    (i_degrade_enable),
+    .i_skew              (i_skew),
     .i_cmp_state_valid   (i_cmp_state_valid),
     .i_cmp_output_valid  (i_cmp_output_valid),
+    .i_parity_tap1       (i_parity_tap1),
+    .i_parity_tap2       (i_parity_tap2),
+    .i_parity_state      (i_parity_state),
+    .i_parity_output     (i_parity_output),
     .i_tcm_valid         (i_tcm_valid),
     .i_link_valid        (i_link_valid),
-    .i_pri_store_valid   (i_pri_store_valid),
-    .i_pri_store_tag     (i_pri_store_tag),
-    .i_chk_store_valid   (i_chk_store_valid),
-    .i_chk_store_tag     (i_chk_store_tag),
-    .i_overflow          (i_overflow),
     .i_data_fault        (i_data_fault),
-    .i_store_fault       (i_store_fault),
-    .i_lead_restore_fail (i_lead_restore_fail),
-    .i_check_restore_fail(i_check_restore_fail),
+    .i_store_report      (i_store_report),
+    .i_store_tag         (i_store_tag),
+    .i_store_double      (i_store_double),
+    .i_store_where       (i_store_where),
+    .i_restore_fail      (i_restore_fail),
+    .i_restrobe          (i_restrobe),
+    .i_overflow          (i_overflow),
     .o_rollback_valid    (o_rollback_valid),
     .o_rollback_distance (o_rollback_distance),
-    .o_chk_rollback_valid(o_chk_rollback_valid),
-    .o_pri_stall         (o_pri_stall),
-    .o_chk_stall         (o_chk_stall),
+    .o_lead_stall        (o_lead_stall),
+    .o_fence_valid       (o_fence_valid),
+    .o_fence_channel     (o_fence_channel),
     .o_safe_state        (o_safe_state),
     .o_safe_request      (o_safe_request),
     .o_retry_count       (o_retry_count),
@@ -485,5 +619,11 @@ bind pml_coord pml_coord_check #(
     .o_escalate_signature(o_escalate_signature),
     .o_escalate_suspect  (o_escalate_suspect),
     .o_escalate_permanent(o_escalate_permanent),
-    .safe_elapsed_r      (safe_elapsed_r)
+    .o_degrade_valid     (o_degrade_valid),
+    .o_degrade_channel   (o_degrade_channel),
+    .o_degrade_cause     (o_degrade_cause),
+    .o_degrade_signature (o_degrade_signature),
+    .o_degraded          (o_degraded),
+    .safe_elapsed_r      (safe_elapsed_r),
+    .deferred_r          (deferred_r)
 );

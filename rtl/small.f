@@ -40,6 +40,6 @@ xdom/pml_xdom_port.sv
 xdom/pml_xdom.sv
 emu/pml_emu.sv
 emu/pml_regs.sv
-top/pml_roles.sv
+roles/pml_roles.sv
 top/pml_top.sv
 top/pml_top_small.sv

@@ -302,6 +302,8 @@ class HubCore:
         stall = read_int(getattr(dut, f"o_{lead}_stall"))
         rb_valid = read_int(getattr(dut, f"o_{lead}_rollback_valid"))
         rb_distance = read_int(getattr(dut, f"o_{lead}_rollback_distance"))
+        if rb_valid == 1 and t is not None and hasattr(env.ref, "lead_distance"):
+            rb_distance = env.ref.lead_distance(t, rb_distance)
         raw = {name: read_int(getattr(dut, f"o_{lead}_cop_{name}")) for name in ("req_ready", "rsp_valid", "rsp_data")}
         samples = []
         for port in range(self.ports):
@@ -367,7 +369,7 @@ class HubCore:
             self.history.pop(0)
 
         # Apply the flips of the coming cycle
-        flip = {"pri": 0, "chk": 0}
+        flip = {"pri": 0, "mid": 0, "chk": 0}
         cycle = None if self.env.cycle is None else self.env.cycle + 1
         for channel, port in self.flips:
             flip[channel] ^= 1 << port
@@ -381,12 +383,18 @@ class HubCore:
         getattr(dut, f"i_{lead}_cop_req_data").value = data
         getattr(dut, f"i_{lead}_cop_rsp_ready").value = ready ^ flip["pri"]
 
-        # Give the checker the primary's values of two cycles earlier; a fenced channel is driven elsewhere
-        if len(self.history) >= 3 and not getattr(self.env, "split", False):
-            valid, data, ready = self.history[-3]
-            dut.i_chk_cop_req_valid.value = valid
-            dut.i_chk_cop_req_data.value = data
-            dut.i_chk_cop_rsp_ready.value = ready ^ flip["chk"]
+        # Give every other running channel the lead's values of its skew earlier; a fenced channel is driven
+        # elsewhere
+        roles = getattr(self.env, "roles", None)
+        trailing = (("chk", "chk", 2),) if roles is None else \
+            tuple((role, channel, skew) for role, channel, skew in (("mid", roles.mid, 1), ("chk", roles.check, 2))
+                  if channel is not None)
+        for role, channel, skew in trailing:
+            if len(self.history) >= skew + 1:
+                valid, data, ready = self.history[-(skew + 1)]
+                getattr(dut, f"i_{channel}_cop_req_valid").value = valid
+                getattr(dut, f"i_{channel}_cop_req_data").value = data
+                getattr(dut, f"i_{channel}_cop_rsp_ready").value = ready ^ flip[role]
 
 
 class LinkReports:

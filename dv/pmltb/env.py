@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from pmltb.core import ChannelCore, read_int
+from pmltb.modes import after_fence, build_channels, mode_of, sampled
 from pmltb.refmodel import SOC_PORTS, RefModel
 
 try:
@@ -25,8 +26,8 @@ DEFAULTS = {"RETRY_LIMIT": 2, "SAFE_TIMEOUT": 1024}
 CORE_OPTIONS = ("program_ops", "profile", "script", "boot", "read_base", "write_base", "region", "tcm_words")
 CLOCK_PS = 2500
 
-# Mode inputs (i_split, i_split_lead), STATUS [12:11] and the lead channel of each mode
-MODES = {"lockstep": (0, 0, 0, "pri"), "primary": (1, 0, 1, "pri"), "checker": (1, 1, 2, "chk")}
+# Instance of each channel's covered state below u_top
+CHANNEL_INSTANCES = {"pri": "u_pri_chan", "chk": "u_chk_chan", "third": "g_third.u_third_chan"}
 
 # Outputs of a fenced channel, all low but the stall
 FENCED_OUTPUTS = ("rf_rd_data", "csr_wr_ready", "csr_rd_data", "restore_valid", "restore_state", "rollback_valid",
@@ -65,24 +66,30 @@ class Injection:
 class Fence:
     """Random values on every input of a fenced channel, and checks of what the block presents to it."""
 
-    def __init__(self, dut, seed):
+    def __init__(self, dut, seed, prefix=None):
         from pmltb.soc import CORE_INPUTS
         self.dut = dut
         self.inputs = CORE_INPUTS
-        self.rng = random.Random(f"fence-{seed}")
+        self.rng = random.Random(f"fence-{seed}" if prefix in (None, "pri", "chk") else f"fence-{prefix}-{seed}")
         self.prefix = None
         self.handles = {}
         self.failures = []
         self.seen = {}
         self.cycles = 0
+        self.degraded = False
+        self.attach(prefix)
 
-    def attach(self, prefix):
+    def attach(self, prefix, degraded=False):
         self.prefix = prefix
+        self.degraded = degraded
         if prefix is None:
             return
         dut = self.dut
         self.handles = {name: getattr(dut, f"i_{prefix}_{name}") for name in self.inputs}
-        self.outputs = {name: getattr(dut, f"o_{prefix}_{name}") for name in FENCED_OUTPUTS}
+
+        # A channel fenced by a degradation keeps returning what its files held at the fence
+        skipped = ("rf_rd_data", "csr_rd_data") if degraded else ()
+        self.outputs = {name: getattr(dut, f"o_{prefix}_{name}") for name in FENCED_OUTPUTS if name not in skipped}
         self.stall = getattr(dut, f"o_{prefix}_stall")
 
     def drive(self):
@@ -108,8 +115,48 @@ class Fence:
         return not problems
 
 
+class Fences:
+    """The fenced channels of one run, each driven at random and checked."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.seed = seed
+        self.members = {}
+        self.old_failures = []
+        self.old_cycles = 0
+
+    def attach(self, channels):
+        for fence in self.members.values():
+            self.old_failures += fence.failures
+            self.old_cycles += fence.cycles
+        self.members = {channel: Fence(self.dut, self.seed, channel) for channel in channels}
+
+    def add(self, channel, degraded=True):
+        self.members[channel] = Fence(self.dut, self.seed, channel)
+        self.members[channel].attach(channel, degraded)
+
+    @property
+    def prefixes(self):
+        return tuple(self.members)
+
+    @property
+    def failures(self):
+        return self.old_failures + [text for fence in self.members.values() for text in fence.failures]
+
+    @property
+    def cycles(self):
+        return self.old_cycles + max((fence.cycles for fence in self.members.values()), default=0)
+
+    def drive(self):
+        for fence in self.members.values():
+            fence.drive()
+
+    def check(self, cycle):
+        return all([fence.check(cycle) for fence in self.members.values()])
+
+
 class Env:
-    """Both channel models, the SoC agents and the reference model around one top."""
+    """The channel models, the SoC agents and the reference model around one top."""
 
     def __init__(self, dut, build, seed, **options):
         self.dut = dut
@@ -118,6 +165,7 @@ class Env:
         self.options = options
         self.params = dict(BUILDS[build])
         self.params.update(DEFAULTS)
+        self.channels = build_channels(build)
         self._check_widths()
         self.rng = random.Random(seed)
         self.log = logging.getLogger("cocotb.tb")
@@ -127,60 +175,101 @@ class Env:
         self.core_options = {name: options[name] for name in CORE_OPTIONS if name in options}
         if SocModel is None:
             self.core_options.setdefault("profile", "quiet")
-        self.ref = RefModel(self.params, log=self.log, core_options=self.core_options, seed=seed)
-        self.cores = {name: ChannelCore(dut, name, self.params, seed, **self.core_options) for name in ("pri", "chk")}
+        self.lockstep_ref = RefModel(self.params, log=self.log, core_options=self.core_options, seed=seed)
+        self.voting_ref = None
+        self.ref = self.lockstep_ref
+        self.cores = {name: ChannelCore(dut, name, self.params, seed, **self.core_options) for name in self.channels}
         self.soc = SocModel(dut, self) if SocModel is not None else None
-        self.fence = Fence(dut, seed)
-        self.mode = options.get("mode", "lockstep")
+        self.fence = Fences(dut, seed)
+        self.roles = mode_of(options.get("mode", "lockstep"))
+        self.raw_mode = None
+        self.mode = self.roles.name
         self.mode_history = []
         self._assign_roles()
         self.broadcasts = []
         self.resets = 0
         self._callbacks = []
         self._cycle_callbacks = []
+        self._fence_callbacks = []
         self._started = False
         self._entering_reset = None
         self.cycle0_edge = None
         self._error = None
 
-    # Roles: the lead takes the primary's conventions, the check role exists only in lockstep
-    def _assign_roles(self):
-        split, _, code, lead = MODES[self.mode]
-        self.lead = lead
-        self.fenced = None if not split else ("chk" if lead == "pri" else "pri")
-        self.pri = self.cores[lead]
-        self.chk = None if split else self.cores["chk"]
-        self.running = [self.pri] if split else [self.pri, self.chk]
-        self.instances = {"pri": f"u_{lead}_chan", "chk": "u_chk_chan"}
-        self.status_mode = code
-        self.fence.attach(self.fenced)
-        self.ref.set_mode(self.mode, lead)
-        if self.soc is not None and hasattr(self.soc, "set_lead"):
-            self.soc.set_lead(lead, bool(split))
+    # Roles: the lead takes the primary's conventions and the check channel the checker's
+    def _assign_roles(self, degraded=None):
+        roles = self.roles
+        self.lead = roles.lead
+        self.pri = self.cores[roles.lead]
+        self.mid = self.cores[roles.mid] if roles.mid else None
+        self.chk = self.cores[roles.check] if roles.check else None
+        self.running = [core for core in (self.pri, self.mid, self.chk) if core is not None]
+        self.fenced = roles.fenced(self.build)
+        self.status_mode = roles.status(self.build)
+        if degraded is None:
+            self.fence.attach(self.fenced)
+            self.ref = self._model(roles)
+            self.ref.set_mode(roles)
+        else:
+            self.fence.add(degraded)
+        if roles.voting or self.ref is self.voting_ref:
+            # The voting model keys every channel by its physical name
+            self.keys = {channel: channel for channel in roles.running}
+            self.instances = dict(CHANNEL_INSTANCES)
+        else:
+            self.keys = {roles.lead: "pri"}
+            if roles.check:
+                self.keys[roles.check] = "chk"
+            self.instances = {"pri": CHANNEL_INSTANCES[roles.lead],
+                              "chk": CHANNEL_INSTANCES[roles.check or "chk"]}
+        if self.soc is not None:
+            self.soc.set_roles(roles)
 
-    def drive_mode(self, mode):
-        """Present the mode inputs of one mode, which the block takes while its core reset is low."""
-        split, lead, _, _ = MODES[mode]
-        if not hasattr(self.dut, "i_split"):
-            if split:
-                raise AssertionError("the top has no i_split and i_split_lead ports")
-            return
-        self.dut.i_split.value = split
-        self.dut.i_split_lead.value = lead
+    def _model(self, roles):
+        if not roles.voting:
+            return self.lockstep_ref
+        if self.voting_ref is None:
+            from pmltb.refmodel_voting import VotingModel
+            self.voting_ref = VotingModel(self.params, log=self.log, core_options=self.core_options, seed=self.seed,
+                                          boundary=self.lockstep_ref.boundary, build=self.build)
+        return self.voting_ref
+
+    def drive_mode(self, mode=None, raw=None):
+        """Present the mode inputs, which the block takes while its core reset is low."""
+        run, lead = raw if raw is not None else mode_of(mode or self.roles).inputs()
+        self.dut.i_mode_run.value = run
+        self.dut.i_mode_lead.value = lead
 
     @property
     def split(self):
-        return self.fenced is not None
+        return self.roles.split
+
+    @property
+    def voting(self):
+        return self.roles.voting
+
+    def role_of(self, channel):
+        """The core of a role name (pri or lead, mid, chk or check) or of a physical channel."""
+        roles = {"pri": self.pri, "lead": self.pri, "mid": self.mid, "chk": self.chk, "check": self.chk}
+        if channel in roles:
+            return roles[channel]
+        return self.cores[channel]
 
     def _check_widths(self):
         p = self.params
         dut = self.dut
         widths = {"i_pri_rf_wr_data": p["ISSUE"] * p["XLEN"], "i_pri_rf_rd_addr": p["READ_PORTS"] * 5,
                   "i_pri_state": p["STATE_W"], "i_pri_axi_wdata": p["AXI_DATA_W"],
-                  "i_cop_clk": p["COP_PORTS"]}
+                  "i_cop_clk": p["COP_PORTS"], "i_mode_run": 3, "i_mode_lead": 2}
+        if "third" in self.channels:
+            widths.update({"i_third_state": p["STATE_W"], "i_third_rf_wr_data": p["ISSUE"] * p["XLEN"]})
         for name, width in widths.items():
+            if not hasattr(dut, name):
+                raise ValueError(f"the {self.build} build has no port {name}")
             if len(getattr(dut, name)) != width:
                 raise ValueError(f"{name} is {len(getattr(dut, name))} bits, the {self.build} build needs {width}")
+        if "third" not in self.channels and hasattr(dut, "i_third_state"):
+            raise ValueError(f"the {self.build} build has third-channel ports")
 
     # Start-up
     async def start(self):
@@ -190,7 +279,7 @@ class Env:
         dut = self.dut
         dut.i_clk.value = 0
         dut.i_rst_n.value = 1
-        self.drive_mode(self.mode)
+        self.drive_mode(raw=self.raw_mode)
         for core in self.cores.values():
             core.drive_idle()
         if self.soc is not None:
@@ -221,12 +310,14 @@ class Env:
                      "i_apb_pprot"):
             getattr(dut, name).value = 0
 
-    async def reset(self, cycles=5, during=None, mode=None):
+    async def reset(self, cycles=5, during=None, mode=None, raw=None):
         """Hold i_rst_n low, release it and wait for cycle 0, in a new mode if one is given.
 
-        during(edge) runs at each rising edge before cycle 0, counting from 0 at the
-        first edge after the assertion. The channel models are reset by edge 3, so
-        stimulus for the first cycles is armed from there on.
+        raw=(run, lead) presents those values on the mode inputs instead, and the run
+        takes the mode that the sampling rules give. during(edge) runs at each rising
+        edge before cycle 0, counting from 0 at the first edge after the assertion. The
+        channel models are reset by edge 3, so stimulus for the first cycles is armed
+        from there on.
         """
         dut = self.dut
         await FallingEdge(dut.i_clk)
@@ -235,10 +326,15 @@ class Env:
         self.resets += 1
         self._entering_reset = 0
         self.ref.reset()
-        if mode is not None:
-            self.mode = mode
-        self.drive_mode(self.mode)
+        if raw is not None:
+            self.roles = sampled(raw[0], raw[1], self.build)
+        elif mode is not None:
+            self.roles = mode_of(mode)
+        self.raw_mode = raw
+        self.mode = self.roles.name
+        self.drive_mode(raw=raw)
         self._assign_roles()
+        self.ref.reset()
         self.mode_history.append(self.mode)
         self.broadcasts = []
         if self.soc is not None:
@@ -282,44 +378,46 @@ class Env:
             if self.cycle is None:
                 for core in self.running:
                     core.present(apply_flips=False)
-                if self.fenced is not None:
-                    self.fence.drive()
+                self.fence.drive()
                 continue
             if self.cycle > self.budget:
                 self._error = WatchdogError(f"cycle budget of {self.budget} exceeded")
                 raise self._error
 
             generation = self.resets
-            for core in self.running:
+            running = list(self.running)
+            for core in running:
                 core.present()
-            if self.fenced is not None:
-                self.fence.drive()
+            self.fence.drive()
             await Timer(1, "ps")
 
             # A reset asserted at this same edge wins over the cycle's work
             if self.resets != generation or self.cycle is None:
                 continue
             cycle = self.cycle
-            if self.fenced is not None:
-                self.fence.check(cycle)
-            pri = self.pri.respond(cycle)
-            self.ref.observe_core_cycle(cycle, "pri", pri)
-            if self.chk is not None:
-                self.ref.observe_core_cycle(cycle, "chk", self.chk.respond(cycle))
-            if pri.rollback_valid:
-                self.broadcasts.append((cycle, pri.rollback_distance))
-                self.ref.observe_broadcast(cycle, pri.rollback_distance)
+            self.fence.check(cycle)
+            lead = None
+            for core in running:
+                view = core.respond(cycle)
+                self.ref.observe_core_cycle(cycle, self.keys[core.prefix], view)
+                if core is self.pri:
+                    lead = view
+            if lead.rollback_valid:
+                # Broadcasts are kept with C in the lead's timeline
+                distance = self.ref.lead_distance(cycle, lead.rollback_distance)
+                self.broadcasts.append((cycle, distance))
+                self.ref.observe_broadcast(cycle, distance)
                 for callback in self._callbacks:
-                    callback(cycle, pri.rollback_distance)
+                    callback(cycle, distance)
 
     async def _enter_reset(self):
-        """Keep both channels running until the block's reset takes hold, then reset them.
+        """Keep the channels running until the block's reset takes hold, then reset them.
 
         The channels share the core-domain reset, so they go into reset together with the
-        block (both stalls high), and at the latest three edges after the pin falls.
+        block (every stall high), and at the latest three edges after the pin falls.
         """
         dut = self.dut
-        stalled = read_int(dut.o_pri_stall) == 1 and read_int(dut.o_chk_stall) == 1
+        stalled = all(read_int(getattr(dut, f"o_{name}_stall")) == 1 for name in self.channels)
         if stalled or self._entering_reset >= 3:
             self._entering_reset = None
             for core in self.cores.values():
@@ -346,8 +444,23 @@ class Env:
                 sample = self._sample(SOC_PORTS)
             if cycle is not None:
                 self.ref.end_cycle(cycle, sample)
+                self._take_fence(cycle)
                 for callback in list(self._cycle_callbacks):
                     callback(cycle, sample)
+
+    def _take_fence(self, cycle):
+        """Take the roles left by a degradation that the model decided for the next cycle."""
+        fence = getattr(self.ref, "fence_for", lambda t: None)(cycle + 1)
+        if fence is None:
+            return
+        before = self.roles
+        self.roles = after_fence(before, fence)
+        self.mode = self.roles.name
+        self._assign_roles(degraded=fence)
+        self.log.info("degradation fences the %s channel from cycle %d, %s mode from then on", fence, cycle + 1,
+                      self.mode)
+        for callback in list(self._fence_callbacks):
+            callback(cycle + 1, fence)
 
     def _sample(self, names):
         out = {}
@@ -365,13 +478,19 @@ class Env:
         self._cycle_callbacks.append(callback)
 
     def set_core_option(self, name, value):
-        """Change a program option of both channels and the golden run, for the next reset."""
+        """Change a program option of every channel and the golden run, for the next reset."""
         for model in (core.model for core in self.cores.values()):
             setattr(model, name, dict(value) if isinstance(value, dict) else value)
             if name == "profile":
                 model.set_profile(value)
-        self.ref.core_options[name] = value
+        for ref in (self.lockstep_ref, self.voting_ref):
+            if ref is not None:
+                ref.core_options[name] = value
         self.core_options[name] = value
+
+    def on_fence(self, callback):
+        """Call callback(cycle, channel) when a degradation fences a channel from that cycle on."""
+        self._fence_callbacks.append(callback)
 
     def set_script(self, script):
         self.set_core_option("script", script)
@@ -400,19 +519,25 @@ class Env:
 
     # Inject faults and expect their broadcasts
     def inject(self, channel, kind, group=None, bit=None):
-        """Inject a fault into the next cycle of one channel role; return what the specification expects."""
-        core = self.pri if channel == "pri" else self.chk
+        """Inject a fault into the next cycle of one channel; return what the specification expects.
+
+        channel is a role (pri or lead, mid, chk or check) or, in voting mode, a physical channel.
+        """
+        core = self.role_of(channel)
+        skew = self.roles.skew(core.prefix)
         cycle = self.cycle + 1
         if bit is None:
             bit = self.rng.randrange(self.params["STATE_W"] if kind == "state" else 1 << 12)
+
+        # The group of the lead's cycle t is compared in t + 2, the state reported there and the outputs in
+        # t + 3, and a channel of skew s works on the lead's cycle t in its own cycle t + s
         if kind == "state":
             core.inject_state_flip(bit)
-            # The state group of primary cycle t is reported in t + 2, the checker's on arrival
-            broadcast = cycle + 3 if channel == "pri" else cycle + 1
+            broadcast = cycle - skew + 3
             group = "state"
         else:
             core.inject_output_flip(group, bit)
-            broadcast = cycle + 4 if channel == "pri" else cycle + 2
+            broadcast = cycle - skew + 4
         return Injection(channel, kind, group, bit, cycle, broadcast, 4)
 
     async def expect(self, injection, slack=0):
@@ -452,11 +577,14 @@ class Env:
         return data, error
 
     async def finish(self, settle=None, check=True):
-        """Run both channels to the end of their program and compare with the golden run."""
+        """Run the running channels to the end of their program and compare with the golden run."""
         await self.run_until(lambda: all(core.done for core in self.running), self.budget,
                              "the running channels at the end of the program")
         await self.run(settle if settle is not None else 2 * self.params["WINDOW"] + 8)
-        golden = self.ref.check_final(self.pri, self.chk)
+        if self.ref is self.voting_ref:
+            golden = self.ref.check_final({core.prefix: core for core in self.running})
+        else:
+            golden = self.ref.check_final(self.pri, self.chk)
         self.log.info("end of program at cycle %d, golden run %d cycles, %d rollbacks", self.cycle,
                       golden.cycles, len(self.broadcasts))
         if self.ref.boundary is not None:
@@ -473,9 +601,7 @@ class Env:
     def summary(self):
         ref = self.ref
         return {"cycles": ref.cycles, "broadcasts": list(self.broadcasts),
-                "throttle": {name: ref.throttle[name] for name in ("pri", "chk")},
-                "csr_writes": dict(ref.csr_writes), "stall": dict(ref.stall_cycles)}
-
+                "throttle": dict(ref.throttle), "csr_writes": dict(ref.csr_writes), "stall": dict(ref.stall_cycles)}
 
 
 def build_of(dut):

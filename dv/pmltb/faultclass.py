@@ -7,8 +7,9 @@ from pmltb.refmodel_boundary import DATA_MASK, secded_check
 SLICE_W = 64
 
 # Detector codes in signature bits [23:21]
-COMPARATOR, PRI_COVERED, CHK_COVERED, TCM, LINK = 1, 2, 3, 4, 5
-COVERED = {"pri": PRI_COVERED, "chk": CHK_COVERED}
+COMPARATOR, PRI_COVERED, CHK_COVERED, TCM, LINK, THIRD_COVERED, PARITY = 1, 2, 3, 4, 5, 6, 7
+COVERED = {"pri": PRI_COVERED, "chk": CHK_COVERED, "third": THIRD_COVERED}
+COVERED_CHANNEL = {code: channel for channel, code in COVERED.items()}
 
 # Covered-state structure codes in signature bits [11:8]
 STRUCTURES = {"rf": 0, "ring_tag": 1, "csr": 2, "sparse_tag": 3, "scrub": 4, "snapshot": 5, "ring": 6,
@@ -19,16 +20,29 @@ REPAIRED = {0, 2, 4, 6, 7}
 CAUSES = {"distance": 1, "retry": 2, "overflow": 3, "target": 4, "link": 5, "held": 6, "stored": 7}
 CAUSE_ORDER = (3, 6, 7, 4, 1, 5, 2)
 
-# Suspect channel codes
-SUSPECT_NONE, SUSPECT_PRI, SUSPECT_CHK, SUSPECT_UNKNOWN = range(4)
-MODES = {"lockstep": 0, "pri": 1, "chk": 2}
+# Suspect channel codes, as channel codes with 7 for unknown
+SUSPECT_NONE, SUSPECT_PRI, SUSPECT_CHK, SUSPECT_THIRD, SUSPECT_UNKNOWN = 0, 1, 2, 3, 7
+SUSPECT = {"pri": SUSPECT_PRI, "chk": SUSPECT_CHK, "third": SUSPECT_THIRD}
+
+# STATUS bits that the roles and the record set: [2] a degradation, [22:11] roles, [25:23] suspect, [26] permanent
+STATUS_DEGRADED = 1 << 2
+STATUS_ROLES = 0xFFF << 11
+STATUS_RECORD = (7 << 23) | (1 << 26)
+STATUS_MASK = STATUS_DEGRADED | STATUS_ROLES | STATUS_RECORD
 
 # Slots in the order that picks the record's signature
-SLOT_ORDER = ("pri", "chk", "comparator", "tcm", "link0", "link1")
+SLOT_ORDER = ("pri", "chk", "third", "parity", "comparator", "tcm", "link0", "link1")
+
+# Delay-stage parity check points of signature bits [10:8]
+CHECK_POINTS = {"tap1": 0, "tap2": 1, "lead": 2, "mid": 3, "check": 4}
 
 
-def comparator_signature(groups):
-    return (COMPARATOR << 21) | (groups & 0xFF)
+def comparator_signature(groups, odd=0):
+    return (COMPARATOR << 21) | ((odd & 3) << 8) | (groups & 0xFF)
+
+
+def parity_signature(point, groups=0):
+    return (PARITY << 21) | (CHECK_POINTS.get(point, point) << 8) | (groups & 0xFF)
 
 
 def covered_signature(channel, structure, word):
@@ -51,9 +65,18 @@ def structure_of(signature):
     return (signature >> 8) & 0xF
 
 
+def odd_of(signature):
+    """Odd channel code of a comparator signature."""
+    return (signature >> 8) & 3 if detector_of(signature) == COMPARATOR else 0
+
+
 def suspect_of(signature):
-    return {PRI_COVERED: SUSPECT_PRI, CHK_COVERED: SUSPECT_CHK, COMPARATOR: SUSPECT_UNKNOWN}.get(
-        detector_of(signature), SUSPECT_NONE)
+    detector = detector_of(signature)
+    if detector in COVERED_CHANNEL:
+        return SUSPECT[COVERED_CHANNEL[detector]]
+    if detector == COMPARATOR:
+        return odd_of(signature) or SUSPECT_UNKNOWN
+    return SUSPECT_NONE
 
 
 def first_cause(codes):
@@ -73,11 +96,15 @@ def describe(signature):
         return "none"
     detector = detector_of(signature)
     if detector == COMPARATOR:
-        return f"comparator groups {signature & 0xFF:08b}"
-    if detector in (PRI_COVERED, CHK_COVERED):
+        odd = odd_of(signature)
+        return f"comparator groups {signature & 0xFF:08b}" + (f", odd channel {odd}" if odd else "")
+    if detector in COVERED_CHANNEL:
         names = {code: name for name, code in STRUCTURES.items()}
-        channel = "primary" if detector == PRI_COVERED else "checker"
+        channel = {"pri": "primary", "chk": "checker", "third": "third"}[COVERED_CHANNEL[detector]]
         return f"{channel} {names.get(structure_of(signature), '?')} word {signature & 0x7F}"
+    if detector == PARITY:
+        points = {code: name for name, code in CHECK_POINTS.items()}
+        return f"parity at {points.get((signature >> 8) & 7, '?')}, groups {signature & 0xFF:08b}"
     if detector == TCM:
         return f"TCM word 0x{signature & 0xFFFF:04x}"
     if detector == LINK:
@@ -132,7 +159,7 @@ class Classifier:
         self.pending = {}
         self.restore_doubles = {}
         self.covered = {}
-        self.repairs = {"pri": set(), "chk": set()}
+        self.repairs = {"pri": set(), "chk": set(), "third": set()}
         self.signatures = {}
         self.run = None
         self.runs = []
@@ -142,9 +169,14 @@ class Classifier:
 
     # Physical channel of a model role
     def physical(self, role):
+        if getattr(self.ref, "physical_keys", False):
+            return role
         lead = getattr(self.ref, "lead", "pri")
         if role == "pri":
             return lead
+        check = getattr(self.ref, "check_channel", None)
+        if check is not None:
+            return check
         return "chk" if lead == "pri" else "pri"
 
     # Restore strobes and their checks
@@ -339,7 +371,7 @@ class Classifier:
         for name, (signature, previous) in run.candidates.items():
             if slots.get(name) != signature:
                 continue
-            if name in ("pri", "chk") and structure_of(signature) in REPAIRED \
+            if name in COVERED and structure_of(signature) in REPAIRED \
                     and not any(previous < cycle <= r for cycle in self.repairs[name]):
                 continue
             kept[name] = (signature, r)
@@ -416,14 +448,15 @@ class Classifier:
         and the escalation's log entry take it a cycle after the outputs)."""
         return self.record is not None and self.ref.safe_from is not None and s >= self.ref.safe_from + 2
 
-    def status_bits(self):
-        """STATUS [15:11]: mode, suspect channel and the permanent mark."""
+    def status_bits(self, build=None):
+        """STATUS [26:11] and [2]: roles, suspect channel, the permanent mark and a degradation."""
         ref = self.ref
-        mode = MODES["lockstep"] if not getattr(ref, "split", False) else MODES[getattr(ref, "lead", "pri")]
+        roles = ref.mode_roles.status(build or ref.build) if getattr(ref, "mode_roles", None) is not None else 0
         record = self.record
         suspect = record.suspect if record is not None else 0
         permanent = record.permanent if record is not None else 0
-        return (mode << 11) | (suspect << 13) | (permanent << 15)
+        degraded = STATUS_DEGRADED if getattr(ref, "degradation", None) is not None else 0
+        return roles | (suspect << 23) | (permanent << 26) | degraded
 
 
 GROUP_INDEX = {name: index for index, name in enumerate(

@@ -11,6 +11,7 @@ from cocotb.utils import get_sim_time
 from pmltb.apb import ApbPort
 from pmltb.core import read_int
 from pmltb.env import BUILDS, CLOCK_PS, build_of
+from pmltb.modes import build_channels
 from pmltb.soc import COP_HALF_PERIOD_PS, CORE_INPUTS
 
 # SoC-side inputs held at zero, and the egress readies held high
@@ -49,16 +50,15 @@ class IdleBench:
     async def start(self):
         dut = self.dut
         state = self.rng.getrandbits(self.params["STATE_W"])
-        for prefix in ("pri", "chk"):
+        for prefix in build_channels(self.build):
             for name in CORE_INPUTS:
                 getattr(dut, f"i_{prefix}_{name}").value = state if name == "state" else 0
         for name in SOC_INPUTS:
             getattr(dut, name).value = 0
         for name in READIES:
             getattr(dut, name).value = 1
-        for name in ("i_split", "i_split_lead"):
-            if hasattr(dut, name):
-                getattr(dut, name).value = 0
+        dut.i_mode_run.value = 0
+        dut.i_mode_lead.value = 0
         dut.i_rst_n.value = 1
         dut.i_clk.value = 0
         self.apb = ApbPort(dut, cycle=lambda: self.cycle)

@@ -5,6 +5,7 @@ from dataclasses import dataclass
 
 from pmltb.core import CSR_COUNT, MODE_DONE, REG_COUNT, SKEWED_NAMES, CoreModel, Inputs
 from pmltb.faultclass import Classifier
+from pmltb.modes import DEFAULT, port_names
 
 try:
     from pmltb.refmodel_boundary import BoundaryModel, secded_decode
@@ -20,12 +21,14 @@ SCRUB_WORDS = REG_COUNT + CSR_COUNT
 # SoC-side ports that the golden run replays
 AW_NAMES = ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot", "awqos")
 AR_NAMES = ("arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache", "arprot", "arqos")
+DEGRADE_PORTS = ("o_degrade_channel", "o_degrade_cause", "o_degrade_signature")
 SOC_PORTS = (
     ["o_m_axi_awvalid", "i_m_axi_awready", "o_m_axi_wvalid", "i_m_axi_wready", "o_m_axi_arvalid",
      "i_m_axi_arready", "i_m_axi_bvalid", "o_m_axi_bready", "i_m_axi_rvalid", "o_m_axi_rready",
      "i_irq_valid", "o_irq_ready", "i_irq_id", "o_tcm_req", "o_tcm_addr", "i_tcm_rdata",
      "o_m_axi_wdata", "o_m_axi_wstrb", "o_m_axi_wlast", "i_m_axi_bid", "i_m_axi_bresp",
      "i_m_axi_rid", "i_m_axi_rdata", "i_m_axi_rresp", "i_m_axi_rlast", "o_safe_state_req"]
+    + list(DEGRADE_PORTS)
     + ["o_m_axi_" + name for name in AW_NAMES + AR_NAMES]
 )
 
@@ -240,8 +243,9 @@ class Rollback:
 class RefModel:
     """Covered state, lockstep skew and rollback decisions of the block."""
 
-    def __init__(self, params, log=None, core_options=None, seed=1, strict=False):
+    def __init__(self, params, log=None, core_options=None, seed=1, strict=False, build=None):
         self.params = dict(params)
+        self.build = build or ("large" if params["XLEN"] == 64 else "small")
         self.window = params["WINDOW"]
         self.slots = params["CSR_SLOTS"]
         self.retry_limit = params.get("RETRY_LIMIT", 2)
@@ -265,8 +269,10 @@ class RefModel:
         self.store_strict = False
 
         # The lead takes the primary role, and split mode has no check role
+        self.mode_roles = DEFAULT
         self.mode = "lockstep"
         self.lead = "pri"
+        self.check_channel = "chk"
         self.split = False
         if self.boundary is not None:
             self.boundary.restrobe_of = self._pri_restrobe_seen
@@ -324,19 +330,27 @@ class RefModel:
         self.classifier.reset()
         self.epoch += 1
 
-    def set_mode(self, mode, lead):
-        """Take the mode of the next run: lockstep, primary or checker leading."""
-        self.mode = mode
-        self.lead = lead
-        self.split = mode != "lockstep"
+    def set_mode(self, roles):
+        """Take the mode of the next run: lockstep or split mode, with any channel leading."""
+        self.mode_roles = roles
+        self.mode = roles.name
+        self.lead = roles.lead
+        self.check_channel = roles.check
+        self.split = roles.split
+        if self.boundary is not None:
+            self.boundary.lead = roles.lead
+            self.boundary.check = roles.check
+            self.boundary.split = roles.split
+            self.boundary.restrobe_of = self._pri_restrobe_seen
+            self.boundary.skew_skip = None
+            self.boundary.distance_of = None
 
     def roles(self, pri, chk):
         return [(name, view) for name, view in (("pri", pri), ("chk", chk)) if view is not None]
 
     def fail(self, cycle, what, expected, seen):
-        # Name the checker's ports where the checker leads and holds the primary role
-        if self.lead == "chk":
-            what = what.replace("o_pri_", "o_chk_").replace("i_pri_", "i_chk_")
+        # Name the physical ports of the lead and the check channel, which hold the primary and checker roles
+        what = port_names(what, self.lead, self.check_channel)
         # Keep the first few of each kind so one divergence does not bury the rest
         kind = what.split(" of cycle")[0].split(" for x")[0]
         self.kinds[kind] = self.kinds.get(kind, 0) + 1
@@ -366,6 +380,10 @@ class RefModel:
     # Hooks from the environment
     def observe_core_cycle(self, cycle, channel, outputs):
         self.pending.setdefault(cycle, {})[channel] = outputs
+
+    def lead_distance(self, t, own):
+        """The broadcast's C from the distance on the lead's port, which are equal in lockstep and split mode."""
+        return own
 
     def observe_broadcast(self, cycle, distance):
         self.broadcasts[cycle] = distance
@@ -826,6 +844,11 @@ class RefModel:
     def _safe_request(self, t, sample):
         if sample is None or "o_safe_state_req" not in sample:
             return
+
+        # Only voting mode degrades, so the record stays zero in lockstep and split mode
+        degraded = tuple(sample.get(name, 0) for name in DEGRADE_PORTS)
+        if any(degraded):
+            self.fail(t, "o_degrade_channel, o_degrade_cause, o_degrade_signature", (0, 0, 0), degraded)
         request = sample["o_safe_state_req"]
         if self.safe_from is None or t < self.safe_from:
             if request == 1:

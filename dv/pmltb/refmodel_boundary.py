@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass, field
 
+from pmltb.modes import port_names
+
 TCM_DATA_W = 64
 TCM_CHECK_W = 8
 DATA_MASK = (1 << TCM_DATA_W) - 1
@@ -195,8 +197,15 @@ class BoundaryModel:
         # Tells whether the primary's stall of a cycle is a re-strobe, where the caller can see it
         self.restrobe_of = None
 
+        # Tells whether a cycle's checker presentations are left unchecked, where the caller gives it
+        self.skew_skip = None
+
+        # Gives the broadcast's C from the distance on the lead's port, where the two can differ
+        self.distance_of = None
+
         # The samples name the lead's ports as the primary's; split mode has no skewed checker
         self.lead = "pri"
+        self.check = "chk"
         self.split = False
         self.reset()
 
@@ -247,8 +256,7 @@ class BoundaryModel:
 
     # Failure bookkeeping
     def fail(self, cycle, what, expected, seen):
-        if self.lead == "chk":
-            what = what.replace("o_pri_", "o_chk_").replace("i_pri_", "i_chk_")
+        what = port_names(what, self.lead, self.check)
         failure = Failure(cycle, what, expected, seen)
         self.failures.append(failure)
         if self.log is not None and len(self.failures) <= 20:
@@ -279,6 +287,8 @@ class BoundaryModel:
         self.last_cycle = cycle
         broadcast = bool(s["o_pri_rollback_valid"])
         distance = s["o_pri_rollback_distance"] if broadcast else 0
+        if broadcast and self.distance_of is not None:
+            distance = self.distance_of(cycle, distance)
         stalled = bool(s["o_pri_stall"])
 
         # A re-strobe stalls the primary for one cycle after a broadcast
@@ -369,6 +379,8 @@ class BoundaryModel:
     def _checker_skew(self, cycle, s):
         earlier = self.history.get(cycle - 2)
         if earlier is None or cycle < 2 or self.split:
+            return
+        if self.skew_skip is not None and self.skew_skip(cycle):
             return
         primary = self.forced.get(("pri", cycle - 2), {})
         checker = self.forced.get(("chk", cycle), {})

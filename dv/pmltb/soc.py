@@ -48,7 +48,8 @@ SAMPLED = (
      "o_m_axi_arvalid", "i_m_axi_arready", "i_m_axi_bvalid", "o_m_axi_bready",
      "i_m_axi_rvalid", "o_m_axi_rready", "i_irq_valid", "o_irq_ready", "i_irq_id",
      "i_pri_tcm_req", "i_pri_tcm_addr", "o_tcm_req", "o_tcm_addr", "i_tcm_rdata",
-     "o_pri_tcm_data", "o_pri_tcm_poison", "o_pri_irq_valid", "o_pri_irq_id"]
+     "o_pri_tcm_data", "o_pri_tcm_poison", "o_pri_irq_valid", "o_pri_irq_id",
+     "o_degrade_channel", "o_degrade_cause", "o_degrade_signature"]
     + ["i_pri_axi_" + f for f in AW_FIELDS + W_FIELDS + AR_FIELDS]
     + ["o_m_axi_" + f for f in AW_FIELDS + W_FIELDS + AR_FIELDS]
     + ["i_m_axi_" + f for f in B_FIELDS + R_FIELDS]
@@ -189,22 +190,23 @@ class SocModel:
         self.tcm_pending = None
         self.started = False
 
-    def set_lead(self, lead, split):
-        """Sample the lead's ports under the primary's names, and the other channel's under the checker's."""
-        swap = {"pri": "chk", "chk": "pri"}
+    def set_roles(self, roles):
+        """Sample the lead's ports under the primary's names, and the check channel's under the checker's."""
+        others = [channel for channel in ("pri", "chk") if channel != roles.lead]
+        names = {"pri": roles.lead, "chk": roles.check or others[0]}
 
         def port(name):
-            if lead == "chk":
-                for side in ("i_", "o_"):
-                    for prefix in ("pri", "chk"):
-                        if name.startswith(f"{side}{prefix}_"):
-                            return f"{side}{swap[prefix]}_" + name[len(side) + 4:]
+            for side in ("i_", "o_"):
+                for role in ("pri", "chk"):
+                    if name.startswith(f"{side}{role}_"):
+                        return f"{side}{names[role]}_" + name[len(side) + len(role) + 1:]
             return name
 
         self.handles = {name: getattr(self.dut, port(name)) for name in SAMPLED}
         if self.boundary is not None:
-            self.boundary.lead = lead
-            self.boundary.split = split
+            self.boundary.lead = roles.lead
+            self.boundary.check = roles.check
+            self.boundary.split = roles.split
 
     # Egress subordinate and idle ports
     async def start(self):
@@ -627,9 +629,11 @@ class BoundaryBench:
     async def start(self):
         from cocotb.clock import Clock
         self.dut.i_rst_n.value = 0
-        for name in ("i_split", "i_split_lead"):
-            if hasattr(self.dut, name):
-                getattr(self.dut, name).value = 0
+        self.dut.i_mode_run.value = 0
+        self.dut.i_mode_lead.value = 0
+        if hasattr(self.dut, "i_third_state"):
+            for name in CORE_INPUTS:
+                getattr(self.dut, "i_third_" + name).value = 0
         self.core.start()
         cocotb.start_soon(Clock(self.dut.i_clk, 2500, "ps").start())
         await self.soc.start()
@@ -686,7 +690,8 @@ class BoundaryBench:
         for name in names:
             if _value(getattr(self.dut, name)) != 0:
                 self.model.fail(self.edges, f"{name} during reset", 0, _value(getattr(self.dut, name)))
-        for name in ("o_pri_stall", "o_chk_stall"):
+        stalls = ("o_pri_stall", "o_chk_stall") + (("o_third_stall",) if hasattr(self.dut, "o_third_stall") else ())
+        for name in stalls:
             if _value(getattr(self.dut, name)) != 1:
                 self.model.fail(self.edges, f"{name} during reset", 1, _value(getattr(self.dut, name)))
 

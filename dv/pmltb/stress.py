@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge, Timer
 from pmltb.cop import ALL_ONES, COP_PERIOD_PS, HubCore, PortSide
 from pmltb.core import mix_profile, read_int
 from pmltb.env import Env, WatchdogError
+from pmltb.faultclass import STATUS_ROLES
 from pmltb.held import STORAGE, as_read, flip, handle_at
 
 try:
@@ -1114,11 +1115,11 @@ class StressBench:
         self.retry_reads[count] = self.retry_reads.get(count, 0) + 1
         if count:
             self.cover.hit("a retry count above 0 read in STATUS")
-        if data & ~0x18F0 or (data >> 11) & 3 != env.status_mode or count not in allowed:
+        if data & ~(0xF0 | STATUS_ROLES) or data & STATUS_ROLES != env.status_mode or count not in allowed:
             broadcasts = sorted(k for k in ref.broadcasts if k >= setup - 3 * self.window - 8)
             self.error(f"segment {self.segments}: STATUS read with setup in cycle {setup}: {data:#x} (retry count "
                        f"{count}, safe bits {data & 3}, cause {(data >> 8) & 7}), expected retry count "
-                       f"{sorted(allowed)}, mode {env.status_mode} and 0 elsewhere, broadcasts since {setup - 3 * self.window - 8}: "
+                       f"{sorted(allowed)}, roles {env.status_mode:#x} and 0 elsewhere, broadcasts since {setup - 3 * self.window - 8}: "
                        f"{[(k, ref.broadcasts[k], sorted(ref.retry_history.get(k, ()))) for k in broadcasts]}")
         if self.trace:
             self.log.info("trace: STATUS setup in cycle %d: %#x, retry counts allowed %s", setup, data,

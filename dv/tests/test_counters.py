@@ -8,7 +8,7 @@ from test_held_data import LinkUpsets, drain_and_check, link_bench, stream_round
 from test_regs import (CHK_STORE, CMP_OUTPUT, CMP_STATE, COUNT_BASE, COUNTERS, HELD_SINGLE, LINK_SINGLE, LOG_DATA,
                        LOG_INDEX, LOG_STATUS, NAMES, PRI_STORE, ROLLBACK, SCRUB_INTERVAL, SCRUB_WORDS, SELFTEST,
                        SELFTEST_PERIOD, STORE_CHK, STORE_PRI, Entry, StoreBench, check_bits, check_entry,
-                       count_address, counts_of, held_single, reports_between, running, start)
+                       COUNT_TOTAL, count_address, counts_of, held_single, reports_between, running, start)
 
 COUNT_CLEAR = 0x070
 LOG_UNREAD = 0x074
@@ -409,7 +409,7 @@ async def test_store_singles(dut):
     last = bench.params["READ_PORTS"] - 1
     values = [bench.rng.getrandbits(xlen) for _ in range(4)]
     await bench.write_registers(rf=[(0, 5, values[0]), (0, 7, values[1])], csr=[(11, values[2]), (12, values[3])])
-    expected = {index: 0 for index in range(13)}
+    expected = {index: 0 for index in range(COUNT_TOTAL)}
     before = len(bench.problems)
 
     # Read singles in data bits roll back, those in check bits do not
@@ -442,7 +442,7 @@ async def test_held_singles(dut):
     bench = StoreBench(dut, seed=78)
     await bench.start()
     before = len(bench.problems)
-    expected = {index: 0 for index in range(13)}
+    expected = {index: 0 for index in range(COUNT_TOTAL)}
     for structure in ("aw", "w", "ar"):
         await held_single(bench, structure)
         expected[HELD_SINGLE] += 1

@@ -9,6 +9,7 @@ from cocotb.utils import get_sim_time
 from pmltb.cop import LinkReports
 from pmltb.core import read_int
 from pmltb.env import CLOCK_PS, Injection
+from pmltb.modes import mode_of
 from pmltb.store import TAG_WIDTH, Store, codeword_bit
 from test_links import CROSS_LIMIT, Bench, CrossWatch, HoldWatch, hub_rollback, resolve_late, trace_bit
 
@@ -56,11 +57,14 @@ class PhaseBench(Bench):
 
     @property
     def lead_text(self):
+        if self.env.voting:
+            return f"{self.env.mode}, "
         return "" if not self.env.split else f"{self.env.mode} leading, "
 
     def _watch_checker(self, *args):
-        # In split mode the fence checks the other channel's presentations instead
-        if not self.env.split:
+        # In split mode the fence checks the other channel's presentations instead, and in voting mode the
+        # reference model checks those of the mid and check channels
+        if not self.env.split and not self.env.voting:
             super()._watch_checker(*args)
 
     def finish(self, allowed_broadcasts=()):
@@ -159,7 +163,7 @@ async def tag_rollback(bench, store, index, tries=1):
 
 # Hub rollback over requests that the coprocessor took, one broadcast per port phase
 async def hub_sweep(dut, period_ps, mode="lockstep", step=1):
-    split = mode != "lockstep"
+    split = mode_of(mode).split
     bench = await PhaseBench.at_period(dut, SEEDS["hub"], period_ps, budget=12000, cop={"latency": 3, "depth": 8},
                                        hub={"total": None, "rate": HUB_RATE, "ready": 1.0}, mode=mode)
     env = bench.env
@@ -242,7 +246,7 @@ async def hub_sweep(dut, period_ps, mode="lockstep", step=1):
 
 # Coprocessor rollback over a consumed response, crossed by a hub rollback
 async def crossing_sweep(dut, period_ps, mode="lockstep", step=1):
-    split = mode != "lockstep"
+    split = mode_of(mode).split
     bench = await PhaseBench.at_period(dut, SEEDS["crossing"], period_ps, budget=30000,
                                        cop={"latency": 2, "depth": 4}, hub={"total": None, "rate": 0.9, "ready": 1.0},
                                        mode=mode)

@@ -8,8 +8,8 @@ from pmltb.cop import COP_PERIOD_PS, HubCore, LinkReports, PortSide
 from pmltb.core import PROFILES, read_int
 from pmltb.cover import cover
 from pmltb.env import CLOCK_PS, make_env
-from pmltb.faultclass import (CAUSES, SUSPECT_CHK, SUSPECT_NONE, SUSPECT_PRI, SUSPECT_UNKNOWN, covered_signature,
-                              describe, link_signature)
+from pmltb.faultclass import (CAUSES, STATUS_MASK, STATUS_RECORD, SUSPECT_CHK, SUSPECT_NONE, SUSPECT_PRI,
+                              SUSPECT_UNKNOWN, covered_signature, describe, link_signature)
 from pmltb.held import flip, handle_at, slot_of
 from pmltb.store import SCRUB_INTERVAL, SCRUB_PROGRESS, Store, codeword_bit
 from test_store import csr_script, data_bits, find_entry, find_read, tag_after_target
@@ -175,7 +175,8 @@ class Bench:
         expected = classifier.status_bits()
         self.log.info("%s: STATUS 0x%08x, ESCALATION_SIGNATURE 0x%06x, model %s", where, status, signature,
                       record if record is not None else "no escalation")
-        self.check(f"{where}: STATUS [15:11] (mode, suspect, permanent)", hex(expected), hex(status & 0xF800))
+        self.check(f"{where}: STATUS [26:11] and [2] (roles, suspect, permanent, degradation)", hex(expected),
+                   hex(status & STATUS_MASK))
         cause = record.cause if record is not None else 0
         self.check(f"{where}: STATUS cause", cause, (status >> 8) & 7)
         self.check(f"{where}: ESCALATION_SIGNATURE", hex(record.signature if record else 0), hex(signature))
@@ -190,8 +191,8 @@ class Bench:
         data3 = await self.apb_read(LOG_DATA3)
         self.check(f"{where}: log entry escalation bit and cause", (1, record.cause), ((low >> 28) & 1, low >> 29))
         self.check(f"{where}: log entry [11] permanent", record.permanent, (low >> 11) & 1)
-        self.check(f"{where}: log entry [10:9] suspect channel", record.suspect, (low >> 9) & 3)
-        self.check(f"{where}: log entry [8:0]", 0, low & 0x1FF)
+        self.check(f"{where}: log entry [10:8] suspect channel", record.suspect, (low >> 8) & 7)
+        self.check(f"{where}: log entry [7:0]", 0, low & 0xFF)
         self.check(f"{where}: LOG_DATA3 of the escalation entry", hex(record.signature), hex(data3))
         if covered:
             self.check(f"{where}: log entry [18:12] covered state", hex(self.env.ref.covered_log_bits(record.report)),
@@ -203,7 +204,7 @@ class Bench:
             low = await self.apb_read(LOG_DATA0)
             data3 = await self.apb_read(LOG_DATA3)
             if not (low >> 28) & 1:
-                self.check(f"{where}: rollback log entry [11:9]", 0, (low >> 9) & 7)
+                self.check(f"{where}: rollback log entry [11:8]", 0, (low >> 8) & 0xF)
                 self.check(f"{where}: LOG_DATA3 of a rollback entry", 0, data3)
 
     async def wait_escalation(self, limit, what):
@@ -282,7 +283,7 @@ class Bench:
         await watcher
 
     def _check_edge_reads(self, what, samples):
-        """STATUS [15:13] and ESCALATION_SIGNATURE zero until the cycle after the outputs take the record."""
+        """STATUS [26:23] and ESCALATION_SIGNATURE zero until the cycle after the outputs take the record."""
         classifier = self.classifier
         safe_from = self.env.ref.safe_from
         record = classifier.record
@@ -297,8 +298,8 @@ class Bench:
                 continue
             present = classifier.record_registered(setup)
             if address == STATUS:
-                expected = ((record.suspect << 13) | (record.permanent << 15)) if present else 0
-                self.check(f"{where}: STATUS [15:13] (suspect, permanent)", hex(expected), hex(data & 0xE000))
+                expected = ((record.suspect << 23) | (record.permanent << 26)) if present else 0
+                self.check(f"{where}: STATUS [26:23] (suspect, permanent)", hex(expected), hex(data & STATUS_RECORD))
                 self.log.info("%s: STATUS 0x%08x, cause %d", where, data, (data >> 8) & 7)
             else:
                 self.check(f"{where}: ESCALATION_SIGNATURE", hex(record.signature if present else 0), hex(data))

@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, RisingEdge, Timer
 from pmltb.apb import ApbPort
 from pmltb.core import MODE_RUN, read_int
 from pmltb.env import Env, build_of
+from pmltb.faultclass import STATUS_MASK
 from pmltb.held import flip, handle_at, read_stored, slot_of
 from pmltb.refmodel import GROUP_ORDER
 from pmltb.refmodel_boundary import DATA_MASK, TCM_DATA_W, secded_check, secded_encode
@@ -37,6 +38,8 @@ SCRUB_INTERVAL = 0x080
 SCRUB_PROGRESS = 0x084
 STORE_COUNT_BASE = 0x090
 ESCALATION_SIGNATURE = 0x0A0
+DEGRADATION = 0x0A4
+VOTING_COUNT_BASE = 0x0B0
 
 COUNTERS = ("comparator state", "comparator output", "TCM single", "TCM double", "link", "rollback",
             "escalation", "latent fault", "self-test")
@@ -47,9 +50,19 @@ STORE_COUNTERS = ("primary covered-state single", "checker covered-state single"
                   "link response single")
 PRI_STORE, CHK_STORE, HELD_SINGLE, LINK_SINGLE = range(9, 13)
 
+# Counters of the third channel and voting mode, zero in the Small build
+VOTING_COUNTERS = ("third covered-state single", "delay-stage parity", "degradation", "odd primary",
+                   "odd checker", "odd third")
+THIRD_STORE, PARITY_REPORT, DEGRADE, ODD_PRI, ODD_CHK, ODD_THIRD = range(13, 19)
+COUNT_TOTAL = 19
+
 
 def count_address(index):
-    return COUNT_BASE + 4 * index if index < 9 else STORE_COUNT_BASE + 4 * (index - 9)
+    if index < 9:
+        return COUNT_BASE + 4 * index
+    if index < 13:
+        return STORE_COUNT_BASE + 4 * (index - 9)
+    return VOTING_COUNT_BASE + 4 * (index - 13)
 
 
 def clear_bit(index):
@@ -59,18 +72,19 @@ NAMES = {ID: "ID", CONFIG: "CONFIG", CONTROL: "CONTROL", SAFE_TIMEOUT: "SAFE_TIM
          SELFTEST_PERIOD: "SELFTEST_PERIOD", STATUS: "STATUS", IRQ_STATUS: "IRQ_STATUS",
          IRQ_ENABLE: "IRQ_ENABLE", LOG_STATUS: "LOG_STATUS", LOG_INDEX: "LOG_INDEX",
          LOG_DATA[0]: "LOG_DATA0", LOG_DATA[1]: "LOG_DATA1", LOG_DATA[2]: "LOG_DATA2"}
-NAMES.update({count_address(i): f"COUNT[{i}]" for i in range(13)})
+NAMES.update({count_address(i): f"COUNT[{i}]" for i in range(COUNT_TOTAL)})
 NAMES.update({COUNT_CLEAR: "COUNT_CLEAR", LOG_UNREAD: "LOG_UNREAD", LOG_LOST: "LOG_LOST",
               SCRUB_INTERVAL: "SCRUB_INTERVAL", SCRUB_PROGRESS: "SCRUB_PROGRESS", LOG_DATA3: "LOG_DATA3",
-              ESCALATION_SIGNATURE: "ESCALATION_SIGNATURE"})
-READ_ONLY = [ID, CONFIG, STATUS, LOG_STATUS] + list(LOG_DATA) + [count_address(i) for i in range(13)] \
-    + [SCRUB_PROGRESS, LOG_DATA3, ESCALATION_SIGNATURE]
+              ESCALATION_SIGNATURE: "ESCALATION_SIGNATURE", DEGRADATION: "DEGRADATION"})
+READ_ONLY = [ID, CONFIG, STATUS, LOG_STATUS] + list(LOG_DATA) + [count_address(i) for i in range(COUNT_TOTAL)] \
+    + [SCRUB_PROGRESS, LOG_DATA3, ESCALATION_SIGNATURE, DEGRADATION]
 
 # Offsets that decode to nothing, with aliases of writable registers above the map
-UNMAPPED = (0x038, 0x03C, 0x064, 0x068, 0x07C, 0x088, 0x08C, 0x0A4, 0x0A8, 0x100, 0x3FC, 0x408, 0x418,
+UNMAPPED = (0x038, 0x03C, 0x064, 0x068, 0x07C, 0x088, 0x08C, 0x0A8, 0x0AC, 0x0C8, 0x100, 0x3FC, 0x408, 0x418,
             0x41C, 0x424, 0x480, 0x808, 0x810, 0xC18, 0xFFC)
 
-ID_VALUE = 0x504D4C01
+ID_VALUE = 0x504D4C02
+DEGRADE_ENABLE = 1 << 4
 CAUSE_RETRY = 2
 CAUSE_STORE = 7
 SCRUB_RESET = 256
@@ -85,6 +99,7 @@ RF_WORD, RF_TAG, CSR_WORD, CSR_TAG, SCRUB_READ, SNAPSHOT = range(6)
 IRQ_ROLLBACK = 1
 IRQ_ESCALATE = 2
 IRQ_LATENT = 4
+IRQ_DEGRADE = 8
 
 # Log entry report bits, by the reference model's report source. Bit 21 is
 # taken to flag every TCM report and bit 22 to mark it double.
@@ -98,16 +113,22 @@ STAMP_BEFORE = 4
 STAMP_AFTER = 4
 
 
+def channels_of(params):
+    return 3 if params["XLEN"] == 64 else 2
+
+
 def config_value(params):
     return (params["WINDOW"] | params["CSR_SLOTS"] << 4 | params["ISSUE"] << 8 | params["READ_PORTS"] << 12
-            | params["COP_PORTS"] << 16 | params["XLEN"] << 20)
+            | params["COP_PORTS"] << 16 | params["XLEN"] << 20 | channels_of(params) << 28)
 
 
-def reset_values(params):
-    values = {ID: ID_VALUE, CONFIG: config_value(params), CONTROL: params["RETRY_LIMIT"],
-              SAFE_TIMEOUT: params["SAFE_TIMEOUT"], SELFTEST_PERIOD: 0, STATUS: 0, IRQ_STATUS: 0,
-              IRQ_ENABLE: 0, LOG_STATUS: 0, LOG_INDEX: 0, SCRUB_INTERVAL: SCRUB_RESET, ESCALATION_SIGNATURE: 0}
-    values.update({count_address(i): 0 for i in range(13)})
+def reset_values(params, roles=0):
+    """Reset values, with the roles of the mode in STATUS [22:11]."""
+    values = {ID: ID_VALUE, CONFIG: config_value(params), CONTROL: params["RETRY_LIMIT"] | DEGRADE_ENABLE,
+              SAFE_TIMEOUT: params["SAFE_TIMEOUT"], SELFTEST_PERIOD: 0, STATUS: roles, IRQ_STATUS: 0,
+              IRQ_ENABLE: 0, LOG_STATUS: 0, LOG_INDEX: 0, SCRUB_INTERVAL: SCRUB_RESET, ESCALATION_SIGNATURE: 0,
+              DEGRADATION: 0}
+    values.update({count_address(i): 0 for i in range(COUNT_TOTAL)})
     return values
 
 
@@ -135,8 +156,13 @@ class Entry:
         self.reports = (low >> 19) & 0x1F
         self.store = (low >> 12) & 0x7F
         self.permanent = (low >> 11) & 1
-        self.suspect = (low >> 9) & 3
-        self.zero = low & 0x1FF
+        self.suspect = (low >> 8) & 7
+        self.third_report = (low >> 7) & 1
+        self.third_double = (low >> 6) & 1
+        self.parity = (low >> 5) & 1
+        self.odd = (low >> 3) & 3
+        self.fenced = (low >> 2) & 1
+        self.zero = low & 0xFF
 
     def __str__(self):
         return (f"entry {self.index}: stamp {self.stamp}, C {self.distance}, reports {self.reports:05b}, "
@@ -238,7 +264,8 @@ class Registers:
 
     async def snapshot(self, with_log=True):
         addresses = [ID, CONFIG, CONTROL, SAFE_TIMEOUT, SELFTEST_PERIOD, STATUS, IRQ_STATUS, IRQ_ENABLE,
-                     LOG_STATUS, LOG_INDEX, SCRUB_INTERVAL, ESCALATION_SIGNATURE] + [count_address(i) for i in range(13)]
+                     LOG_STATUS, LOG_INDEX, SCRUB_INTERVAL, ESCALATION_SIGNATURE, DEGRADATION] \
+            + [count_address(i) for i in range(COUNT_TOTAL)]
         if with_log:
             addresses += list(LOG_DATA)
         return {address: await self.read(address) for address in addresses}
@@ -354,7 +381,7 @@ async def reset_with_held_access(env, regs, cycles=4):
 
 
 async def check_reset_values(env, regs, when):
-    expected = reset_values(env.params)
+    expected = reset_values(env.params, env.status_mode)
     values = await regs.snapshot(with_log=False)
     for address, value in expected.items():
         regs.check(f"{NAMES[address]} {when}", value, values[address])
@@ -417,9 +444,9 @@ def check_entry(regs, entry, where, distance=None, report_cycle=None, escalate=0
     regs.log.info("  %s: %s", where, entry)
     if not regs.check(f"{where}: entry fully known", True, entry.known):
         return
-    regs.check(f"{where}: bits [8:0]", 0, entry.zero)
+    regs.check(f"{where}: bits [7:0]", 0, entry.zero)
     marks = (0, 0) if record is None or not escalate else (record.permanent, record.suspect)
-    regs.check(f"{where}: permanent mark [11] and suspect channel [10:9]", marks, (entry.permanent, entry.suspect))
+    regs.check(f"{where}: permanent mark [11] and suspect channel [10:8]", marks, (entry.permanent, entry.suspect))
     regs.check(f"{where}: covered-state bits [18:12]", store, entry.store)
     regs.check(f"{where}: escalation bit", escalate, entry.escalate)
     regs.check(f"{where}: escalation cause", cause, entry.cause)
@@ -641,7 +668,7 @@ class StoreBench:
         return value
 
     async def counts(self):
-        return {index: await self.read(count_address(index)) for index in range(13)}
+        return {index: await self.read(count_address(index)) for index in range(COUNT_TOTAL)}
 
     async def check_counts(self, expected, where):
         seen = await self.counts()
@@ -664,13 +691,13 @@ class StoreBench:
         self.check(f"{where}: log escalation bit and cause", (escalate, cause), (entry.escalate, entry.cause))
         self.check(f"{where}: log covered-state bits [18:12]", f"{store:07b}", f"{entry.store:07b}")
         self.check(f"{where}: log report bits [23:19] and groups", (0, 0), (entry.reports, entry.groups))
-        self.check(f"{where}: log bits [8:0]", 0, entry.zero)
+        self.check(f"{where}: log bits [7:0]", 0, entry.zero)
 
         # A covered-state double suspects its own channel and is never marked permanent
         suspect = 0
         if escalate and store & STORE_DOUBLE:
             suspect = 2 if store & STORE_DOUBLE_CHK else 1
-        self.check(f"{where}: log permanent mark [11] and suspect channel [10:9]", (0, suspect),
+        self.check(f"{where}: log permanent mark [11] and suspect channel [10:8]", (0, suspect),
                    (entry.permanent, entry.suspect))
         if stamp is not None and not stamp - STAMP_BEFORE - 1 <= entry.stamp <= stamp + STAMP_AFTER:
             self.check(f"{where}: log cycle stamp", f"{stamp - STAMP_BEFORE - 1}..{stamp + STAMP_AFTER}",
@@ -801,7 +828,7 @@ async def test_reset_values(dut):
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_access_errors(dut):
     """PSLVERR on unmapped offsets and read-only writes with nothing changed; byte strobes."""
-    env, regs = await start(dut, seed=62, program_ops=450)
+    env, regs = await start(dut, seed=62, program_ops=700)
     await env.reset()
 
     # Set rollback and log state so that a stray write would show
@@ -844,13 +871,13 @@ async def test_access_errors(dut):
         (SAFE_TIMEOUT, 0xFFFF_FFFF, 0b1100, 0x3412),
         (SAFE_TIMEOUT, 0xFFFF_FFFF, 0b0000, 0x3412),
         (SAFE_TIMEOUT, timeout, 0b0011, timeout),
-        (CONTROL, 0xFFFF_FF05, 0b1110, env.params["RETRY_LIMIT"]),
+        (CONTROL, 0xFFFF_FF05, 0b1110, env.params["RETRY_LIMIT"] | DEGRADE_ENABLE),
         (CONTROL, 0xFFFF_FF03, 0b0001, 3),
-        (CONTROL, 0xFFFF_FFFF, 0b1111, 0xF),
-        (CONTROL, env.params["RETRY_LIMIT"], 0b1111, env.params["RETRY_LIMIT"]),
+        (CONTROL, 0xFFFF_FFFF, 0b1111, 0x1F),
+        (CONTROL, env.params["RETRY_LIMIT"] | DEGRADE_ENABLE, 0b1111, env.params["RETRY_LIMIT"] | DEGRADE_ENABLE),
         (SELFTEST_PERIOD, 0xFFFF_0100, 0b1101, 0),
         (IRQ_ENABLE, 0xFFFF_FF00, 0b1110, IRQ_ROLLBACK),
-        (IRQ_ENABLE, 0xFFFF_FFFF, 0b1111, 7),
+        (IRQ_ENABLE, 0xFFFF_FFFF, 0b1111, 0xF),
         (IRQ_ENABLE, 0, 0b0001, 0),
         (LOG_INDEX, 0xFFFF_FFFF, 0b1110, 0),
         (LOG_INDEX, 0xFFFF_FFFF, 0b0001, 7),
@@ -1105,11 +1132,11 @@ async def check_escalation(regs, expected, report, where):
     regs.check(f"{where}: STATUS safe state", 1, status & 1)
     regs.check(f"{where}: STATUS safe-state request", 1, (status >> 1) & 1)
     regs.check(f"{where}: STATUS cause", CAUSE_RETRY, (status >> 8) & 7)
-    regs.check(f"{where}: STATUS bits outside the fields", 0, status & ~0xFFF3)
+    regs.check(f"{where}: STATUS bits outside the fields", 0, status & ~0x7FFFFF7)
     record = env.ref.classifier.record
     regs.log.info("%s: model %s", where, record)
-    regs.check(f"{where}: STATUS mode, suspect channel and permanent mark [15:11]",
-               env.ref.classifier.status_bits(), status & 0xF800)
+    regs.check(f"{where}: STATUS roles, suspect channel, permanent mark and degradation [26:11] and [2]",
+               env.ref.classifier.status_bits(), status & STATUS_MASK)
     if record is not None:
         await regs.expect(ESCALATION_SIGNATURE, record.signature, f"{where}: ESCALATION_SIGNATURE")
     await regs.expect(IRQ_STATUS, IRQ_ROLLBACK | IRQ_ESCALATE, f"{where}: IRQ_STATUS")
@@ -1646,7 +1673,8 @@ async def expect_store_escalation(bench, where, safe_from, store, broadcasts=())
     # The record names the channel of the double, with its structure where the log code gives it
     channel = 2 if store & STORE_DOUBLE_CHK else 1
     signature = await bench.read(LOG_DATA3)
-    bench.check(f"{where}: STATUS suspect channel and permanent mark", (channel, 0), ((status >> 13) & 3, status >> 15))
+    bench.check(f"{where}: STATUS suspect channel and permanent mark", (channel, 0),
+                ((status >> 23) & 7, (status >> 26) & 1))
     bench.check(f"{where}: LOG_DATA3 detector [23:21]", channel + 1, (signature >> 21) & 7)
     if store & 7 in (RF_TAG, CSR_TAG, SCRUB_READ, SNAPSHOT):
         bench.check(f"{where}: LOG_DATA3 structure [11:8]", store & 7, (signature >> 8) & 0xF)
@@ -1871,13 +1899,13 @@ async def test_header(dut):
                "IRQ_ENABLE": IRQ_ENABLE, "LOG_STATUS": LOG_STATUS, "LOG_INDEX": LOG_INDEX, "LOG_DATA0": LOG_DATA[0],
                "LOG_DATA1": LOG_DATA[1], "LOG_DATA2": LOG_DATA[2], "COUNT_CLEAR": COUNT_CLEAR,
                "LOG_UNREAD": LOG_UNREAD, "LOG_LOST": LOG_LOST, "SCRUB_INTERVAL": SCRUB_INTERVAL,
-               "SCRUB_PROGRESS": SCRUB_PROGRESS}
+               "SCRUB_PROGRESS": SCRUB_PROGRESS, "DEGRADATION": DEGRADATION}
     for name, offset in offsets.items():
         expect(f"PML_{name}", offset, lambda name=name: value(f"PML_{name}"))
-    expect("PML_COUNT_NUM", 13, lambda: value("PML_COUNT_NUM"))
+    expect("PML_COUNT_NUM", COUNT_TOTAL, lambda: value("PML_COUNT_NUM"))
     expect("PML_CAUSE_ value 7 defined", True, lambda: any(
         name.startswith("PML_CAUSE_") and macros[name][0] is None and value(name) == CAUSE_STORE for name in macros))
-    expect("PML_COUNT_CLEAR_ALL", 0x3FFF, lambda: value("PML_COUNT_CLEAR_ALL"))
+    expect("PML_COUNT_CLEAR_ALL", 0xFFFFF, lambda: value("PML_COUNT_CLEAR_ALL"))
 
     # Every counter's offset and clearing bit through some one-argument macro
     single = [name for name, (parameters, _) in macros.items() if parameters is not None and len(parameters) == 1]
@@ -1885,10 +1913,10 @@ async def test_header(dut):
     def any_macro(results):
         return lambda: sorted(name for name in single if all(_try(value, name, i) == r for i, r in results))
 
-    counters = [(index, count_address(index)) for index in range(13)]
-    expect("a macro giving the offset of COUNT[0] to COUNT[12]", True, lambda: bool(any_macro(counters)()))
-    clears = [(index, clear_bit(index)) for index in range(13)]
-    expect("a macro giving the COUNT_CLEAR bit of COUNT[0] to COUNT[12]", True, lambda: bool(any_macro(clears)()))
+    counters = [(index, count_address(index)) for index in range(COUNT_TOTAL)]
+    expect("a macro giving the offset of COUNT[0] to COUNT[18]", True, lambda: bool(any_macro(counters)()))
+    clears = [(index, clear_bit(index)) for index in range(COUNT_TOTAL)]
+    expect("a macro giving the COUNT_CLEAR bit of COUNT[0] to COUNT[18]", True, lambda: bool(any_macro(clears)()))
 
     # Fields of SCRUB_PROGRESS and of the log entry's covered-state bits
     probes = (0x0000_0000, 0xFFFF_FFFF, 0x1234_5678, 0xA5C3_0F5A, 0x0003_005F)

@@ -6,7 +6,8 @@ import cocotb
 
 from pmltb.core import mix_profile, mix_write_rate
 from pmltb.cover import cover
-from pmltb.env import MODES, build_of, make_env
+from pmltb.env import build_of, make_env
+from pmltb.faultclass import STATUS_ROLES
 from pmltb.store import Store
 from pmltb.stress import COUNT_BASE, SELFTEST_PERIOD, STATUS, Cover, StressBench
 import test_store
@@ -18,8 +19,8 @@ STRESS_CYCLES = int(os.environ.get("SPLIT_STRESS_CYCLES", "1200"))
 STRESS_COVER = Cover()
 
 
-def mode_field(status):
-    return (status >> 11) & 3
+def roles_field(status):
+    return status & STATUS_ROLES
 
 
 async def read(env, address, problems, what):
@@ -32,11 +33,12 @@ async def read(env, address, problems, what):
 
 async def check_mode(env, problems):
     status = await read(env, STATUS, problems, "STATUS")
-    expected = MODES[env.mode][2]
-    env.log.info("%s mode: STATUS 0x%08x, mode field %d (expected %d)", env.mode, status, mode_field(status), expected)
-    if mode_field(status) != expected:
-        problems.append(f"{env.mode} mode in cycle {env.cycle}: STATUS [12:11] = {mode_field(status)}, "
-                        f"expected {expected}")
+    expected = env.status_mode
+    env.log.info("%s mode: STATUS 0x%08x, roles 0x%06x (expected 0x%06x)", env.mode, status, roles_field(status),
+                 expected)
+    if roles_field(status) != expected:
+        problems.append(f"{env.mode} mode in cycle {env.cycle}: STATUS [22:11] = 0x{roles_field(status) >> 11:03x}, "
+                        f"expected 0x{expected >> 11:03x}")
 
 
 async def check_quiet_counts(env, problems, selftests=True):
@@ -244,11 +246,9 @@ async def test_split_mode_change(dut):
 
     # Toggle the mode inputs in running cycles
     for value in range(4):
-        dut.i_split.value = value & 1
-        dut.i_split_lead.value = value >> 1
+        env.drive_mode(raw=((0b001, 0b011, 0b111, 0b000)[value], value))
         await env.run(15)
-    dut.i_split.value = 0
-    dut.i_split_lead.value = 0
+    env.drive_mode(raw=(0, 0))
     await env.run(30)
     await check_mode(env, problems)
     env.drive_mode(env.mode)

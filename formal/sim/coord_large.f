@@ -3,5 +3,6 @@
 ../../rtl/coord/pml_fault_class.sv
 ../../rtl/coord/pml_coord.sv
 ../pml_coord_check.sv
+-GCHANNELS=3
 -GWINDOW=8
 -GLINK_PORTS=2

@@ -7,16 +7,50 @@ import cocotb
 
 from sva_bench import Run, start
 
+SKEW_FENCED = 3
+STORE_SNAPSHOT = 5
+SIG_SOURCES = (2, 3, 6)
 
-def drive_store(dut, rng, rate):
-    """Drive covered-state reports, half of them with the tag flag."""
-    pri_store = rng.random() < rate
-    chk_store = rng.random() < rate
-    dut.i_pri_store_valid.value = int(pri_store)
-    dut.i_pri_store_tag.value = int(pri_store and rng.random() < 0.5)
-    dut.i_chk_store_valid.value = int(chk_store)
-    dut.i_chk_store_tag.value = int(chk_store and rng.random() < 0.5)
-    return pri_store or chk_store
+
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= int(value) << (index * width)
+    return word
+
+
+class Roles:
+    """Skews of the running channels, changed by a fence as the roles unit does."""
+
+    def __init__(self, channels, rng):
+        self.channels = channels
+        self.rng = rng
+        self.pick()
+
+    def pick(self):
+        self.skew = [SKEW_FENCED] * self.channels
+        if self.channels == 3 and self.rng.random() < 0.6:
+            lead = self.rng.randrange(3)
+            for step in range(3):
+                self.skew[(lead + step) % 3] = step
+        else:
+            pair = self.rng.sample(range(self.channels), 2)
+            self.skew[pair[0]] = 0
+            self.skew[pair[1]] = 2
+        self.voting = self.channels == 3 and SKEW_FENCED not in self.skew
+
+    def fence(self, channel):
+        """Fence a channel and return True when it led."""
+        was = self.skew[channel]
+        mid = self.skew.index(1)
+        self.skew[channel] = SKEW_FENCED
+        if was != 1:
+            self.skew[mid] = was
+        self.voting = False
+        return was == 0
+
+    def running(self):
+        return [c for c in range(self.channels) if self.skew[c] != SKEW_FENCED]
 
 
 @cocotb.test()
@@ -24,18 +58,21 @@ async def random_reports(dut):
     rng = random.Random(cocotb.RANDOM_SEED)
     window = int(dut.WINDOW.value)
     ports = int(dut.LINK_PORTS.value)
-    run = Run(dut, f"coordinator, window {window}, {ports} link ports")
+    channels = int(dut.CHANNELS.value)
+    run = Run(dut, f"coordinator, window {window}, {ports} link ports, {channels} channels")
+    roles = Roles(channels, rng)
 
     # Idle inputs before reset ends
-    for port in ("i_cmp_state_valid", "i_cmp_output_valid", "i_tcm_valid", "i_tcm_age",
-                 "i_link_valid", "i_link_age", "i_overflow", "i_data_fault", "i_egress_idle",
-                 "i_link_wait", "i_pri_store_valid", "i_pri_store_tag", "i_chk_store_valid",
-                 "i_chk_store_tag", "i_store_fault", "i_restrobe", "i_check_restrobe",
-                 "i_lead_restore_fail",
-                 "i_check_restore_fail", "i_cmp_groups", "i_tcm_addr", "i_lead_store_signature",
-                 "i_check_store_signature", "i_lead_store_double", "i_check_store_double",
-                 "i_lead_repair_written", "i_check_repair_written"):
+    for port in ("i_cmp_state_valid", "i_cmp_output_valid", "i_cmp_groups", "i_odd_valid",
+                 "i_odd_channel", "i_parity_tap1", "i_parity_tap2", "i_parity_state",
+                 "i_parity_output", "i_tcm_valid", "i_tcm_age", "i_tcm_addr", "i_link_valid",
+                 "i_link_age", "i_store_report", "i_store_tag", "i_store_double", "i_store_where",
+                 "i_store_signature", "i_repair_written", "i_restore_fail", "i_restrobe",
+                 "i_overflow", "i_data_fault", "i_lead_restrobe", "i_link_wait", "i_egress_idle"):
         getattr(dut, port).value = 0
+    dut.i_skew.value = pack(roles.skew, 2)
+    dut.i_voting.value = int(roles.voting)
+    dut.i_degrade_enable.value = 1
     dut.i_retry_limit.value = 2
     dut.i_safe_timeout.value = rng.randrange(24)
     await start(dut)
@@ -43,43 +80,63 @@ async def random_reports(dut):
     reset_left = 0
     wait_left = 0
     restrobe_due = False
-    check_restrobe_due = False
     broadcasts = [False, False, False]
     early = 0
+    stuck = None
     async for cycle in run.cycles():
-        # Reset some time after each escalation, with a new time-out
-        # Re-strobe now and then in the cycle after a broadcast
         broadcast = bool(int(dut.o_rollback_valid.value))
-        distance = int(dut.o_rollback_distance.value)
-        dut.i_restrobe.value = int(restrobe_due and not broadcast)
-        # The check role's re-strobe needs a restore of its own, C of 3 or more
-        dut.i_check_restrobe.value = int(check_restrobe_due and not (broadcast and distance >= 2))
+
+        # Take the new roles from the cycle after a fence, with the lead void
+        void = False
+        if int(dut.o_degrade_valid.value) and not reset_left:
+            void = roles.fence(int(dut.o_degrade_channel.value) - 1) and not broadcast
+            run.count("fences")
+        dut.i_skew.value = pack(roles.skew, 2)
+        dut.i_voting.value = int(roles.voting)
+
+        # Re-strobe now and then in the cycle after a broadcast, never beside one
+        running = roles.running()
+        restrobes = [0] * channels
+        if restrobe_due and not broadcast:
+            for c in running:
+                restrobes[c] = int(rng.random() < 0.4)
+        lead = roles.skew.index(0)
+        dut.i_restrobe.value = pack(restrobes, 1)
+        dut.i_lead_restrobe.value = int(restrobes[lead] or void)
+
         # Fail a restore check now and then two or three cycles after a broadcast
         checkable = broadcasts[1] or broadcasts[2]
+        snapshot = broadcasts[0]
         broadcasts = [broadcast, broadcasts[0], broadcasts[1]]
-        dut.i_lead_restore_fail.value = int(checkable and rng.random() < 0.05)
-        dut.i_check_restore_fail.value = int(checkable and rng.random() < 0.05)
+        fails = [0] * channels
+        for c in running:
+            fails[c] = int(checkable and rng.random() < 0.04)
+        dut.i_restore_fail.value = pack(fails, 1)
         restrobe_due = broadcast and rng.random() < 0.3
-        check_restrobe_due = broadcast and distance >= 3 and rng.random() < 0.3
         if reset_left:
             reset_left -= 1
             dut.i_rst_n.value = int(reset_left == 0)
             restrobe_due = False
-            check_restrobe_due = False
+            dut.i_restrobe.value = 0
+            dut.i_lead_restrobe.value = 0
+            dut.i_restore_fail.value = 0
+            if reset_left:
+                continue
             # Crowd covered-state reports into cycles 0 to 2, where a report
             # can name a cycle before cycle 0
-            if reset_left == 0:
-                early = 2
-                if drive_store(dut, rng, 0.3):
-                    run.count("covered-state reports in cycles 0 to 2")
-            continue
-        if int(dut.o_safe_state.value) and rng.random() < 1 / 40:
+            early = 3
+        elif int(dut.o_safe_state.value) and rng.random() < 1 / 40:
             dut.i_rst_n.value = 0
             dut.i_safe_timeout.value = rng.randrange(24)
+            dut.i_degrade_enable.value = int(rng.random() < 0.9)
+            roles.pick()
+            dut.i_skew.value = pack(roles.skew, 2)
+            dut.i_voting.value = int(roles.voting)
             reset_left = 2
+            stuck = None
             run.count("resets")
             continue
-        if int(dut.o_rollback_valid.value):
+        if broadcast:
             run.count("broadcasts")
             if int(dut.o_retry_count.value):
                 run.count("retries")
@@ -94,10 +151,21 @@ async def random_reports(dut):
             run.count("escalations")
 
         # Reports are rare, so that most rollbacks are not retries
+        cmp_output = rng.random() < 0.01
         dut.i_cmp_state_valid.value = int(rng.random() < 0.01)
-        dut.i_cmp_output_valid.value = int(rng.random() < 0.01)
+        dut.i_cmp_output_valid.value = int(cmp_output)
+        dut.i_cmp_groups.value = rng.choice((1, 4))
+        odd = rng.choice((0, 1, 2, 3)) if roles.voting else 0
+        dut.i_odd_valid.value = int(odd != 0)
+        dut.i_odd_channel.value = odd
+        parity = roles.voting and rng.random() < 0.01
+        dut.i_parity_tap1.value = int(parity and rng.random() < 0.3)
+        dut.i_parity_tap2.value = int(parity and rng.random() < 0.3)
+        dut.i_parity_state.value = rng.randrange(8) if parity and rng.random() < 0.3 else 0
+        dut.i_parity_output.value = rng.randrange(1 << 21) if parity and rng.random() < 0.3 else 0
         dut.i_tcm_valid.value = int(rng.random() < 0.01)
         dut.i_tcm_age.value = rng.choice((2, 2, 2, rng.randrange(window + 2)))
+        dut.i_tcm_addr.value = rng.choice((0x10, 0x7F3))
         link_valid = 0
         link_age = 0
         for port in range(ports):
@@ -105,14 +173,38 @@ async def random_reports(dut):
             link_age |= rng.randrange(window + 1) << (5 * port)
         dut.i_link_valid.value = link_valid
         dut.i_link_age.value = link_age
-        dut.i_overflow.value = int(rng.random() < 0.0005)
         dut.i_data_fault.value = int(rng.random() < 0.0005)
-        if drive_store(dut, rng, 0.3 if early else 0.005) and early:
+
+        # Covered-state reports of the running channels, with a stuck word now and then
+        if stuck is None and rng.random() < 0.005:
+            stuck = rng.randrange(channels)
+        rate = 0.3 if early else 0.005
+        reports = [0] * channels
+        tags = [0] * channels
+        doubles = [0] * channels
+        wheres = [0] * channels
+        sigs = [0] * channels
+        repairs = [0] * channels
+        overflows = [0] * channels
+        for c in running:
+            reports[c] = int(rng.random() < rate or (c == stuck and rng.random() < 0.2))
+            tags[c] = int(reports[c] and rng.random() < 0.5)
+            sigs[c] = (SIG_SOURCES[c] << 21) | rng.choice((0x105, 0x3, 0x207))
+            repairs[c] = int(rng.random() < 0.1)
+            overflows[c] = int(rng.random() < 0.0002)
+            if rng.random() < (0.002 if roles.voting else 0.0002):
+                doubles[c] = 1
+                wheres[c] = rng.choice((0, 1, 2, 3, 4) + ((STORE_SNAPSHOT,) if snapshot else ()))
+        if early and any(reports):
             run.count("covered-state reports in cycles 0 to 2")
         early = max(early - 1, 0)
-        dut.i_store_fault.value = int(rng.random() < 0.0002)
-        dut.i_lead_store_signature.value = rng.choice((0, (2 << 21) | 0x105, (2 << 21) | 0x3))
-        dut.i_check_store_signature.value = rng.choice((0, (3 << 21) | 0x207))
-        dut.i_cmp_groups.value = rng.choice((1, 4))
-        dut.i_lead_repair_written.value = int(rng.random() < 0.1)
+        if any(doubles) and roles.voting:
+            run.count("doubles in voting mode")
+        dut.i_store_report.value = pack(reports, 1)
+        dut.i_store_tag.value = pack(tags, 1)
+        dut.i_store_double.value = pack(doubles, 1)
+        dut.i_store_where.value = pack(wheres, 3)
+        dut.i_store_signature.value = pack(sigs, 24)
+        dut.i_repair_written.value = pack(repairs, 1)
+        dut.i_overflow.value = pack(overflows, 1)
         dut.i_egress_idle.value = int(rng.random() < 0.2)

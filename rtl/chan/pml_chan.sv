@@ -9,7 +9,7 @@ module pml_chan
     parameter int WINDOW     = 8,
     parameter int CSR_SLOTS  = 2,
     parameter int STATE_W    = 1024,
-    parameter bit CHECKER    = 1'b0
+    parameter int CHANNEL    = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -54,7 +54,12 @@ module pml_chan
     output logic                          o_restrobe
 );
 
-  localparam sig_source_e SOURCE = CHECKER ? SIG_CHK_STORE : SIG_PRI_STORE;
+  localparam sig_source_e SOURCE = CHANNEL == 0 ? SIG_PRI_STORE
+      : CHANNEL == 1 ? SIG_CHK_STORE : SIG_THIRD_STORE;
+
+  if (CHANNEL < 0 || CHANNEL >= CHANNELS_MAX) begin : g_channel_check
+    $error("CHANNEL must name a channel from 0 to 2");
+  end
 
   logic       [SCRUB_INTERVAL_W-1:0] scrub_count_r;
   logic       [SCRUB_INTERVAL_W-1:0] scrub_count_nxt;
@@ -83,6 +88,9 @@ module pml_chan
   logic                              shadow_double;
   logic       [                 6:0] shadow_double_slice;
   logic                              shadow_restore_fail;
+  logic                              shadow_restore_valid;
+  logic                              shadow_restrobe;
+  logic                              csr_overflow;
 
   sig_store_e                        rf_report_structure;
   logic       [                 6:0] rf_report_word;
@@ -200,7 +208,7 @@ module pml_chan
       .i_wr_data          (i_csr_wr_data),
       .i_rd_addr          (i_csr_rd_addr),
       .o_rd_data          (o_csr_rd_data),
-      .o_overflow         (o_csr_overflow),
+      .o_overflow         (csr_overflow),
       .i_scrub_valid      (csr_scrub_valid),
       .i_scrub_addr       (csr_scrub_addr),
       .i_fence            (i_fence),
@@ -226,10 +234,10 @@ module pml_chan
       .i_rollback_valid   (i_rollback_valid),
       .i_rollback_distance(i_rollback_distance),
       .i_state            (i_state),
-      .o_restore_valid    (o_restore_valid),
+      .o_restore_valid    (shadow_restore_valid),
       .o_restore_state    (o_restore_state),
       .i_fence            (i_fence),
-      .o_restrobe         (o_restrobe),
+      .o_restrobe         (shadow_restrobe),
       .o_corrected        (shadow_corrected),
       .o_double           (shadow_double),
       .o_double_slice     (shadow_double_slice),
@@ -237,8 +245,12 @@ module pml_chan
   );
 
   // Merge the check results
-  // Each unit already silences its checks under the fence, the re-strobe
-  // included, which stays ungated here to keep it off the stall path.
+  // A fence can rise at run time while a check, a re-strobe or an overflow of
+  // the cycle before is still registered in a unit, so every result is gated
+  // here from the first cycle of the fence.
+  assign o_restrobe         = ~i_fence & shadow_restrobe;
+  assign o_restore_valid    = ~i_fence & shadow_restore_valid;
+  assign o_csr_overflow     = ~i_fence & csr_overflow;
   assign o_store_report     = ~i_fence & (rf_report | csr_report);
   assign o_store_tag_report = ~i_fence & (rf_tag_report | csr_tag_report);
   assign o_store_corrected  = ~i_fence & (rf_corrected | csr_corrected | shadow_corrected);
@@ -309,7 +321,7 @@ module pml_chan
 
   a_restore_with_rollback :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_restore_valid == (i_rollback_valid | o_restrobe))
+    o_restore_valid == (~i_fence & (i_rollback_valid | o_restrobe)))
   else $error("restore strobe without a rollback or a re-strobe");
 
   a_tag_report_is_report :

@@ -3,6 +3,7 @@
 module pml_coord
   import pml_pkg::*;
 #(
+    parameter int CHANNELS = 2,
     parameter int WINDOW = 8,
     parameter int LINK_PORTS = 2,
     parameter int RETRY_LIMIT = 2,
@@ -11,52 +12,62 @@ module pml_coord
     input logic i_clk,
     input logic i_rst_n,
 
-    // Error reports
-    input logic                              i_cmp_state_valid,
-    input logic                              i_cmp_output_valid,
-    input logic [GROUP_COUNT-1:0]            i_cmp_groups,
-    input logic                              i_tcm_valid,
-    input logic [      AGE_W-1:0]            i_tcm_age,
-    input logic [ TCM_ADDR_W-1:0]            i_tcm_addr,
-    input logic [ LINK_PORTS-1:0]            i_link_valid,
-    input logic [ LINK_PORTS-1:0][AGE_W-1:0] i_link_age,
-    input logic                              i_pri_store_valid,
-    input logic                              i_pri_store_tag,
-    input logic                              i_chk_store_valid,
-    input logic                              i_chk_store_tag,
-    input logic                              i_lead_restore_fail,
-    input logic                              i_check_restore_fail,
-    input logic                              i_overflow,
-    input logic                              i_data_fault,
-    input logic                              i_store_fault,
+    // Comparator reports, and the odd channel of the reports of the cycle before
+    input logic                    i_cmp_state_valid,
+    input logic                    i_cmp_output_valid,
+    input logic  [GROUP_COUNT-1:0] i_cmp_groups,
+    input logic                    i_odd_valid,
+    input chan_e                   i_odd_channel,
 
-    // Covered-state signatures, doubles and repairs of the lead and check channels
-    input signature_t i_lead_store_signature,
-    input signature_t i_check_store_signature,
-    input logic       i_lead_store_double,
-    input logic       i_check_store_double,
-    input logic       i_lead_repair_written,
-    input logic       i_check_repair_written,
+    // Delay-stage parity: the skew-line taps, and the lead, mid and check operands
+    input logic                        i_parity_tap1,
+    input logic                        i_parity_tap2,
+    input logic [2:0]                  i_parity_state,
+    input logic [2:0][GROUP_COUNT-1:1] i_parity_output,
 
-    // Re-strobes of the lead and the check role in the cycle after a broadcast
-    input logic i_restrobe,
-    input logic i_check_restrobe,
+    // TCM and link reports
+    input logic                             i_tcm_valid,
+    input logic [     AGE_W-1:0]            i_tcm_age,
+    input logic [TCM_ADDR_W-1:0]            i_tcm_addr,
+    input logic [LINK_PORTS-1:0]            i_link_valid,
+    input logic [LINK_PORTS-1:0][AGE_W-1:0] i_link_age,
+
+    // Covered-state reports of each channel
+    input logic       [CHANNELS-1:0] i_store_report,
+    input logic       [CHANNELS-1:0] i_store_tag,
+    input logic       [CHANNELS-1:0] i_store_double,
+    input store_e     [CHANNELS-1:0] i_store_where,
+    input signature_t [CHANNELS-1:0] i_store_signature,
+    input logic       [CHANNELS-1:0] i_repair_written,
+    input logic       [CHANNELS-1:0] i_restore_fail,
+    input logic       [CHANNELS-1:0] i_restrobe,
+    input logic       [CHANNELS-1:0] i_overflow,
+
+    // Held-data faults of the boundary units and links
+    input logic i_data_fault,
+
+    // Roles: skew of each channel, voting mode, and the lead's re-strobe or void
+    input logic [CHANNELS-1:0][SKEW_CODE_W-1:0] i_skew,
+    input logic                                 i_voting,
+    input logic                                 i_lead_restrobe,
 
     // Links awaiting the answer to a hub cut
     input logic i_link_wait,
 
     // Policy and egress status
     input logic [  RETRY_W-1:0] i_retry_limit,
+    input logic                 i_degrade_enable,
     input logic [TIMEOUT_W-1:0] i_safe_timeout,
     input logic                 i_egress_idle,
 
-    // Rollback commands and stalls
+    // Rollback command and the lead's stall
     output logic              o_rollback_valid,
     output logic [DIST_W-1:0] o_rollback_distance,
-    output logic              o_chk_rollback_valid,
-    output logic [DIST_W-1:0] o_chk_rollback_distance,
-    output logic              o_pri_stall,
-    output logic              o_chk_stall,
+    output logic              o_lead_stall,
+
+    // Fence of a degradation, in the broadcast cycle that decides it
+    output logic  o_fence_valid,
+    output chan_e o_fence_channel,
 
     // Safe state
     output logic o_safe_state,
@@ -71,31 +82,42 @@ module pml_coord
     output escalate_e  o_record_cause,
     output signature_t o_escalate_signature,
     output suspect_e   o_escalate_suspect,
-    output logic       o_escalate_permanent
+    output logic       o_escalate_permanent,
+
+    // Degradation record, from the first cycle of the fence
+    output logic       o_degrade_valid,
+    output chan_e      o_degrade_channel,
+    output escalate_e  o_degrade_cause,
+    output signature_t o_degrade_signature,
+    output logic       o_degraded
 );
 
-  // Report slots: the two comparator reports, TCM, covered state, restore checks, then one a link
+  // Report slots: comparator and operand parity, skew-line parity, TCM, then
+  // per channel the covered state, the restore check and the restored
+  // snapshot's double, then one a link
   localparam int SLOT_STATE = 0;
   localparam int SLOT_OUTPUT = 1;
-  localparam int SLOT_TCM = 2;
-  localparam int SLOT_PRI_STORE = 3;
-  localparam int SLOT_CHK_STORE = 4;
-  localparam int SLOT_LEAD_RESTORE = 5;
-  localparam int SLOT_CHECK_RESTORE = 6;
-  localparam int SLOT_LINK = 7;
+  localparam int SLOT_PARITY_STATE = 2;
+  localparam int SLOT_PARITY_OUTPUT = 3;
+  localparam int SLOT_TAP1 = 4;
+  localparam int SLOT_TAP2 = 5;
+  localparam int SLOT_TCM = 6;
+  localparam int SLOT_STORE = 7;
+  localparam int SLOT_RESTORE = SLOT_STORE + CHANNELS;
+  localparam int SLOT_SNAPSHOT = SLOT_RESTORE + CHANNELS;
+  localparam int SLOT_LINK = SLOT_SNAPSHOT + CHANNELS;
   localparam int SLOTS = SLOT_LINK + LINK_PORTS;
 
-  // Classifier slots
-  localparam int CLASS_LEAD = 0;
-  localparam int CLASS_CHECK = 1;
-  localparam int CLASS_CMP = 2;
-  localparam int CLASS_TCM = 3;
-  localparam int CLASS_LINK = 4;
+  // Classifier slots, in record order
+  localparam int CLASS_PARITY = CHANNELS;
+  localparam int CLASS_CMP = CHANNELS + 1;
+  localparam int CLASS_TCM = CHANNELS + 2;
+  localparam int CLASS_LINK = CHANNELS + 3;
   localparam int CLASSES = CLASS_LINK + LINK_PORTS;
 
-  // Covered-state report ages in the primary's timeline
-  localparam int STORE_AGE = 1;
-  localparam int CHK_STORE_AGE = STORE_AGE + 2;
+  // Skew-line parity ages
+  localparam int TAP1_AGE = 2;
+  localparam int TAP2_AGE = 3;
 
   localparam int MAP_DEPTH = WINDOW + 4;
   localparam int AGE_MAX = 2 ** AGE_W - 1;
@@ -113,89 +135,110 @@ module pml_coord
   if (RETRY_LIMIT >= 2 ** RETRY_W || SAFE_TIMEOUT >= 2 ** TIMEOUT_W) begin : g_policy_check
     $error("RETRY_LIMIT or SAFE_TIMEOUT does not fit its policy input");
   end
+  if (CHANNELS < 2 || CHANNELS > CHANNELS_MAX) begin : g_channels_check
+    $error("CHANNELS must be 2 or 3");
+  end
 
   // Broadcast and history registers
-  logic                                  rollback_r;
-  logic      [   DIST_W-1:0]             distance_r;
-  logic      [     WINDOW:1]             reach_r;
-  logic                                  chk_rollback_r;
-  logic      [   DIST_W-1:0]             chk_distance_r;
-  logic      [  MAP_DEPTH:1]             discarded_r;
-  logic      [  MAP_DEPTH:1]             restored_r;
-  logic      [    CMP_AGE:1][DIST_W-1:0] restore_distance_r;
-  logic      [          1:0]             restrobe_r;
-  logic      [    AGE_W-1:0]             cycle_r;
-  logic      [    GAP_W-1:0]             gap_r;
-  logic      [  RETRY_W-1:0]             retry_count_r;
-  logic      [          1:0]             hold_r;
+  logic                                       rollback_r;
+  logic      [   DIST_W-1:0]                  distance_r;
+  logic      [     WINDOW:1]                  reach_r;
+  logic      [  MAP_DEPTH:1]                  discarded_r;
+  logic      [  MAP_DEPTH:1]                  restored_r;
+  logic      [    CMP_AGE:1][     DIST_W-1:0] restore_distance_r;
+  logic                                       lead_restrobe_r;
+  logic      [    AGE_W-1:0]                  cycle_r;
+  logic      [    GAP_W-1:0]                  gap_r;
+  logic      [  RETRY_W-1:0]                  retry_count_r;
 
   // Safe state registers
-  logic                                  safe_r;
-  logic                                  safe_request_r;
-  logic      [TIMEOUT_W-1:0]             safe_elapsed_r;
-  logic                                  escalate_r;
-  escalate_e                             escalate_cause_r;
+  logic                                       safe_r;
+  logic                                       safe_request_r;
+  logic      [TIMEOUT_W-1:0]                  safe_elapsed_r;
+  logic                                       escalate_r;
+  escalate_e                                  escalate_cause_r;
+
+  // Deferred escalation of voting mode
+  logic                                       deferred_r;
+  escalate_e                                  deferred_cause_r;
 
   // History seen from the report cycle
-  logic      [    AGE_MAX:0]             discarded_now;
-  logic      [    AGE_MAX:0]             restored_now;
-  logic      [    CMP_AGE:0][DIST_W-1:0] distance_now;
-  logic      [   DIST_W-1:0]             restore_distance_nxt;
+  logic      [    AGE_MAX:0]                  discarded_now;
+  logic      [    AGE_MAX:0]                  restored_now;
+  logic      [    CMP_AGE:0][     DIST_W-1:0] distance_now;
+  logic      [   DIST_W-1:0]                  restore_distance_nxt;
 
   // Restored-state report
-  logic                                  restore_seen;
-  logic      [    AGE_W-1:0]             remap_age;
-  logic                                  remap_undone;
-  logic                                  state_keep;
-  logic      [    AGE_W-1:0]             state_age;
-  logic                                  state_orphan;
+  logic                                       restore_seen;
+  logic      [    AGE_W-1:0]                  remap_age;
+  logic                                       remap_undone;
+  logic                                       state_keep;
+  logic      [    AGE_W-1:0]                  state_age;
+  logic                                       state_orphan;
 
-  // Restore-check reports
-  logic                                  broadcast_last_cycle;
-  logic                                  check_restrobe_r;
-  logic      [    AGE_W-1:0]             lead_restore_age_nxt;
-  logic      [    AGE_W-1:0]             check_restore_age_nxt;
-  logic      [    AGE_W-1:0]             lead_restore_age_r;
-  logic      [    AGE_W-1:0]             check_restore_age_r;
-  logic                                  lead_restore_undone_r;
-  logic                                  check_restore_undone_r;
-  logic                                  lead_restore_keep;
-  logic                                  check_restore_keep;
+  // Covered-state reports of each channel
+  logic      [ CHANNELS-1:0][SKEW_CODE_W-1:0] skew_r;
+  logic                                       doubles_report;
+  logic      [ CHANNELS-1:0][      AGE_W-1:0] named_age;
+  logic      [ CHANNELS-1:0][      AGE_W-1:0] own_age;
+  logic      [ CHANNELS-1:0]                  named_discarded;
+  logic      [ CHANNELS-1:0]                  named_gone;
+  logic      [ CHANNELS-1:0]                  own_gone;
+  logic      [ CHANNELS-1:0]                  double_tag;
+  logic      [ CHANNELS-1:0]                  double_other;
+  logic      [ CHANNELS-1:0]                  double_snapshot;
+  logic      [ CHANNELS-1:0]                  store_tagged;
+
+  // Restore-check reports and the restored snapshot's doubles
+  logic                                       broadcast_last_cycle;
+  logic      [ CHANNELS-1:0]                  restrobe_r;
+  logic      [ CHANNELS-1:0][      AGE_W-1:0] restore_age_nxt;
+  logic      [ CHANNELS-1:0][      AGE_W-1:0] restore_age_r;
+  logic      [ CHANNELS-1:0]                  restore_undone_r;
+  logic      [    AGE_W-1:0]                  snapshot_age_r;
 
   // Report slots
-  logic      [    SLOTS-1:0]             slot_valid;
-  logic      [    SLOTS-1:0]             slot_keep;
-  logic      [    SLOTS-1:0][ AGE_W-1:0] slot_age;
-  logic      [    SLOTS-1:0]             kept;
+  logic      [    SLOTS-1:0]                  slot_valid;
+  logic      [    SLOTS-1:0]                  slot_keep;
+  logic      [    SLOTS-1:0][      AGE_W-1:0] slot_age;
+  logic      [    SLOTS-1:0]                  kept;
 
   // Decision terms
-  logic                                  active;
-  logic      [  REACH_W-1:0]             reach;
-  logic      [  REACH_W-1:0]             oldest;
-  logic                                  any_kept;
-  logic                                  before_reset;
-  logic                                  pri_named_gone;
-  logic                                  pri_own_gone;
-  logic                                  chk_named_gone;
-  logic                                  chk_own_gone;
-  logic                                  local_too_far;
-  logic                                  link_too_far;
-  logic                                  retry;
-  logic                                  retry_exhausted;
-  logic                                  escalate;
-  escalate_e                             escalate_cause;
-  logic                                  rollback_nxt;
-  logic      [   DIST_W-1:0]             distance_nxt;
-  logic      [   DIST_W-1:0]             chk_distance_nxt;
+  logic                                       active;
+  logic      [  REACH_W-1:0]                  reach;
+  logic      [  REACH_W-1:0]                  oldest;
+  logic                                       any_kept;
+  logic                                       before_reset;
+  logic                                       local_too_far;
+  logic                                       link_too_far;
+  logic                                       orphan;
+  logic                                       overflow;
+  logic                                       store_fault;
+  logic                                       window_open;
+  logic                                       retry_exhausted;
+  logic                                       retry;
+  logic                                       hard_fault;
+  logic                                       soft_fault;
+  logic                                       degrade_on;
+  logic                                       defer;
+  logic                                       verdict_valid;
+  chan_e                                      verdict_channel;
+  logic                                       deferred_fail;
+  logic                                       deferred_escalate;
+  logic                                       fence;
+  logic                                       escalate;
+  escalate_e                                  escalate_cause;
+  logic                                       rollback_nxt;
+  logic      [   DIST_W-1:0]                  distance_nxt;
 
   // Present the maps with the current broadcast and re-strobe included
   // The restore map takes a re-strobe only once registered. In its own cycle it
   // undoes exactly what its broadcast one cycle earlier undid, so the state
-  // report's checks need no path from i_restrobe.
+  // report's checks need no path from i_lead_restrobe.
   always_comb begin
     discarded_now = '0;
     restored_now = '0;
-    discarded_now[0] = rollback_r || i_restrobe;
+    discarded_now[0] = rollback_r || i_lead_restrobe;
     restored_now[0] = rollback_r;
     for (int j = 1; j <= MAP_DEPTH; j++) begin
       discarded_now[j] = discarded_r[j] || (j <= WINDOW && rollback_r && reach_r[j]);
@@ -210,7 +253,7 @@ module pml_coord
   end
 
   // Count a re-strobe as a restore of C + 1
-  assign restore_distance_nxt = i_restrobe ? distance_now[1] + DIST_W'(1) : distance_r;
+  assign restore_distance_nxt = i_lead_restrobe ? distance_now[1] + DIST_W'(1) : distance_r;
 
   // Retarget a state report on the first cycle after a restore
   // The state seen then was loaded from the snapshot of cycle k' - C', so the
@@ -231,30 +274,48 @@ module pml_coord
   assign state_age = restore_seen ? remap_age : AGE_W'(CMP_AGE);
   assign state_orphan = restore_seen && restored_now[remap_age];
 
+  // Take a double as a report of its channel while degradation can follow
+  assign doubles_report = CHANNELS == CHANNELS_MAX && i_voting && i_degrade_enable;
+
+  // Age each channel's covered-state report from its own skew
+  // A read report of cycle r concerns the channel's cycle r - 1, which is the
+  // lead's r - 1 - s(r - 1). A tag report about a discarded cycle, or one before
+  // cycle 0, names the channel's own cycle r - s(r) instead, whose reads used
+  // the flipped tag too, and is dropped only when that cycle is gone as well.
+  // A double is aged as a single found by the same check, and one in a
+  // restored snapshot as a restore check of the broadcast before.
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      named_age[c] = AGE_W'(skew_r[c]) + AGE_W'(1);
+      own_age[c] = AGE_W'(i_skew[c]);
+      named_discarded[c] = discarded_now[named_age[c]];
+      named_gone[c] = named_discarded[c] || named_age[c] > cycle_r;
+      own_gone[c] = discarded_now[own_age[c]] || own_age[c] > cycle_r;
+
+      double_tag[c] = doubles_report && i_store_double[c]
+          && (i_store_where[c] == STORE_RF_TAG || i_store_where[c] == STORE_CSR_TAG);
+      double_snapshot[c] = doubles_report && i_store_double[c]
+          && i_store_where[c] == STORE_SNAPSHOT;
+      double_other[c] = doubles_report && i_store_double[c]
+          && !double_tag[c] && !double_snapshot[c];
+      store_tagged[c] = i_store_tag[c] || double_tag[c];
+    end
+  end
+
   // Age each channel's restore-check report from its own restore
   // A report leaves the channel two cycles after the restore it checks and
   // names its target k - C. After the channel's own re-strobe it names the
   // target of the broadcast three cycles back. The ages, and the drops by the
   // broadcast before the report, are registered a cycle ahead, so that the
   // decision sees only flops here.
-  assign broadcast_last_cycle = restored_r[1] && !restrobe_r[0];
+  assign broadcast_last_cycle = restored_r[1] && !lead_restrobe_r;
 
-  assign lead_restore_age_nxt = broadcast_last_cycle ?
-      AGE_W'(restore_distance_r[1]) + AGE_W'(2) : AGE_W'(restore_distance_r[2]) + AGE_W'(3);
-  assign check_restore_age_nxt = (broadcast_last_cycle && !check_restrobe_r) ?
-      AGE_W'(restore_distance_r[1]) + AGE_W'(2) : AGE_W'(restore_distance_r[2]) + AGE_W'(3);
-
-  // Drop a report whose target a broadcast in this cycle or the one before undid
-  assign lead_restore_keep = !lead_restore_undone_r &&
-      !(rollback_r && AGE_W'(distance_r) >= lead_restore_age_r);
-  assign check_restore_keep = !check_restore_undone_r &&
-      !(rollback_r && AGE_W'(distance_r) >= check_restore_age_r);
-
-  // Find tag reports about discarded cycles or cycles before reset
-  assign pri_named_gone = discarded_now[STORE_AGE] || (AGE_W'(STORE_AGE) > cycle_r);
-  assign pri_own_gone = discarded_now[STORE_AGE-1];
-  assign chk_named_gone = discarded_now[CHK_STORE_AGE] || (AGE_W'(CHK_STORE_AGE) > cycle_r);
-  assign chk_own_gone = discarded_now[CHK_STORE_AGE-1] || (AGE_W'(CHK_STORE_AGE - 1) > cycle_r);
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      restore_age_nxt[c] = (broadcast_last_cycle && !restrobe_r[c]) ?
+          AGE_W'(restore_distance_r[1]) + AGE_W'(2) : AGE_W'(restore_distance_r[2]) + AGE_W'(3);
+    end
+  end
 
   // Collect the report slots
   always_comb begin
@@ -270,34 +331,43 @@ module pml_coord
     slot_keep[SLOT_OUTPUT] = !discarded_now[CMP_AGE];
     slot_age[SLOT_OUTPUT] = AGE_W'(CMP_AGE);
 
+    // Keep, drop and retarget operand parity as the comparator report
+    slot_valid[SLOT_PARITY_STATE] = |i_parity_state;
+    slot_keep[SLOT_PARITY_STATE] = state_keep;
+    slot_age[SLOT_PARITY_STATE] = state_age;
+
+    slot_valid[SLOT_PARITY_OUTPUT] = |i_parity_output;
+    slot_keep[SLOT_PARITY_OUTPUT] = !discarded_now[CMP_AGE];
+    slot_age[SLOT_PARITY_OUTPUT] = AGE_W'(CMP_AGE);
+
+    slot_valid[SLOT_TAP1] = i_parity_tap1;
+    slot_keep[SLOT_TAP1] = !discarded_now[TAP1_AGE];
+    slot_age[SLOT_TAP1] = AGE_W'(TAP1_AGE);
+
+    slot_valid[SLOT_TAP2] = i_parity_tap2;
+    slot_keep[SLOT_TAP2] = !discarded_now[TAP2_AGE];
+    slot_age[SLOT_TAP2] = AGE_W'(TAP2_AGE);
+
     slot_valid[SLOT_TCM] = i_tcm_valid;
     slot_keep[SLOT_TCM] = !discarded_now[i_tcm_age];
     slot_age[SLOT_TCM] = i_tcm_age;
 
-    // Move a tag report about a discarded cycle to the channel's own cycle
-    // The reads of that cycle used the flipped tag too. It is dropped only
-    // when that cycle is discarded as well, as in the checker's stalls.
-    // Cycles before cycle 0 count as discarded here, because no work was
-    // done in them and a tag can flip in the first cycle.
-    slot_valid[SLOT_PRI_STORE] = i_pri_store_valid;
-    slot_keep[SLOT_PRI_STORE] = i_pri_store_tag ? (!pri_named_gone || !pri_own_gone)
-        : !discarded_now[STORE_AGE];
-    slot_age[SLOT_PRI_STORE] = (pri_named_gone && i_pri_store_tag) ? AGE_W'(STORE_AGE - 1)
-        : AGE_W'(STORE_AGE);
+    for (int c = 0; c < CHANNELS; c++) begin
+      slot_valid[SLOT_STORE+c] = i_store_report[c] || double_tag[c] || double_other[c];
+      slot_keep[SLOT_STORE+c] = store_tagged[c] ? (!named_gone[c] || !own_gone[c])
+          : !named_discarded[c];
+      slot_age[SLOT_STORE+c] = (store_tagged[c] && named_gone[c]) ? own_age[c] : named_age[c];
 
-    slot_valid[SLOT_CHK_STORE] = i_chk_store_valid;
-    slot_keep[SLOT_CHK_STORE] = i_chk_store_tag ? (!chk_named_gone || !chk_own_gone)
-        : !discarded_now[CHK_STORE_AGE];
-    slot_age[SLOT_CHK_STORE] = (chk_named_gone && i_chk_store_tag) ? AGE_W'(CHK_STORE_AGE - 1)
-        : AGE_W'(CHK_STORE_AGE);
+      // Drop a report whose target a broadcast in this cycle or the one before undid
+      slot_valid[SLOT_RESTORE+c] = i_restore_fail[c];
+      slot_keep[SLOT_RESTORE+c] = !restore_undone_r[c] &&
+          !(rollback_r && AGE_W'(distance_r) >= restore_age_r[c]);
+      slot_age[SLOT_RESTORE+c] = restore_age_r[c];
 
-    slot_valid[SLOT_LEAD_RESTORE] = i_lead_restore_fail;
-    slot_keep[SLOT_LEAD_RESTORE] = lead_restore_keep;
-    slot_age[SLOT_LEAD_RESTORE] = lead_restore_age_r;
-
-    slot_valid[SLOT_CHECK_RESTORE] = i_check_restore_fail;
-    slot_keep[SLOT_CHECK_RESTORE] = check_restore_keep;
-    slot_age[SLOT_CHECK_RESTORE] = check_restore_age_r;
+      slot_valid[SLOT_SNAPSHOT+c] = double_snapshot[c];
+      slot_keep[SLOT_SNAPSHOT+c] = !(rollback_r && AGE_W'(distance_r) >= snapshot_age_r);
+      slot_age[SLOT_SNAPSHOT+c] = snapshot_age_r;
+    end
 
     for (int p = 0; p < LINK_PORTS; p++) begin
       slot_valid[SLOT_LINK+p] = i_link_valid[p];
@@ -331,53 +401,95 @@ module pml_coord
 
   assign any_kept = reach[0];
   assign oldest   = reach & ~(reach >> 1);
+  assign orphan   = (kept[SLOT_STATE] || kept[SLOT_PARITY_STATE]) && state_orphan;
 
-  // Encode the distance for both channels
+  // Encode the distance
   always_comb begin
     distance_nxt = '0;
-    chk_distance_nxt = '0;
-    for (int j = 0; j < REACH_W; j++) begin
-      distance_nxt |= oldest[j] ? DIST_W'(j + 1) : '0;
-      if (j >= 1) chk_distance_nxt |= oldest[j] ? DIST_W'(j - 1) : '0;
-    end
+    for (int j = 0; j < REACH_W; j++) distance_nxt |= oldest[j] ? DIST_W'(j + 1) : '0;
   end
 
   // Check the retry budget
-  assign retry = gap_r < GAP_W'(GAP_MAX);
-  assign retry_exhausted = retry && retry_count_r >= i_retry_limit;
+  // The limit does not apply in the cycle after a deferral, whose verdict
+  // either starts a new run or escalates, and a fence then starts the run.
+  assign window_open = gap_r < GAP_W'(GAP_MAX);
+  assign retry_exhausted = window_open && retry_count_r >= i_retry_limit && !deferred_r;
+  assign retry = window_open && !fence;
+
+  // Split the causes into those that voting mode can defer and the rest
+  assign overflow = |i_overflow;
+  assign store_fault = |i_store_double;
+  assign hard_fault = i_data_fault || overflow
+      || (any_kept && (before_reset || local_too_far || link_too_far || orphan));
+  assign soft_fault = store_fault || (any_kept && retry_exhausted);
+
+  // Defer a retry-limit or stored-state escalation into a broadcast
+  // A double found in the cycle after a deferral escalates at once.
+  assign degrade_on = doubles_report && !deferred_r;
+  assign defer = active && degrade_on && any_kept && soft_fault && !hard_fault;
+
+  // Escalate a deferral without a verdict, and fence on a verdict
+  // An escalation of the cycle after the deferral takes precedence.
+  assign deferred_fail = deferred_r && !verdict_valid;
+  assign deferred_escalate = active && deferred_fail && !hard_fault && !store_fault;
+  assign fence = active && deferred_r && verdict_valid && !hard_fault && !store_fault;
 
   // Decide between rollback and escalation
-  assign escalate = active && (i_overflow || i_data_fault || i_store_fault || (any_kept && (
-      before_reset || local_too_far || link_too_far || (kept[SLOT_STATE] && state_orphan)
-      || retry_exhausted)));
+  assign escalate = active && (hard_fault || (soft_fault && !(degrade_on && any_kept))
+      || deferred_fail);
   assign rollback_nxt = any_kept && !escalate;
 
   // Rank the escalation causes
   always_comb begin
-    if (i_overflow) escalate_cause = ESC_OVERFLOW;
+    if (overflow) escalate_cause = ESC_OVERFLOW;
     else if (i_data_fault) escalate_cause = ESC_DATA;
-    else if (i_store_fault) escalate_cause = ESC_STORE;
+    else if (store_fault) escalate_cause = ESC_STORE;
     else if (before_reset) escalate_cause = ESC_RESET;
-    else if (local_too_far || (kept[SLOT_STATE] && state_orphan)) escalate_cause = ESC_DISTANCE;
+    else if (local_too_far || orphan) escalate_cause = ESC_DISTANCE;
     else if (link_too_far) escalate_cause = ESC_LINK;
     else if (retry_exhausted) escalate_cause = ESC_RETRY;
+    else if (deferred_r) escalate_cause = deferred_cause_r;
     else escalate_cause = ESC_NONE;
   end
 
   // Classify the escalation
   // The classifier registers the kept slots beside the decision and works on
-  // them a cycle later, so it adds no logic before or after the decision.
+  // them a cycle later, so it adds no logic before or after the decision. The
+  // verdict on a deferral comes from that later cycle too.
   logic       [CLASSES-1:0] class_kept;
   signature_t [CLASSES-1:0] class_signature;
+  signature_t               parity_signature;
+
+  // Name the first parity check point with an error
+  always_comb begin
+    parity_signature = '{source: SIG_PARITY, location: '0};
+    if (i_parity_tap1) begin
+      parity_signature.location[10:8] = 3'd0;
+    end else if (i_parity_tap2) begin
+      parity_signature.location[10:8] = 3'd1;
+    end else begin
+      for (int operand = 2; operand >= 0; operand--) begin
+        if (i_parity_state[operand] || |i_parity_output[operand]) begin
+          parity_signature.location[10:8] = 3'(operand + 2);
+          parity_signature.location[GROUP_COUNT-1:0] = {
+            i_parity_output[operand], i_parity_state[operand]
+          };
+        end
+      end
+    end
+  end
 
   always_comb begin
-    class_kept[CLASS_LEAD] = kept[SLOT_PRI_STORE] || kept[SLOT_LEAD_RESTORE];
-    class_kept[CLASS_CHECK] = kept[SLOT_CHK_STORE] || kept[SLOT_CHECK_RESTORE];
+    for (int c = 0; c < CHANNELS; c++) begin
+      class_kept[c] = kept[SLOT_STORE+c] || kept[SLOT_RESTORE+c] || kept[SLOT_SNAPSHOT+c];
+      class_signature[c] = i_store_signature[c];
+    end
+    class_kept[CLASS_PARITY] = kept[SLOT_PARITY_STATE] || kept[SLOT_PARITY_OUTPUT]
+        || kept[SLOT_TAP1] || kept[SLOT_TAP2];
     class_kept[CLASS_CMP] = kept[SLOT_STATE] || kept[SLOT_OUTPUT];
     class_kept[CLASS_TCM] = kept[SLOT_TCM];
 
-    class_signature[CLASS_LEAD] = i_lead_store_signature;
-    class_signature[CLASS_CHECK] = i_check_store_signature;
+    class_signature[CLASS_PARITY] = parity_signature;
     class_signature[CLASS_CMP] = '{source: SIG_CMP, location: SIG_LOCATION_W'(i_cmp_groups)};
     class_signature[CLASS_TCM] = '{source: SIG_TCM, location: SIG_LOCATION_W'(i_tcm_addr)};
 
@@ -388,22 +500,35 @@ module pml_coord
   end
 
   pml_fault_class #(
+      .CHANNELS  (CHANNELS),
       .LINK_PORTS(LINK_PORTS)
   ) u_fault_class (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_kept          (class_kept),
-      .i_signature     (class_signature),
-      .i_store_double  ({i_check_store_double, i_lead_store_double}),
-      .i_repair_written({i_check_repair_written, i_lead_repair_written}),
-      .i_broadcast     (rollback_nxt),
-      .i_retry         (retry),
-      .i_escalate      (escalate),
-      .i_escalate_cause(escalate_cause),
-      .o_cause         (o_record_cause),
-      .o_signature     (o_escalate_signature),
-      .o_suspect       (o_escalate_suspect),
-      .o_permanent     (o_escalate_permanent)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_kept             (class_kept),
+      .i_signature        (class_signature),
+      .i_store_double     (i_store_double),
+      .i_repair_written   (i_repair_written),
+      .i_broadcast        (rollback_nxt),
+      .i_retry            (retry),
+      .i_escalate         (escalate),
+      .i_escalate_cause   (escalate_cause),
+      .i_defer            (defer),
+      .i_deferred_escalate(deferred_escalate),
+      .i_fence            (fence),
+      .i_odd_valid        (i_odd_valid),
+      .i_odd_channel      (i_odd_channel),
+      .o_verdict_valid    (verdict_valid),
+      .o_verdict_channel  (verdict_channel),
+      .o_cause            (o_record_cause),
+      .o_signature        (o_escalate_signature),
+      .o_suspect          (o_escalate_suspect),
+      .o_permanent        (o_escalate_permanent),
+      .o_degrade_valid    (o_degrade_valid),
+      .o_degrade_channel  (o_degrade_channel),
+      .o_degrade_cause    (o_degrade_cause),
+      .o_degrade_signature(o_degrade_signature),
+      .o_degraded         (o_degraded)
   );
 
   // Register the broadcast
@@ -412,14 +537,10 @@ module pml_coord
       rollback_r <= 1'b0;
       distance_r <= '0;
       reach_r <= '0;
-      chk_rollback_r <= 1'b0;
-      chk_distance_r <= '0;
     end else begin
       rollback_r <= rollback_nxt;
       distance_r <= rollback_nxt ? distance_nxt : '0;
       reach_r <= rollback_nxt ? reach[WINDOW-1:0] : '0;
-      chk_rollback_r <= rollback_nxt && reach[1];
-      chk_distance_r <= rollback_nxt && reach[1] ? chk_distance_nxt : '0;
     end
   end
 
@@ -429,34 +550,44 @@ module pml_coord
       discarded_r <= '0;
       restored_r <= '0;
       restore_distance_r <= '0;
+      lead_restrobe_r <= 1'b0;
     end else begin
       discarded_r <= discarded_now[MAP_DEPTH-1:0];
-      restored_r <= {restored_now[MAP_DEPTH-1:1], rollback_r || i_restrobe};
+      restored_r <= {restored_now[MAP_DEPTH-1:1], rollback_r || i_lead_restrobe};
       restore_distance_r <= {distance_now[CMP_AGE-1:1], restore_distance_nxt};
+      lead_restrobe_r <= i_lead_restrobe;
     end
   end
 
+  // Follow the skews
+  // The roles hold their skews through reset, so the register loads in reset
+  // as well and gives s(r - 1) from cycle 0 on.
+  always_ff @(posedge i_clk) begin
+    skew_r <= i_skew;
+  end
+
   // Register the restore-check ages and the targets that the broadcast undid
+  // A restored snapshot's double names the target of the broadcast before.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      check_restrobe_r <= 1'b0;
-      lead_restore_age_r <= '0;
-      check_restore_age_r <= '0;
-      lead_restore_undone_r <= 1'b0;
-      check_restore_undone_r <= 1'b0;
+      restrobe_r <= '0;
+      restore_age_r <= '0;
+      restore_undone_r <= '0;
+      snapshot_age_r <= '0;
     end else begin
-      check_restrobe_r <= i_check_restrobe;
-      lead_restore_age_r <= lead_restore_age_nxt;
-      check_restore_age_r <= check_restore_age_nxt;
-      lead_restore_undone_r <= rollback_r && AGE_W'(distance_r) + AGE_W'(1) >= lead_restore_age_nxt;
-      check_restore_undone_r <= rollback_r &&
-          AGE_W'(distance_r) + AGE_W'(1) >= check_restore_age_nxt;
+      restrobe_r <= i_restrobe;
+      restore_age_r <= restore_age_nxt;
+      for (int c = 0; c < CHANNELS; c++) begin
+        restore_undone_r[c] <= rollback_r && AGE_W'(distance_r) + AGE_W'(1) >= restore_age_nxt[c];
+      end
+      snapshot_age_r <= AGE_W'(distance_r) + AGE_W'(1);
     end
   end
 
   // Count cycles since reset and since the last broadcast
   // The gap stands still while a link awaits the answer to a hub cut, because
-  // the replay of a repeating fault waits for that answer too.
+  // the replay of a repeating fault waits for that answer too. A fence closes
+  // the window and clears the count.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cycle_r <= '0;
@@ -464,31 +595,33 @@ module pml_coord
     end else begin
       if (cycle_r != AGE_W'(AGE_MAX)) cycle_r <= cycle_r + AGE_W'(1);
       if (rollback_nxt) gap_r <= '0;
+      else if (fence) gap_r <= GAP_W'(GAP_MAX);
       else if (!i_link_wait && gap_r != GAP_W'(GAP_MAX)) gap_r <= gap_r + GAP_W'(1);
     end
   end
 
   // Count retries
+  // A deferral at a limit of 15 would count to 16, so the count stops at 15.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retry_count_r <= '0;
     end else if (rollback_nxt) begin
-      retry_count_r <= retry ? retry_count_r + RETRY_W'(1) : '0;
-    end else if (!retry) begin
+      if (!retry) retry_count_r <= '0;
+      else if (retry_count_r != '1) retry_count_r <= retry_count_r + RETRY_W'(1);
+    end else if (!window_open || fence) begin
       retry_count_r <= '0;
     end
   end
 
-  // Hold the checker for two cycles after reset and after each broadcast
+  // Hold a deferred escalation for the verdict of the next cycle
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) hold_r <= 2'b11;
-    else hold_r <= {hold_r[0], rollback_r};
-  end
-
-  // Hold the checker one cycle more after a re-strobe to keep the skew
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) restrobe_r <= '0;
-    else restrobe_r <= {restrobe_r[0], i_restrobe};
+    if (!i_rst_n) begin
+      deferred_r <= 1'b0;
+      deferred_cause_r <= ESC_NONE;
+    end else begin
+      deferred_r <= defer;
+      deferred_cause_r <= defer ? escalate_cause : ESC_NONE;
+    end
   end
 
   // Enter and hold the safe state
@@ -516,10 +649,9 @@ module pml_coord
   // Drive the outputs
   assign o_rollback_valid = rollback_r;
   assign o_rollback_distance = distance_r;
-  assign o_chk_rollback_valid = chk_rollback_r;
-  assign o_chk_rollback_distance = chk_distance_r;
-  assign o_pri_stall = !i_rst_n || safe_r || i_restrobe;
-  assign o_chk_stall = !i_rst_n || safe_r || |hold_r || restrobe_r[1];
+  assign o_lead_stall = !i_rst_n || safe_r || i_lead_restrobe;
+  assign o_fence_valid = fence;
+  assign o_fence_channel = fence ? verdict_channel : CHAN_NONE;
   assign o_safe_state = safe_r;
   assign o_safe_request = safe_request_r;
   assign o_escalate_valid = escalate_r;
@@ -541,24 +673,9 @@ module pml_coord
           && o_rollback_distance <= DIST_W'(WINDOW))
   else $error("broadcast distance outside 1..WINDOW");
 
-  a_checker_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_chk_rollback_valid == (o_rollback_valid && o_rollback_distance >= DIST_W'(2)))
-  else $error("checker command does not follow the primary broadcast");
-
-  a_checker_distance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_chk_rollback_valid |-> o_chk_rollback_distance == o_rollback_distance - DIST_W'(2))
-  else $error("checker distance is not C - 2");
-
-  a_checker_stalled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_rollback_valid |=> o_chk_stall ##1 o_chk_stall)
-  else $error("checker not stalled after a broadcast");
-
   a_store_tag_with_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      (!i_pri_store_tag || i_pri_store_valid) && (!i_chk_store_tag || i_chk_store_valid))
+      (i_store_tag & ~i_store_report) == '0)
   else $error("tag flag without a covered-state report");
 
   a_safe_sticky :
@@ -567,8 +684,13 @@ module pml_coord
 
   a_safe_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      o_safe_state |-> !o_rollback_valid && o_pri_stall && o_chk_stall)
-  else $error("broadcast or running channel in the safe state");
+      o_safe_state |-> !o_rollback_valid && !o_fence_valid && o_lead_stall)
+  else $error("broadcast, fence or running lead in the safe state");
+
+  a_lead_runs_after_broadcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_rollback_valid |=> !o_lead_stall || i_lead_restrobe || o_safe_state)
+  else $error("lead stalled after a broadcast without a re-strobe");
 
   a_safe_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -581,42 +703,78 @@ module pml_coord
   else $error("escalation is not a single pulse into the safe state");
 
   a_restrobe_after_broadcast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_restrobe |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_lead_restrobe |-> $past(
       o_rollback_valid
   ) && !o_rollback_valid)
-  else $error("re-strobe outside the cycle after a broadcast");
+  else $error("lead re-strobe outside the cycle after a broadcast");
 
   a_restrobe_not_safe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_restrobe |-> !o_safe_state || o_escalate_valid)
-  else $error("re-strobe after the first cycle of the safe state");
+      i_lead_restrobe |-> !o_safe_state || o_escalate_valid)
+  else $error("lead re-strobe after the first cycle of the safe state");
 
   a_restrobe_stalls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_restrobe |-> o_pri_stall && o_chk_stall ##1 o_chk_stall ##1 o_chk_stall)
-  else $error("primary running in a re-strobe or checker not stalled for three cycles");
+      i_lead_restrobe |-> o_lead_stall)
+  else $error("lead running in its re-strobe");
 
-  a_check_restrobe_after_restore :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_check_restrobe |-> $past(
-      o_chk_rollback_valid && o_chk_rollback_distance != '0
-  ) && !o_chk_rollback_valid)
-  else $error("check-role re-strobe outside the cycle after a restore of its own");
+  a_channel_restrobe_after_broadcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_restrobe != '0 |-> $past(
+      o_rollback_valid
+  ) && !o_rollback_valid)
+  else $error("channel re-strobe outside the cycle after a broadcast");
 
   a_restore_fail_after_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_lead_restore_fail || i_check_restore_fail |-> $past(
+      i_restore_fail != '0 |-> $past(
       o_rollback_valid, 2
   ) || $past(
       o_rollback_valid, 3
   ))
   else $error("restore-check report without a broadcast two or three cycles before");
 
+  a_snapshot_double_after_broadcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      double_snapshot != '0 |-> $past(
+      o_rollback_valid
+  ))
+  else $error("restored snapshot's double without a broadcast in the cycle before");
+
   a_window_paused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      i_link_wait && !rollback_nxt |=> gap_r == $past(
+      i_link_wait && !rollback_nxt && !fence |=> gap_r == $past(
       gap_r
   ))
   else $error("retry window advanced while a link awaits an answer");
+
+  a_fence_in_deferral :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_fence_valid |-> o_rollback_valid && $past(
+      i_voting && i_degrade_enable
+  ) && o_fence_channel != CHAN_NONE)
+  else $error("fence outside the broadcast of a deferral in voting mode");
+
+  a_fence_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_degraded |-> !o_fence_valid)
+  else $error("second fence after a degradation");
+
+  a_fence_clears_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      o_fence_valid |=> o_retry_count == '0 && !o_safe_state && o_degrade_valid)
+  else $error("fence did not clear the retry count or record the degradation");
+
+  a_deferral_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      deferred_r |-> o_fence_valid || escalate)
+  else $error("deferral neither fenced nor escalated");
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_channel_checks
+    a_fenced_silent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+        i_skew[c] == SKEW_FENCED |-> !i_store_report[c] && !i_store_double[c]
+        && !i_restore_fail[c] && !i_restrobe[c] && !i_overflow[c])
+    else $error("report from fenced channel %0d", c);
+  end
 `endif
 
 endmodule

@@ -10,7 +10,8 @@ module pml_regs
     parameter int CSR_SLOTS = 2,
     parameter int COP_PORTS = 2,
     parameter int RETRY_LIMIT = 2,
-    parameter int SAFE_TIMEOUT = 1024
+    parameter int SAFE_TIMEOUT = 1024,
+    parameter int CHANNELS = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,6 +33,7 @@ module pml_regs
     output logic [TIMEOUT_W-1:0] o_safe_timeout,
     output logic [PERIOD_W-1:0] o_selftest_period,
     output logic [SCRUB_INTERVAL_W-1:0] o_scrub_interval,
+    output logic o_degrade_enable,
 
     // Status
     input logic                           i_safe_state,
@@ -42,30 +44,36 @@ module pml_regs
     input signature_t                     i_escalate_signature,
     input suspect_e                       i_escalate_suspect,
     input logic                           i_escalate_permanent,
-    input mode_e                          i_mode,
+    input logic                           i_degrade_valid,
+    input chan_e                          i_degrade_channel,
+    input escalate_e                      i_degrade_cause,
+    input signature_t                     i_degrade_signature,
+    input roles_t                         i_roles,
     input logic       [SCRUB_INDEX_W-1:0] i_scrub_index,
     input logic       [SCRUB_SWEEP_W-1:0] i_scrub_sweeps,
 
     // Error management unit
-    input  logic [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] i_count,
-    output logic [    COUNT_CLEAR_W-1:0]                    o_count_clear,
-    output logic [      LOG_INDEX_W-1:0]                    o_log_index,
-    output logic                                            o_log_read,
-    input  logic [            LOG_W-1:0]                    i_log_entry,
-    input  logic [            SIG_W-1:0]                    i_log_signature,
-    input  logic [        LOG_INDEX_W:0]                    i_log_fill,
-    input  logic [      LOG_INDEX_W-1:0]                    i_log_head,
-    input  logic [        LOG_DEPTH-1:0]                    i_log_unread,
-    input  logic [    ERROR_COUNT_W-1:0]                    i_log_lost,
-    input  logic                                            i_event_rollback,
-    input  logic                                            i_event_escalate,
-    input  logic                                            i_event_latent,
+    input  logic        [COUNT_INDEX_COUNT-1:0][ERROR_COUNT_W-1:0] i_count,
+    output logic        [    COUNT_CLEAR_W-1:0]                    o_count_clear,
+    output logic        [      LOG_INDEX_W-1:0]                    o_log_index,
+    output logic                                                   o_log_read,
+    input  log_entry_t                                             i_log_entry,
+    input  record_reg_t                                            i_log_record,
+    input  logic        [        LOG_INDEX_W:0]                    i_log_fill,
+    input  logic        [      LOG_INDEX_W-1:0]                    i_log_head,
+    input  logic        [        LOG_DEPTH-1:0]                    i_log_unread,
+    input  logic        [    ERROR_COUNT_W-1:0]                    i_log_lost,
+    input  logic                                                   i_event_rollback,
+    input  logic                                                   i_event_escalate,
+    input  logic                                                   i_event_latent,
+    input  logic                                                   i_event_degrade,
 
     output logic o_irq
 );
 
   localparam config_reg_t CONFIG_VALUE = '{
       reserved: '0,
+      channels: CHANNEL_FIELD_W'(CHANNELS),
       xlen: XLEN_FIELD_W'(XLEN),
       cop_ports: FIELD_W'(COP_PORTS),
       read_ports: FIELD_W'(READ_PORTS),
@@ -76,13 +84,16 @@ module pml_regs
 
   localparam int COUNT_SEL_W = $clog2(COUNT_INDEX_COUNT);
   localparam int FIRST_COUNT = 9;
+  localparam int VOTING_COUNT_FIRST = 13;
   localparam int MORE_COUNT = COUNT_INDEX_COUNT - FIRST_COUNT;
+  localparam int LATE_COUNT = VOTING_COUNT_FIRST - FIRST_COUNT;
+  localparam int VOTING_COUNT = COUNT_INDEX_COUNT - VOTING_COUNT_FIRST;
   localparam int WORD_W = 32;
   localparam int BYTE_W = 8;
   localparam int SWEEP_LSB = 16;
 
   // COUNT_CLEAR bits as software sees them
-  // LOG_LOST keeps bit 9, so the later counters sit above it.
+  // LOG_LOST keeps bit 9, so counters 9 on sit one bit above their index.
   localparam int CLEAR_LOST_BIT = FIRST_COUNT;
   localparam int CLEAR_MORE_LSB = FIRST_COUNT + 1;
 
@@ -103,6 +114,7 @@ module pml_regs
   // Address decode
   logic                   count_first_hit;
   logic                   count_more_hit;
+  logic                   count_voting_hit;
   logic                   count_hit;
   logic [COUNT_SEL_W-1:0] count_index;
   logic                   writable;
@@ -111,11 +123,21 @@ module pml_regs
   assign count_first_hit = (i_paddr >= REG_COUNT_BASE)
       && (i_paddr < REG_COUNT_BASE + APB_ADDR_W'(4 * FIRST_COUNT)) && (i_paddr[1:0] == 2'b00);
   assign count_more_hit = (i_paddr >= REG_COUNT_MORE_BASE)
-      && (i_paddr < REG_COUNT_MORE_BASE + APB_ADDR_W'(4 * MORE_COUNT)) && (i_paddr[1:0] == 2'b00);
-  assign count_hit = count_first_hit | count_more_hit;
-  assign count_index = count_more_hit ?
-      COUNT_SEL_W'(FIRST_COUNT) + COUNT_SEL_W'((i_paddr - REG_COUNT_MORE_BASE) >> 2) :
-      COUNT_SEL_W'((i_paddr - REG_COUNT_BASE) >> 2);
+      && (i_paddr < REG_COUNT_MORE_BASE + APB_ADDR_W'(4 * LATE_COUNT)) && (i_paddr[1:0] == 2'b00);
+  assign count_voting_hit = (i_paddr >= REG_COUNT_VOTING_BASE)
+      && (i_paddr < REG_COUNT_VOTING_BASE + APB_ADDR_W'(4 * VOTING_COUNT))
+      && (i_paddr[1:0] == 2'b00);
+  assign count_hit = count_first_hit | count_more_hit | count_voting_hit;
+
+  always_comb begin
+    if (count_voting_hit) begin
+      count_index = COUNT_SEL_W'(VOTING_COUNT_FIRST) + COUNT_SEL_W'((i_paddr - REG_COUNT_VOTING_BASE) >> 2);
+    end else if (count_more_hit) begin
+      count_index = COUNT_SEL_W'(FIRST_COUNT) + COUNT_SEL_W'((i_paddr - REG_COUNT_MORE_BASE) >> 2);
+    end else begin
+      count_index = COUNT_SEL_W'((i_paddr - REG_COUNT_BASE) >> 2);
+    end
+  end
 
   always_comb begin
     unique case (i_paddr)
@@ -131,7 +153,8 @@ module pml_regs
       REG_ID, REG_CONFIG, REG_CONTROL, REG_SAFE_TIMEOUT, REG_SELFTEST_PERIOD, REG_STATUS,
           REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LOG_STATUS, REG_LOG_INDEX, REG_LOG_DATA0,
           REG_LOG_DATA1, REG_LOG_DATA2, REG_LOG_DATA3, REG_COUNT_CLEAR, REG_LOG_UNREAD,
-          REG_LOG_LOST, REG_SCRUB_INTERVAL, REG_SCRUB_PROGRESS, REG_ESCALATION_SIGNATURE:
+          REG_LOG_LOST, REG_SCRUB_INTERVAL, REG_SCRUB_PROGRESS, REG_ESCALATION_SIGNATURE,
+          REG_DEGRADATION:
       readable = 1'b1;
       default: readable = count_hit;
     endcase
@@ -139,6 +162,7 @@ module pml_regs
 
   // Control registers
   logic       [         RETRY_W-1:0] retry_limit_r;
+  logic                              degrade_enable_r;
   logic       [       TIMEOUT_W-1:0] safe_timeout_r;
   logic       [        PERIOD_W-1:0] selftest_period_r;
   logic       [       IRQ_COUNT-1:0] irq_status_r;
@@ -155,12 +179,25 @@ module pml_regs
   assign irq_event[IRQ_ROLLBACK] = i_event_rollback;
   assign irq_event[IRQ_ESCALATE] = i_event_escalate;
   assign irq_event[IRQ_LATENT] = i_event_latent;
+  assign irq_event[IRQ_DEGRADE] = i_event_degrade;
   assign irq_clear = (write_access && i_paddr == REG_IRQ_STATUS) ?
       IRQ_COUNT'(i_pwdata & write_mask) : '0;
+
+  // Merge a CONTROL write into its old value by byte
+  control_reg_t             control_value;
+  logic         [RETRY_W:0] control_write;
+
+  assign control_value = '{
+          degrade_enable: degrade_enable_r,
+          retry_limit: retry_limit_r,
+          default: '0
+      };
+  assign control_write = (RETRY_W + 1)'((i_pwdata & write_mask) | (control_value & ~write_mask));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retry_limit_r     <= RETRY_W'(RETRY_LIMIT);
+      degrade_enable_r  <= 1'b1;
       safe_timeout_r    <= TIMEOUT_W'(SAFE_TIMEOUT);
       selftest_period_r <= '0;
       irq_enable_r      <= '0;
@@ -168,8 +205,10 @@ module pml_regs
       scrub_interval_r  <= SCRUB_INTERVAL_W'(SCRUB_RESET_INTERVAL);
     end else if (write_access) begin
       unique case (i_paddr)
-        REG_CONTROL:
-        retry_limit_r <= RETRY_W'((i_pwdata & write_mask) | (APB_DATA_W'(retry_limit_r) & ~write_mask));
+        REG_CONTROL: begin
+          retry_limit_r <= control_write[RETRY_W-1:0];
+          degrade_enable_r <= control_write[RETRY_W];
+        end
         REG_SAFE_TIMEOUT:
         safe_timeout_r <= TIMEOUT_W'((i_pwdata & write_mask) | (APB_DATA_W'(safe_timeout_r) & ~write_mask));
         REG_SELFTEST_PERIOD:
@@ -215,8 +254,28 @@ module pml_regs
     end
   end
 
+  // Keep the degradation record
+  // Take it in its valid cycle, so that software sees it from the cycle after.
+  logic        degraded_r;
+  record_reg_t degradation_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      degraded_r    <= 1'b0;
+      degradation_r <= '0;
+    end else if (i_degrade_valid) begin
+      degraded_r <= 1'b1;
+      degradation_r <= '{
+          degrade_cause: i_degrade_cause,
+          degrade_channel: i_degrade_channel,
+          signature: i_degrade_signature,
+          default: '0
+      };
+    end
+  end
+
   // Counter clears
-  // The unit takes counters 0 to 12 in order and LOG_LOST on top.
+  // The unit takes counters 0 to 18 in order and LOG_LOST on top.
   logic [APB_DATA_W-1:0] clear_bits;
 
   assign clear_bits = (write_access && i_paddr == REG_COUNT_CLEAR) ? i_pwdata & write_mask : '0;
@@ -226,21 +285,21 @@ module pml_regs
 
   // Log reads
   // A read of LOG_DATA0 takes the entry in its capture cycle and keeps the
-  // upper words and the signature, so that every word of one read belongs to
-  // one entry.
-  logic                    log_read;
-  logic [LOG_W-WORD_W-1:0] log_copy_r;
-  logic [       SIG_W-1:0] log_signature_copy_r;
+  // upper words and the record, so that every word of one read belongs to one
+  // entry.
+  logic                           log_read;
+  logic        [LOG_W-WORD_W-1:0] log_copy_r;
+  record_reg_t                    log_record_copy_r;
 
   assign log_read = capture & ~i_pwrite & (i_paddr == REG_LOG_DATA0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      log_copy_r           <= '0;
-      log_signature_copy_r <= '0;
+      log_copy_r        <= '0;
+      log_record_copy_r <= '0;
     end else if (log_read) begin
-      log_copy_r           <= i_log_entry[LOG_W-1:WORD_W];
-      log_signature_copy_r <= i_log_signature;
+      log_copy_r        <= i_log_entry[LOG_W-1:WORD_W];
+      log_record_copy_r <= i_log_record;
     end
   end
 
@@ -251,7 +310,19 @@ module pml_regs
   assign o_selftest_period = selftest_period_r;
   assign o_log_index = log_index_r;
   assign o_scrub_interval = scrub_interval_r;
+  assign o_degrade_enable = degrade_enable_r;
   assign o_irq = |(irq_status_r & irq_enable_r);
+
+  // Show the roles of the build's channels only
+  localparam logic [CHANNELS_MAX-1:0] BUILD_CHANNELS = CHANNELS_MAX'((1 << CHANNELS) - 1);
+
+  roles_t roles;
+
+  always_comb begin
+    roles = i_roles;
+    roles.running = i_roles.running & BUILD_CHANNELS;
+    roles.fenced = i_roles.fenced & BUILD_CHANNELS;
+  end
 
   // Read data
   logic [APB_DATA_W-1:0] read_data;
@@ -263,7 +334,7 @@ module pml_regs
     unique case (i_paddr)
       REG_ID: read_data = BLOCK_ID;
       REG_CONFIG: read_data = CONFIG_VALUE;
-      REG_CONTROL: read_data = APB_DATA_W'(retry_limit_r);
+      REG_CONTROL: read_data = control_value;
       REG_SAFE_TIMEOUT: read_data = APB_DATA_W'(safe_timeout_r);
       REG_SELFTEST_PERIOD: read_data = APB_DATA_W'(selftest_period_r);
       REG_STATUS:
@@ -271,10 +342,11 @@ module pml_regs
           reserved_high: '0,
           permanent: escalate_permanent_r,
           suspect: escalate_suspect_r,
-          mode: i_mode,
+          roles: roles,
           cause: escalate_cause_r,
           retry_count: i_retry_count,
           reserved_low: '0,
+          degraded: degraded_r,
           safe_request: i_safe_request,
           safe_state: i_safe_state
       };
@@ -282,15 +354,15 @@ module pml_regs
       REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_r);
       REG_LOG_STATUS:
       read_data = log_status_reg_t'{
-          reserved: '0,
           head: LOG_FIELD_W'(i_log_head),
-          fill: LOG_FIELD_W'(i_log_fill)
+          fill: LOG_FIELD_W'(i_log_fill),
+          default: '0
       };
       REG_LOG_INDEX: read_data = APB_DATA_W'(log_index_r);
       REG_LOG_DATA0: read_data = i_log_entry[0*WORD_W+:WORD_W];
       REG_LOG_DATA1: read_data = log_copy_r[0*WORD_W+:WORD_W];
       REG_LOG_DATA2: read_data = log_copy_r[1*WORD_W+:WORD_W];
-      REG_LOG_DATA3: read_data = APB_DATA_W'(log_signature_copy_r);
+      REG_LOG_DATA3: read_data = log_record_copy_r;
       REG_COUNT_CLEAR: read_data = '0;
       REG_LOG_UNREAD: read_data = APB_DATA_W'(i_log_unread);
       REG_LOG_LOST: read_data = APB_DATA_W'(i_log_lost);
@@ -298,6 +370,7 @@ module pml_regs
       REG_SCRUB_PROGRESS:
       read_data = (APB_DATA_W'(i_scrub_sweeps) << SWEEP_LSB) | APB_DATA_W'(i_scrub_index);
       REG_ESCALATION_SIGNATURE: read_data = APB_DATA_W'(escalate_signature_r);
+      REG_DEGRADATION: read_data = degradation_r;
       default: begin
         for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
           if (count_hit && count_index == COUNT_SEL_W'(index)) begin

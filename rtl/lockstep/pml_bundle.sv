@@ -3,6 +3,7 @@
 module pml_bundle
   import pml_pkg::*;
 #(
+    parameter int STATE_W = 1024,
     parameter int XLEN = 64,
     parameter int ISSUE = 2,
     parameter int READ_PORTS = 4,
@@ -15,6 +16,9 @@ module pml_bundle
     localparam int COP_W = cop_group_w(COP_PORTS),
     localparam int RA_W = read_addr_group_w(READ_PORTS)
 ) (
+    // State list
+    input logic [STATE_W-1:0] i_state,
+
     // Register and control files
     input logic [     ISSUE-1:0]                 i_rf_wr_valid,
     input logic [     ISSUE-1:0][REG_ADDR_W-1:0] i_rf_wr_addr,
@@ -68,7 +72,10 @@ module pml_bundle
     output logic [TCM_GROUP_W-1:0] o_tcm,
     output logic [IRQ_GROUP_W-1:0] o_irq,
     output logic [      COP_W-1:0] o_cop,
-    output logic [       RA_W-1:0] o_read_addr
+    output logic [       RA_W-1:0] o_read_addr,
+
+    // Even parity of each group, bit i for group i
+    output logic [GROUP_COUNT-1:0] o_parity
 );
 
   localparam int RF_SLOT_W = 1 + REG_ADDR_W + XLEN;
@@ -168,6 +175,16 @@ module pml_bundle
 
   // Read addresses, compared raw
   assign o_read_addr = {i_rf_rd_addr, i_csr_rd_addr};
+
+  // Take the parity of each group as it leaves the channel
+  assign o_parity[GRP_STATE] = ^i_state;
+  assign o_parity[GRP_RF_WRITE] = ^o_rf_write;
+  assign o_parity[GRP_CSR_WRITE] = ^o_csr_write;
+  assign o_parity[GRP_AXI] = ^o_axi;
+  assign o_parity[GRP_TCM] = ^o_tcm;
+  assign o_parity[GRP_IRQ] = ^o_irq;
+  assign o_parity[GRP_COP] = ^o_cop;
+  assign o_parity[GRP_READ_ADDR] = ^o_read_addr;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -1,4 +1,4 @@
-// Duplex compare tree
+// Compare tree of one channel pair
 
 module pml_cmp_tree
   import pml_pkg::*;
@@ -12,22 +12,22 @@ module pml_cmp_tree
     parameter int COP_W = cop_group_w(2),
     parameter int RA_W = read_addr_group_w(4)
 ) (
-    input logic [STATE_W-1:0] i_pri_state,
-    input logic [STATE_W-1:0] i_chk_state,
-    input logic [  RFW_W-1:0] i_pri_rf_write,
-    input logic [  RFW_W-1:0] i_chk_rf_write,
-    input logic [ CSRW_W-1:0] i_pri_csr_write,
-    input logic [ CSRW_W-1:0] i_chk_csr_write,
-    input logic [  AXI_W-1:0] i_pri_axi,
-    input logic [  AXI_W-1:0] i_chk_axi,
-    input logic [  TCM_W-1:0] i_pri_tcm,
-    input logic [  TCM_W-1:0] i_chk_tcm,
-    input logic [  IRQ_W-1:0] i_pri_irq,
-    input logic [  IRQ_W-1:0] i_chk_irq,
-    input logic [  COP_W-1:0] i_pri_cop,
-    input logic [  COP_W-1:0] i_chk_cop,
-    input logic [   RA_W-1:0] i_pri_read_addr,
-    input logic [   RA_W-1:0] i_chk_read_addr,
+    input logic [STATE_W-1:0] i_first_state,
+    input logic [STATE_W-1:0] i_second_state,
+    input logic [  RFW_W-1:0] i_first_rf_write,
+    input logic [  RFW_W-1:0] i_second_rf_write,
+    input logic [ CSRW_W-1:0] i_first_csr_write,
+    input logic [ CSRW_W-1:0] i_second_csr_write,
+    input logic [  AXI_W-1:0] i_first_axi,
+    input logic [  AXI_W-1:0] i_second_axi,
+    input logic [  TCM_W-1:0] i_first_tcm,
+    input logic [  TCM_W-1:0] i_second_tcm,
+    input logic [  IRQ_W-1:0] i_first_irq,
+    input logic [  IRQ_W-1:0] i_second_irq,
+    input logic [  COP_W-1:0] i_first_cop,
+    input logic [  COP_W-1:0] i_second_cop,
+    input logic [   RA_W-1:0] i_first_read_addr,
+    input logic [   RA_W-1:0] i_second_read_addr,
 
     output logic [GROUP_COUNT-1:0] o_mismatch
 );
@@ -43,7 +43,7 @@ module pml_cmp_tree
 
     if (l == 0) begin : g_leaves
       // Flag differing state bits
-      assign node = STATE_LEAVES'(i_pri_state ^ i_chk_state);
+      assign node = STATE_LEAVES'(i_first_state ^ i_second_state);
     end else begin : g_pairs
       // Merge pairs from the level below
       for (genvar n = 0; n < (STATE_LEAVES >> l); n++) begin : g_node
@@ -63,13 +63,13 @@ module pml_cmp_tree
   logic [ COP_W-1:0] cop_diff;
   logic [  RA_W-1:0] read_addr_diff;
 
-  assign rf_write_diff = i_pri_rf_write ^ i_chk_rf_write;
-  assign csr_write_diff = i_pri_csr_write ^ i_chk_csr_write;
-  assign axi_diff = i_pri_axi ^ i_chk_axi;
-  assign tcm_diff = i_pri_tcm ^ i_chk_tcm;
-  assign irq_diff = i_pri_irq ^ i_chk_irq;
-  assign cop_diff = i_pri_cop ^ i_chk_cop;
-  assign read_addr_diff = i_pri_read_addr ^ i_chk_read_addr;
+  assign rf_write_diff = i_first_rf_write ^ i_second_rf_write;
+  assign csr_write_diff = i_first_csr_write ^ i_second_csr_write;
+  assign axi_diff = i_first_axi ^ i_second_axi;
+  assign tcm_diff = i_first_tcm ^ i_second_tcm;
+  assign irq_diff = i_first_irq ^ i_second_irq;
+  assign cop_diff = i_first_cop ^ i_second_cop;
+  assign read_addr_diff = i_first_read_addr ^ i_second_read_addr;
 
   // Reduce the output groups
   assign o_mismatch[GRP_RF_WRITE] = |rf_write_diff;
@@ -88,8 +88,8 @@ module pml_cmp_tree
   initial plain_check_on = 1'b1;
 
   always_comb begin
-    if (plain_check_on && !$isunknown({i_pri_state, i_chk_state})) begin
-      assert final (o_mismatch[GRP_STATE] == (i_pri_state != i_chk_state))
+    if (plain_check_on && !$isunknown({i_first_state, i_second_state})) begin
+      assert final (o_mismatch[GRP_STATE] == (i_first_state != i_second_state))
       else $error("state tree disagrees with a plain compare");
     end
   end

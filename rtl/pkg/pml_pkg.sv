@@ -111,7 +111,13 @@ package pml_pkg;
   localparam int COUNT_CHK_STORE = 10;
   localparam int COUNT_HELD = 11;
   localparam int COUNT_LINK_SINGLE = 12;
-  localparam int COUNT_INDEX_COUNT = 13;
+  localparam int COUNT_THIRD_STORE = 13;
+  localparam int COUNT_PARITY = 14;
+  localparam int COUNT_DEGRADE = 15;
+  localparam int COUNT_ODD_PRI = 16;
+  localparam int COUNT_ODD_CHK = 17;
+  localparam int COUNT_ODD_THIRD = 18;
+  localparam int COUNT_INDEX_COUNT = 19;
   localparam int COUNT_CLEAR_W = COUNT_INDEX_COUNT + 1;
 
   // Register offsets
@@ -137,13 +143,16 @@ package pml_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SCRUB_PROGRESS = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_COUNT_MORE_BASE = 12'h090;
   localparam logic [APB_ADDR_W-1:0] REG_ESCALATION_SIGNATURE = 12'h0A0;
-  localparam logic [31:0] BLOCK_ID = 32'h504D_4C01;
+  localparam logic [APB_ADDR_W-1:0] REG_DEGRADATION = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT_VOTING_BASE = 12'h0B0;
+  localparam logic [31:0] BLOCK_ID = 32'h504D_4C02;
 
   // Interrupt status bits
   localparam int IRQ_ROLLBACK = 0;
   localparam int IRQ_ESCALATE = 1;
   localparam int IRQ_LATENT = 2;
-  localparam int IRQ_COUNT = 3;
+  localparam int IRQ_DEGRADE = 3;
+  localparam int IRQ_COUNT = 4;
 
   // Escalation causes
   typedef enum logic [2:0] {
@@ -156,39 +165,6 @@ package pml_pkg;
     ESC_DATA     = 3'd6,
     ESC_STORE    = 3'd7
   } escalate_e;
-
-  // Register layouts
-  localparam int FIELD_W = 4;
-  localparam int XLEN_FIELD_W = 8;
-  localparam int LOG_FIELD_W = 8;
-
-  typedef struct packed {
-    logic [FIELD_W-1:0]      reserved;
-    logic [XLEN_FIELD_W-1:0] xlen;
-    logic [FIELD_W-1:0]      cop_ports;
-    logic [FIELD_W-1:0]      read_ports;
-    logic [FIELD_W-1:0]      issue;
-    logic [FIELD_W-1:0]      csr_slots;
-    logic [FIELD_W-1:0]      window;
-  } config_reg_t;
-
-  typedef struct packed {
-    logic [APB_DATA_W-RETRY_W-$bits(escalate_e)-9-1:0] reserved_high;
-    logic                                              permanent;
-    logic [1:0]                                        suspect;
-    logic [1:0]                                        mode;
-    escalate_e                                         cause;
-    logic [RETRY_W-1:0]                                retry_count;
-    logic [1:0]                                        reserved_low;
-    logic                                              safe_request;
-    logic                                              safe_state;
-  } status_reg_t;
-
-  typedef struct packed {
-    logic [APB_DATA_W-2*LOG_FIELD_W-1:0] reserved;
-    logic [LOG_FIELD_W-1:0]              head;
-    logic [LOG_FIELD_W-1:0]              fill;
-  } log_status_reg_t;
 
   // Single-error-correcting, double-error-detecting (72,64) code
   // Hsiao odd-weight columns: the 56 weight-three patterns, then the first
@@ -303,24 +279,19 @@ package pml_pkg;
   // Coprocessor response payload with its check bits
   localparam int COP_RSP_CODE_W = COP_RSP_W + ecc_check_w(COP_RSP_W);
 
-  // Operating modes, sampled in core reset
-  typedef enum logic [1:0] {
-    MODE_LOCKSTEP  = 2'd0,
-    MODE_SPLIT_PRI = 2'd1,
-    MODE_SPLIT_CHK = 2'd2
-  } mode_e;
-
   // Report signatures
   localparam int SIG_W = 24;
   localparam int SIG_LOCATION_W = 21;
 
   typedef enum logic [2:0] {
-    SIG_NONE      = 3'd0,
-    SIG_CMP       = 3'd1,
-    SIG_PRI_STORE = 3'd2,
-    SIG_CHK_STORE = 3'd3,
-    SIG_TCM       = 3'd4,
-    SIG_LINK      = 3'd5
+    SIG_NONE        = 3'd0,
+    SIG_CMP         = 3'd1,
+    SIG_PRI_STORE   = 3'd2,
+    SIG_CHK_STORE   = 3'd3,
+    SIG_TCM         = 3'd4,
+    SIG_LINK        = 3'd5,
+    SIG_THIRD_STORE = 3'd6,
+    SIG_PARITY      = 3'd7
   } sig_source_e;
 
   // Covered-state structures of a signature, extending store_e
@@ -342,12 +313,113 @@ package pml_pkg;
   } signature_t;
 
   // Suspect channel of an escalation
-  typedef enum logic [1:0] {
-    SUSPECT_NONE    = 2'd0,
-    SUSPECT_PRI     = 2'd1,
-    SUSPECT_CHK     = 2'd2,
-    SUSPECT_UNKNOWN = 2'd3
+  typedef enum logic [2:0] {
+    SUSPECT_NONE    = 3'd0,
+    SUSPECT_PRI     = 3'd1,
+    SUSPECT_CHK     = 3'd2,
+    SUSPECT_THIRD   = 3'd3,
+    SUSPECT_UNKNOWN = 3'd7
   } suspect_e;
+
+  // Channels and roles
+  // A channel's code is its index plus one, so that zero names none.
+  localparam int CHANNELS_MAX = 3;
+  typedef enum logic [1:0] {
+    CHAN_NONE  = 2'd0,
+    CHAN_PRI   = 2'd1,
+    CHAN_CHK   = 2'd2,
+    CHAN_THIRD = 2'd3
+  } chan_e;
+
+  localparam int SKEW_CODE_W = 2;
+  localparam logic [SKEW_CODE_W-1:0] SKEW_FENCED = 2'd3;
+
+  typedef struct packed {
+    logic [CHANNELS_MAX-1:0] fenced;
+    chan_e                   check;
+    chan_e                   mid;
+    chan_e                   lead;
+    logic [CHANNELS_MAX-1:0] running;
+  } roles_t;
+
+  // Register layouts
+  localparam int FIELD_W = 4;
+  localparam int XLEN_FIELD_W = 8;
+  localparam int LOG_FIELD_W = 8;
+  localparam int CHANNEL_FIELD_W = 2;
+
+  typedef struct packed {
+    logic [CHANNEL_FIELD_W-1:0] reserved;
+    logic [CHANNEL_FIELD_W-1:0] channels;
+    logic [XLEN_FIELD_W-1:0]    xlen;
+    logic [FIELD_W-1:0]         cop_ports;
+    logic [FIELD_W-1:0]         read_ports;
+    logic [FIELD_W-1:0]         issue;
+    logic [FIELD_W-1:0]         csr_slots;
+    logic [FIELD_W-1:0]         window;
+  } config_reg_t;
+
+  typedef struct packed {
+    logic [26:0]        reserved;
+    logic               degrade_enable;
+    logic [RETRY_W-1:0] retry_limit;
+  } control_reg_t;
+
+  typedef struct packed {
+    logic [4:0]         reserved_high;
+    logic               permanent;
+    suspect_e           suspect;
+    roles_t             roles;
+    escalate_e          cause;
+    logic [RETRY_W-1:0] retry_count;
+    logic               reserved_low;
+    logic               degraded;
+    logic               safe_request;
+    logic               safe_state;
+  } status_reg_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-2*LOG_FIELD_W-1:0] reserved;
+    logic [LOG_FIELD_W-1:0]              head;
+    logic [LOG_FIELD_W-1:0]              fill;
+  } log_status_reg_t;
+
+  // DEGRADATION, and LOG_DATA3 for the copied log entry
+  typedef struct packed {
+    logic [2:0] reserved;
+    escalate_e  degrade_cause;
+    chan_e      degrade_channel;
+    signature_t signature;
+  } record_reg_t;
+
+  // Log entry, LOG_DATA2 down to LOG_DATA0
+  typedef struct packed {
+    logic [31:0]            stamp;
+    logic [TCM_ADDR_W-1:0]  tcm_addr;
+    logic [TCM_CHECK_W-1:0] tcm_syndrome;
+    logic [GROUP_COUNT-1:0] cmp_groups;
+    escalate_e              cause;
+    logic                   escalate;
+    logic [DIST_W-1:0]      distance;
+    logic                   link;
+    logic                   tcm_double;
+    logic                   tcm;
+    logic                   cmp_output;
+    logic                   cmp_state;
+    logic                   pri_store;
+    logic                   chk_store;
+    logic                   store_double;
+    logic                   store_double_chk;
+    store_e                 store_where;
+    logic                   permanent;
+    suspect_e               suspect;
+    logic                   third_store;
+    logic                   store_double_third;
+    logic                   parity;
+    chan_e                  odd_channel;
+    logic                   fence;
+    logic [1:0]             reserved;
+  } log_entry_t;
 
   // Stored replay entries: 64-bit lanes, then the other fields, then check bits
   localparam int R_FIELDS_W = AXI_ID_W + AXI_RESP_W + 1;
@@ -371,5 +443,17 @@ package pml_pkg;
     return 1 + 3 + (1 + B_WORD_W) + (1 + r_word_w(data_w)) + (TCM_CODE_W + 1 + TCM_POISON_W) +
         (1 + IRQ_WORD_W) + ports * (2 + COP_RSP_CODE_W);
   endfunction
+
+  // Delay-stage parity check points, numbered as a parity signature names them
+  typedef enum logic [2:0] {
+    PARITY_TAP1  = 3'd0,
+    PARITY_TAP2  = 3'd1,
+    PARITY_LEAD  = 3'd2,
+    PARITY_MID   = 3'd3,
+    PARITY_CHECK = 3'd4
+  } parity_point_e;
+
+  // Comparator operands that carry parity: lead, mid and check
+  localparam int PARITY_OPERANDS = 3;
 
 endpackage

@@ -11,15 +11,16 @@ module pml_top_small
     localparam int STATE_W = 512,
     localparam int AXI_DATA_W = 64,
     localparam int COP_PORTS = 1,
+    localparam int CHANNELS = 2,
     localparam int COP_REACH = 2,
     localparam int AXI_STRB_W = AXI_DATA_W / 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Operating mode, sampled in core reset
-    input logic i_split,
-    input logic i_split_lead,
+    // Mode inputs, sampled in core reset
+    input logic [CHANNELS_MAX-1:0] i_mode_run,
+    input logic [             1:0] i_mode_lead,
 
     // Primary channel: register file
     input logic [ISSUE-1:0] i_pri_rf_wr_valid,
@@ -257,8 +258,13 @@ module pml_top_small
     // Escalation record
     output logic [      2:0] o_escalate_cause,
     output logic [SIG_W-1:0] o_escalate_signature,
-    output logic [      1:0] o_escalate_suspect,
-    output logic             o_escalate_permanent
+    output logic [      2:0] o_escalate_suspect,
+    output logic             o_escalate_permanent,
+
+    // Degradation record
+    output logic [      1:0] o_degrade_channel,
+    output logic [      2:0] o_degrade_cause,
+    output logic [SIG_W-1:0] o_degrade_signature
 );
 
   pml_top #(
@@ -270,12 +276,13 @@ module pml_top_small
       .STATE_W(STATE_W),
       .AXI_DATA_W(AXI_DATA_W),
       .COP_PORTS(COP_PORTS),
-      .COP_REACH(COP_REACH)
+      .COP_REACH(COP_REACH),
+      .CHANNELS(CHANNELS)
   ) u_top (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_split(i_split),
-      .i_split_lead(i_split_lead),
+      .i_mode_run(i_mode_run),
+      .i_mode_lead(i_mode_lead),
       .i_pri_rf_wr_valid(i_pri_rf_wr_valid),
       .i_pri_rf_wr_addr(i_pri_rf_wr_addr),
       .i_pri_rf_wr_data(i_pri_rf_wr_data),
@@ -410,6 +417,73 @@ module pml_top_small
       .o_chk_cop_rsp_valid(o_chk_cop_rsp_valid),
       .i_chk_cop_rsp_ready(i_chk_cop_rsp_ready),
       .o_chk_cop_rsp_data(o_chk_cop_rsp_data),
+      .i_third_rf_wr_valid('0),
+      .i_third_rf_wr_addr('0),
+      .i_third_rf_wr_data('0),
+      .i_third_rf_rd_addr('0),
+      .o_third_rf_rd_data(),
+      .i_third_csr_wr_valid('0),
+      .o_third_csr_wr_ready(),
+      .i_third_csr_wr_addr('0),
+      .i_third_csr_wr_data('0),
+      .i_third_csr_rd_addr('0),
+      .o_third_csr_rd_data(),
+      .i_third_state('0),
+      .o_third_restore_valid(),
+      .o_third_restore_state(),
+      .o_third_rollback_valid(),
+      .o_third_rollback_distance(),
+      .o_third_stall(),
+      .i_third_axi_awvalid('0),
+      .o_third_axi_awready(),
+      .i_third_axi_awid('0),
+      .i_third_axi_awaddr('0),
+      .i_third_axi_awlen('0),
+      .i_third_axi_awsize('0),
+      .i_third_axi_awburst('0),
+      .i_third_axi_awlock('0),
+      .i_third_axi_awcache('0),
+      .i_third_axi_awprot('0),
+      .i_third_axi_awqos('0),
+      .i_third_axi_wvalid('0),
+      .o_third_axi_wready(),
+      .i_third_axi_wdata('0),
+      .i_third_axi_wstrb('0),
+      .i_third_axi_wlast('0),
+      .o_third_axi_bvalid(),
+      .i_third_axi_bready('0),
+      .o_third_axi_bid(),
+      .o_third_axi_bresp(),
+      .i_third_axi_arvalid('0),
+      .o_third_axi_arready(),
+      .i_third_axi_arid('0),
+      .i_third_axi_araddr('0),
+      .i_third_axi_arlen('0),
+      .i_third_axi_arsize('0),
+      .i_third_axi_arburst('0),
+      .i_third_axi_arlock('0),
+      .i_third_axi_arcache('0),
+      .i_third_axi_arprot('0),
+      .i_third_axi_arqos('0),
+      .o_third_axi_rvalid(),
+      .i_third_axi_rready('0),
+      .o_third_axi_rid(),
+      .o_third_axi_rdata(),
+      .o_third_axi_rresp(),
+      .o_third_axi_rlast(),
+      .i_third_tcm_req('0),
+      .i_third_tcm_addr('0),
+      .o_third_tcm_data(),
+      .o_third_tcm_poison(),
+      .o_third_irq_valid(),
+      .o_third_irq_id(),
+      .i_third_irq_ack('0),
+      .i_third_cop_req_valid('0),
+      .o_third_cop_req_ready(),
+      .i_third_cop_req_data('0),
+      .o_third_cop_rsp_valid(),
+      .i_third_cop_rsp_ready('0),
+      .o_third_cop_rsp_data(),
       .o_m_axi_awvalid(o_m_axi_awvalid),
       .i_m_axi_awready(i_m_axi_awready),
       .o_m_axi_awid(o_m_axi_awid),
@@ -480,7 +554,10 @@ module pml_top_small
       .o_escalate_cause(o_escalate_cause),
       .o_escalate_signature(o_escalate_signature),
       .o_escalate_suspect(o_escalate_suspect),
-      .o_escalate_permanent(o_escalate_permanent)
+      .o_escalate_permanent(o_escalate_permanent),
+      .o_degrade_channel(o_degrade_channel),
+      .o_degrade_cause(o_degrade_cause),
+      .o_degrade_signature(o_degrade_signature)
   );
 
 endmodule

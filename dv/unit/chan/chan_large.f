@@ -16,3 +16,4 @@
 -GWINDOW=8
 -GCSR_SLOTS=2
 -GSTATE_W=1024
+-GCHANNEL=2

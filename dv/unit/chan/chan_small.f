@@ -16,4 +16,4 @@
 -GWINDOW=4
 -GCSR_SLOTS=1
 -GSTATE_W=512
--GCHECKER=1
+-GCHANNEL=1

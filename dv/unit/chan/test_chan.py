@@ -356,6 +356,7 @@ async def restore_check_bits(dut):
 # Signature fields: detector, structure and word
 SIG_PRI_STORE = 2
 SIG_CHK_STORE = 3
+SIG_THIRD_STORE = 6
 STRUCTURE = {
     "register-file word": 0, "ring tag": 1, "control-file word": 2, "sparse-buffer tag": 3,
     "scrub read": 4, "snapshot slice": 5, "ring entry data": 6, "sparse-buffer entry data": 7,
@@ -368,7 +369,7 @@ class FindingBench(StoreBench):
 
     def __init__(self, dut):
         super().__init__(dut)
-        self.detector = SIG_CHK_STORE if int(dut.CHECKER.value) else SIG_PRI_STORE
+        self.detector = (SIG_PRI_STORE, SIG_CHK_STORE, SIG_THIRD_STORE)[int(dut.CHANNEL.value)]
         self.state_w = int(dut.STATE_W.value)
         self.csr_check_w = self.rf_check_w
 
@@ -685,3 +686,90 @@ async def fenced_channel(dut):
         await bench.step()
     assert int(dut.u_irf.u_file.mem_r[4].value) == rf_word ^ 1, "a repair reached the fenced register file"
     dut._log.info("no repair or correction written into the fenced channel")
+
+
+@cocotb.test()
+async def fence_at_run_time(dut):
+    """A fence that rises in the cycle after a restore or a read voids the
+    re-strobe and every finding registered before it, and stops the scrubber
+    on its word."""
+    bench = FindingBench(dut)
+    await bench.start()
+    bench.quiet()
+    rng = random.Random(510)
+    xlen = bench.xlen
+    outputs = {"restore valid": "o_restore_valid", "re-strobe": "o_restrobe", "report": "o_store_report",
+               "restore fail": "o_restore_fail", "signature": "o_store_signature"}
+    inner = {"re-strobe": "shadow_restrobe", "report": "rf_report", "restore fail": "shadow_restore_fail"}
+
+    async def sample(fence, flips=()):
+        for flip in flips:
+            flip()
+        dut.i_fence.value = fence
+        dut.i_hold.value = fence
+        await Timer(PERIOD_NS // 4, unit="ns")
+        seen = {key: int(getattr(dut, name).value) for key, name in outputs.items()}
+        found = {key: int(getattr(dut, name).value) for key, name in inner.items()}
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        bench.quiet()
+        dut.i_rollback_valid.value = 0
+        dut.i_rollback_distance.value = 0
+        return seen, found
+
+    async def fill():
+        dut.i_fence.value = 0
+        dut.i_hold.value = 0
+        await ChanBench(dut).reset()
+        bench.quiet()
+        await bench.write_register(3, rng.getrandbits(xlen))
+        for _ in range(bench.window + 3):
+            dut.i_state.value = rng.getrandbits(bench.state_w)
+            await sample(0)
+
+    quiet = {key: 0 for key in outputs}
+
+    # Re-strobe of a restored data single
+    await fill()
+    distance = 2
+    slot = (int(dut.u_shadow.slot_r.value) - distance) % bench.window
+    dut.i_rollback_valid.value = 1
+    dut.i_rollback_distance.value = distance
+    await sample(0, [lambda: flip_bits(dut.u_shadow.g_bank[0].u_ring.mem_r[slot], rng.randrange(64))])
+    seen, found = await sample(1)
+    assert found["re-strobe"] == 1, "the snapshot single did not flag a re-strobe"
+    assert seen == quiet, f"fenced in the re-strobe cycle: {seen}"
+    dut._log.info("re-strobe voided by a fence in its cycle")
+
+    # Read report of the cycle before the fence
+    await fill()
+    dut.i_rf_rd_addr.value = 3
+    await sample(0, [bench.flip_rf_word(3, rng.randrange(xlen))])
+    seen, found = await sample(1)
+    assert found["report"] == 1, "the register-file single was not found"
+    assert seen == quiet, f"fenced in the report cycle: {seen}"
+    dut._log.info("read report dropped by a fence in its cycle")
+
+    # Restore check of a restore before the fence
+    await fill()
+    dut.i_rollback_valid.value = 1
+    dut.i_rollback_distance.value = distance
+    await Timer(PERIOD_NS // 8, unit="ns")
+    restored = int(dut.o_restore_state.value)
+    await sample(0)
+    dut.i_state.value = restored ^ (1 << rng.randrange(bench.state_w))
+    seen, found = await sample(1)
+    assert seen == quiet, f"fenced in the check cycle: {seen}"
+    seen, found = await sample(1)
+    assert found["restore fail"] == 1, "the restore check did not fail"
+    assert seen == quiet, f"fenced in the report cycle: {seen}"
+    dut._log.info("restore-check report dropped by a fence before it")
+
+    # Scrubber stopped on its word
+    dut.i_scrub_interval.value = 1
+    index = int(dut.o_scrub_index.value)
+    for _ in range(20):
+        await sample(1)
+    assert int(dut.o_scrub_index.value) == index, "the scrubber stepped after the fence"
+    dut.i_scrub_interval.value = 0
+    dut._log.info("scrubber held on word %d under the fence", index)

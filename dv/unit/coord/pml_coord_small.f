@@ -2,5 +2,6 @@
 ../../../rtl/common/pml_checks_on.sv
 ../../../rtl/coord/pml_fault_class.sv
 ../../../rtl/coord/pml_coord.sv
+-GCHANNELS=2
 -GWINDOW=4
 -GLINK_PORTS=1

@@ -1,5 +1,7 @@
 """Unit tests of the rollback coordinator against its cycle model."""
 
+import copy
+import os
 import random
 
 import cocotb
@@ -7,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from coord_model import (
+    CHANNEL_DEFAULTS,
     CHK_STORE_AGE,
     CMP_AGE,
     ESC_DATA,
@@ -16,10 +19,12 @@ from coord_model import (
     ESC_RESET,
     ESC_RETRY,
     ESC_STORE,
+    SKEW_FENCED,
     STORE_AGE,
     SUSPECT_CHK,
     SUSPECT_NONE,
     SUSPECT_PRI,
+    SUSPECT_THIRD,
     SUSPECT_UNKNOWN,
     CoordModel,
     Reports,
@@ -29,10 +34,30 @@ from coord_model import (
 
 SEED = 20260
 AGE_W = 5
+SIG_W = 24
 DEFAULT_LIMIT = 2
 DEFAULT_TIMEOUT = 1024
+BUILD = os.environ.get("PML_BUILD", "")
 WAIT_PLACEMENT_POINT = ("Last retry and cleared count for every placement of a link wait "
                         "around the retry window")
+
+# Channel report fields and the ports that carry them, one bit a channel
+CHANNEL_BITS = (
+    ("store", "i_store_report"),
+    ("tag", "i_store_tag"),
+    ("double", "i_store_double"),
+    ("repair", "i_repair_written"),
+    ("restore", "i_restore_fail"),
+    ("restrobe", "i_restrobe"),
+    ("overflow", "i_overflow"),
+)
+
+
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= int(value) << (index * width)
+    return word
 
 
 class Harness:
@@ -42,11 +67,55 @@ class Harness:
         self.dut = dut
         self.window = int(dut.WINDOW.value)
         self.link_ports = int(dut.LINK_PORTS.value)
-        self.model = CoordModel(self.window, self.link_ports)
+        self.channels = int(dut.CHANNELS.value)
+        self.model = CoordModel(self.window, self.link_ports, self.channels)
         self.limit = DEFAULT_LIMIT
         self.timeout = DEFAULT_TIMEOUT
         self.idle = False
         self.in_reset = False
+        self.degrade_enable = True
+        self.fence_due = None
+        self.lockstep()
+
+    def lockstep(self, lead=0, check=None):
+        """Run two channels, the primary and the checker unless named."""
+        check = 1 - lead if check is None else check
+        self.mode = ("lockstep", lead, check)
+        self.skew = [SKEW_FENCED] * self.channels
+        self.skew[lead] = 0
+        self.skew[check] = 2
+        self.voting = False
+
+    def vote(self, lead=0):
+        """Run all three channels, the mid channel after the lead."""
+        self.mode = ("vote", lead, None)
+        self.skew = [0] * self.channels
+        for step in range(3):
+            self.skew[(lead + step) % 3] = step
+        self.voting = True
+
+    def _apply_mode(self):
+        kind, lead, check = self.mode
+        if kind == "vote":
+            self.vote(lead)
+        else:
+            self.lockstep(lead, check)
+
+    def _apply_fence(self, fenced, rep):
+        """Take the roles after a fence as the roles unit does, from the cycle after it."""
+        was = self.skew[fenced]
+        mid = self.skew.index(1)
+        self.skew[fenced] = SKEW_FENCED
+        if was != 1:
+            self.skew[mid] = was
+        self.voting = False
+        if was == 0 and self.model.broadcasts.get(self.now) is None:
+            rep.restrobe = True
+            rep.void = True
+
+    @property
+    def lead(self):
+        return self.skew.index(0) if 0 in self.skew else None
 
     async def start(self):
         self.dut.i_rst_n.value = 0
@@ -55,76 +124,85 @@ class Harness:
 
     def _drive(self, rep, rst_n):
         dut = self.dut
+        n = self.channels
         dut.i_rst_n.value = rst_n
         dut.i_cmp_state_valid.value = int(rep.state)
         dut.i_cmp_output_valid.value = int(rep.output)
+        dut.i_cmp_groups.value = rep.cmp_groups
+        dut.i_odd_valid.value = int(rep.odd != 0)
+        dut.i_odd_channel.value = rep.odd
+        dut.i_parity_tap1.value = int(rep.tap1)
+        dut.i_parity_tap2.value = int(rep.tap2)
+        dut.i_parity_state.value = pack(rep.parity_state, 1)
+        dut.i_parity_output.value = pack([(m >> 1) & 0x7F for m in rep.parity_output], 7)
         dut.i_tcm_valid.value = int(rep.tcm)
         dut.i_tcm_age.value = rep.tcm_age
-        links = rep.links + [(False, 0)] * (self.link_ports - len(rep.links))
-        valid = 0
-        ages = 0
-        for p, (v, a) in enumerate(links):
-            valid |= int(v) << p
-            ages |= a << (p * AGE_W)
-        dut.i_link_valid.value = valid
-        dut.i_link_age.value = ages
-        dut.i_pri_store_valid.value = int(rep.pri_store)
-        dut.i_pri_store_tag.value = int(rep.pri_store_tag)
-        dut.i_chk_store_valid.value = int(rep.chk_store)
-        dut.i_chk_store_tag.value = int(rep.chk_store_tag)
-        dut.i_overflow.value = int(rep.overflow)
-        dut.i_data_fault.value = int(rep.data_fault)
-        dut.i_store_fault.value = int(rep.store_fault)
-        dut.i_restrobe.value = int(rep.restrobe)
-        dut.i_check_restrobe.value = int(rep.check_restrobe)
-        dut.i_lead_restore_fail.value = int(rep.lead_restore)
-        dut.i_check_restore_fail.value = int(rep.check_restore)
-        dut.i_cmp_groups.value = rep.cmp_groups
         dut.i_tcm_addr.value = rep.tcm_addr
-        dut.i_lead_store_signature.value = rep.lead_sig
-        dut.i_check_store_signature.value = rep.check_sig
-        dut.i_lead_store_double.value = int(rep.lead_double)
-        dut.i_check_store_double.value = int(rep.check_double)
-        dut.i_lead_repair_written.value = int(rep.lead_repair)
-        dut.i_check_repair_written.value = int(rep.check_repair)
+        links = rep.links + [(False, 0)] * (self.link_ports - len(rep.links))
+        dut.i_link_valid.value = pack([v for v, _ in links], 1)
+        dut.i_link_age.value = pack([a for _, a in links], AGE_W)
+        for field, port in CHANNEL_BITS:
+            getattr(dut, port).value = pack(getattr(rep, "ch_" + field)[:n], 1)
+        dut.i_store_where.value = pack(rep.ch_where[:n], 3)
+        dut.i_store_signature.value = pack(rep.ch_sig[:n], SIG_W)
+        dut.i_data_fault.value = int(rep.data_fault)
+        dut.i_skew.value = pack(self.skew, 2)
+        dut.i_voting.value = int(self.voting)
+        dut.i_lead_restrobe.value = int(rep.restrobe)
         dut.i_link_wait.value = int(rep.link_wait)
         dut.i_retry_limit.value = self.limit
+        dut.i_degrade_enable.value = int(self.degrade_enable)
         dut.i_safe_timeout.value = self.timeout
         dut.i_egress_idle.value = int(self.idle)
 
-    def _read(self, names=None):
-        names = names or self.model.outputs()
+    def _read(self, names):
         return {name: int(getattr(self.dut, name).value) for name in names}
+
+    def _names(self):
+        return list(self.model.outputs()) + list(CoordModel.COMBINATIONAL)
 
     async def cycle(self, rep=None, rst_n=1):
         """Present one cycle of inputs, check the outputs, advance the model."""
-        rep = rep or Reports()
+        rep = copy.deepcopy(rep) if rep is not None else Reports()
+        if self.fence_due is not None and rst_n:
+            self._apply_fence(self.fence_due, rep)
+        self.fence_due = None
+
+        # Drop the reports of a fenced channel, as the roles unit does
+        for c in range(self.channels):
+            if self.skew[c] == SKEW_FENCED:
+                for field, value in CHANNEL_DEFAULTS.items():
+                    getattr(rep, "ch_" + field)[c] = value
+        rep.normalize(self.lead)
         await FallingEdge(self.dut.i_clk)
         self._drive(rep, rst_n)
         await Timer(1, unit="ns")
         if not rst_n:
             # Registers are unknown until the first reset edge
-            seen = self._read(None if self.in_reset else ["o_pri_stall", "o_chk_stall"])
-            assert seen["o_pri_stall"] == 1 and seen["o_chk_stall"] == 1, "stalls low in reset"
+            seen = self._read(self._names() if self.in_reset else ["o_lead_stall"])
+            assert seen["o_lead_stall"] == 1, "lead stall low in reset"
             if self.in_reset:
-                self._check(seen, only_reset=True)
-            self.model.reset()
+                want = dict(self.model.outputs(), o_lead_stall=1, o_fence_valid=0, o_fence_channel=0)
+                self._compare(seen, want)
+            self.model.reset(self.skew)
             self.in_reset = True
             return seen
         self.in_reset = False
-        seen = self._read()
-        self._check(seen, restrobe=rep.restrobe)
-        self.model.step(rep, self.limit, self.timeout, self.idle)
+        seen = self._read(self._names())
+        want = self.model.outputs()
+        want.update(self.model.step(rep, self.limit, self.timeout, self.idle, self.skew,
+                                    self.voting, self.degrade_enable))
+        self._compare(seen, want, self.model.cycle - 1)
+        if seen["o_fence_valid"]:
+            self.fence_due = seen["o_fence_channel"] - 1
         return seen
 
-    def _check(self, seen, only_reset=False, restrobe=False):
-        want = self.model.outputs(restrobe)
-        if only_reset:
-            want = dict(want, o_pri_stall=1, o_chk_stall=1)
+    def _compare(self, seen, want, cycle=None):
         bad = {k: (seen[k], want[k]) for k in want if seen[k] != want[k]}
-        assert not bad, f"cycle {self.model.cycle}: (seen, expected) {bad}"
+        assert not bad, f"cycle {cycle}: (seen, expected) {bad}"
 
     async def reset(self, cycles=3):
+        self._apply_mode()
         for _ in range(cycles):
             await self.cycle(rst_n=0)
 
@@ -144,7 +222,7 @@ class Harness:
 async def setup(dut):
     h = Harness(dut)
     await h.start()
-    dut._log.info("window %d, link ports %d", h.window, h.link_ports)
+    dut._log.info("window %d, link ports %d, %d channels", h.window, h.link_ports, h.channels)
     return h
 
 
@@ -339,7 +417,7 @@ async def reports_after_reset(dut):
         await h.reset()
         await h.run_to(at)
         seen = await h.cycle(rep)
-        assert seen["o_chk_stall"] == (1 if at < 2 else 0)
+        assert seen["o_lead_stall"] == 0
         seen = await h.cycle()
         if cause is None:
             assert seen["o_rollback_valid"] == 1
@@ -383,7 +461,6 @@ async def store_reports_after_reset(dut):
         else:
             assert seen["o_escalate_valid"] == 0, (label, seen)
             assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want, (label, seen)
-            assert seen["o_chk_rollback_valid"] == int(want >= 2)
         await h.idle_cycles(4)
         dut._log.info("%s %s report in cycle %d: %s", "primary" if rep.pri_store else "checker",
                       "tag" if label[3] else "read", at,
@@ -609,7 +686,7 @@ async def distance_and_overflow(dut):
         seen = await h.cycle()
         assert seen["o_rollback_valid"] == 0
         assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == cause
-        assert seen["o_safe_state"] == 1 and seen["o_pri_stall"] == 1 and seen["o_chk_stall"] == 1
+        assert seen["o_safe_state"] == 1 and seen["o_lead_stall"] == 1
         # No broadcast once safe
         for _ in range(10):
             seen = await h.cycle(Reports(output=True, tcm=True, tcm_age=1))
@@ -659,43 +736,36 @@ async def safe_request(dut):
 
 
 @cocotb.test()
-async def checker_command(dut):
-    """The checker gets C - 2 for C >= 2 and is held for two cycles after each broadcast."""
+async def lead_command(dut):
+    """The lead gets every broadcast and is stalled only in reset and its re-strobes."""
     h = await setup(dut)
     await h.reset()
-    seen = await h.cycle()
-    assert seen["o_chk_stall"] == 1 and seen["o_pri_stall"] == 0
-    seen = await h.cycle()
-    assert seen["o_chk_stall"] == 1
-    seen = await h.cycle()
-    assert seen["o_chk_stall"] == 0
+    for _ in range(3):
+        seen = await h.cycle()
+        assert seen["o_lead_stall"] == 0
     for c in range(1, h.window + 1):
         await h.run_to(h.now + h.window + 3)
         await h.cycle(Reports(tcm=True, tcm_age=c - 1))
         seen = await h.cycle()
         assert seen["o_rollback_valid"] and seen["o_rollback_distance"] == c
-        assert seen["o_chk_rollback_valid"] == (1 if c >= 2 else 0)
-        assert seen["o_chk_rollback_distance"] == (c - 2 if c >= 2 else 0)
-        assert seen["o_chk_stall"] == 0
-        for _ in range(2):
+        assert seen["o_lead_stall"] == 0
+        for _ in range(3):
             seen = await h.cycle()
-            assert seen["o_chk_stall"] == 1 and seen["o_pri_stall"] == 0
-        seen = await h.cycle()
-        assert seen["o_chk_stall"] == 0
+            assert seen["o_lead_stall"] == 0 and seen["o_rollback_valid"] == 0
         h.limit = 15
-    dut._log.info("checker command for C = 1..%d", h.window)
+    dut._log.info("lead command for C = 1..%d", h.window)
 
-    # Back-to-back broadcasts hold the checker for three cycles
+    # Back-to-back broadcasts leave the lead running
     await h.reset()
     await h.run_to(40)
     await h.cycle(Reports(tcm=True, tcm_age=0))
     seen = await h.cycle(Reports(tcm=True, tcm_age=2))
-    assert seen["o_rollback_valid"] == 1 and seen["o_chk_stall"] == 0
+    assert seen["o_rollback_valid"] == 1 and seen["o_lead_stall"] == 0
     stalls = []
     for _ in range(5):
         seen = await h.cycle()
-        stalls.append(seen["o_chk_stall"])
-    assert stalls == [1, 1, 1, 0, 0], stalls
+        stalls.append(seen["o_lead_stall"])
+    assert stalls == [0] * 5, stalls
 
 
 @cocotb.test()
@@ -764,7 +834,6 @@ async def store_reports(dut):
         await h.cycle(Reports(**{name: True}))
         seen = await h.cycle()
         assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == age + 1, (name, seen)
-        assert seen["o_chk_rollback_valid"] == 1 and seen["o_chk_rollback_distance"] == age - 1
         await h.idle_cycles(n + 4)
         dut._log.info("%s report gives C = %d", name, age + 1)
 
@@ -844,13 +913,10 @@ async def store_tag_reports(dut):
         k = await broadcast_at(h, 2)
         await h.run_to(k + offset)
         seen = await h.cycle(Reports(**{name: True, name + "_tag": True}))
-        if name == "chk_store":
-            assert seen["o_chk_stall"] == int(offset < 3)
         seen = await h.cycle()
         assert seen["o_rollback_valid"] == int(want is not None), (name, offset, seen)
         if want is not None:
             assert seen["o_rollback_distance"] == want
-            assert seen["o_chk_rollback_valid"] == int(want >= 2)
         dut._log.info("%s tag report in k + %d: %s", name, offset,
                       "dropped in the checker's stall" if want is None else f"C = {want}")
 
@@ -944,19 +1010,19 @@ async def store_fault_ranking(dut):
 
 @cocotb.test()
 async def restrobe_stall_and_discard(dut):
-    """A re-strobe stalls the primary for its cycle, the checker for one more, and is discarded."""
+    """A re-strobe stalls the lead for its cycle and is discarded."""
     h = await setup(dut)
     n = h.window
     for c in range(1, n + 1):
         await h.reset(1)
         k = await broadcast_at(h, c)
         seen = await h.cycle()
-        assert seen["o_rollback_valid"] == 1 and seen["o_pri_stall"] == 0
+        assert seen["o_rollback_valid"] == 1 and seen["o_lead_stall"] == 0
         stalls = []
         for step in range(5):
             seen = await h.cycle(Reports(restrobe=step == 0))
-            stalls.append((seen["o_pri_stall"], seen["o_chk_stall"]))
-        assert stalls == [(1, 1), (0, 1), (0, 1), (0, 0), (0, 0)], (c, stalls)
+            stalls.append(seen["o_lead_stall"])
+        assert stalls == [1, 0, 0, 0, 0], (c, stalls)
         assert h.model.retry_count == 0 and k + 1 in h.model.restrobes
     dut._log.info("re-strobe stalls checked for C = 1 to %d", n)
 
@@ -1006,7 +1072,7 @@ async def restrobe_stall_and_discard(dut):
     seen = await h.cycle(Reports(overflow=True))
     assert seen["o_rollback_valid"] == 1
     seen = await h.cycle(Reports(restrobe=True))
-    assert seen["o_safe_state"] == 1 and seen["o_escalate_valid"] == 1 and seen["o_pri_stall"] == 1
+    assert seen["o_safe_state"] == 1 and seen["o_escalate_valid"] == 1 and seen["o_lead_stall"] == 1
     await h.idle_cycles(4)
 
 
@@ -1350,3 +1416,660 @@ async def escalation_records(dut):
                                 Reports(chk_store=True, check_sig=chk_tag)])
     assert record_of(seen) == (ESC_RETRY, chk_tag, SUSPECT_CHK, 0), record_of(seen)
     dut._log.info("retry limit with no candidate left: first report of the cycle")
+
+
+# Voting mode and degradation, in the Large build
+
+def voting_test(**kwargs):
+    return cocotb.test(skip=BUILD == "small", **kwargs)
+
+
+def events_of(h, seen, events):
+    """Note the broadcasts, fences, escalations and degradations of the cycle just checked."""
+    cycle = h.now - 1
+    if seen["o_rollback_valid"]:
+        events.append(("rollback", cycle, seen["o_rollback_distance"], seen["o_retry_count"]))
+    if seen["o_fence_valid"]:
+        events.append(("fence", cycle, seen["o_fence_channel"]))
+    if seen["o_degrade_valid"]:
+        events.append(("degrade", cycle, seen["o_degrade_channel"], seen["o_degrade_cause"],
+                       seen["o_degrade_signature"]))
+    if seen["o_escalate_valid"]:
+        events.append(("escalate", cycle, seen["o_escalate_cause"]))
+
+
+async def run_reports(h, reports, period=5, follow=None, tail=None):
+    """Give each report and period - 1 quiet cycles after it, the first of them
+    follow, and return the events."""
+    events = []
+    for rep in reports:
+        for step in range(period):
+            now = rep if step == 0 else (follow if step == 1 else None)
+            events_of(h, await h.cycle(now), events)
+    for _ in range(tail if tail is not None else period):
+        events_of(h, await h.cycle(), events)
+    return events
+
+
+def kinds(events, kind):
+    return [e for e in events if e[0] == kind]
+
+
+def channel_report(c, sig, tag=True):
+    """A covered-state report of channel c with a signature that takes no repair."""
+    store = [False] * 3
+    tags = [False] * 3
+    sigs = [0] * 3
+    store[c] = True
+    tags[c] = tag
+    sigs[c] = sig
+    return Reports(ch_store=store, ch_tag=tags, ch_sig=sigs)
+
+
+def channel_double(c, where=0, sig=None):
+    double = [False] * 3
+    wheres = [0] * 3
+    sigs = [0] * 3
+    double[c] = True
+    wheres[c] = where
+    sigs[c] = sig if sig is not None else store_signature(c, {1: 1, 3: 3, 4: 4, 5: 5}.get(where, 0), 9)
+    return Reports(ch_double=double, ch_where=wheres, ch_sig=sigs)
+
+
+async def restart(h, lead=0, at=40, limit=DEFAULT_LIMIT, vote=True):
+    h.limit = limit
+    if vote:
+        h.vote(lead)
+    else:
+        h.lockstep(lead)
+    await h.reset()
+    await h.run_to(at)
+
+
+@voting_test()
+async def voting_store_ages(dut):
+    """Each channel's covered-state reports are aged from its own skew, in every
+    voting order and with the checker leading in lockstep."""
+    h = await setup(dut)
+    n = h.window
+    checked = 0
+    modes = [("vote", lead) for lead in range(3)] + [("lockstep", 1)]
+    for kind, lead in modes:
+        for c in range(3):
+            await restart(h, lead, vote=kind == "vote")
+            s = h.skew[c]
+            if s == SKEW_FENCED:
+                continue
+            for tag in (False, True):
+                for c_first in (1, 2, 4, n):
+                    for delay in range(0, 5):
+                        await h.reset(1)
+                        k = await broadcast_at(h, c_first)
+                        await h.idle_cycles(delay)
+                        r = h.now
+                        named, own = r - 1 - s, r - s
+
+                        def discarded(x):
+                            return k - c_first <= x <= k
+
+                        await h.cycle(channel_report(c, store_signature(c, 1, 2), tag))
+                        seen = await h.cycle()
+                        if not discarded(named):
+                            want = r + 1 - named
+                        elif tag and not discarded(own):
+                            want = r + 1 - own
+                        else:
+                            want = None
+                        assert seen["o_rollback_valid"] == int(want is not None), \
+                            (kind, lead, c, tag, c_first, delay, seen)
+                        if want is not None:
+                            assert seen["o_rollback_distance"] == want, (kind, lead, c, tag, seen)
+                        checked += 1
+        dut._log.info("%s, lead %d: covered-state ages by skew checked", kind, lead)
+    dut._log.info("%d placements checked", checked)
+
+
+async def degrade_by_double(h, c, lead=0):
+    """Fence channel c through a double in its register file, and return the fence cycle."""
+    await restart(h, lead)
+    events = await run_reports(h, [channel_double(c)], period=2, tail=0)
+    fence = kinds(events, "fence")
+    assert len(fence) == 1 and fence[0][2] == c + 1, events
+    return fence[0][1]
+
+
+@voting_test()
+async def skew_change_ages(dut):
+    """Across a fence, a read report takes the skew of the cycle it read in, and a
+    tag report the skew of its own cycle."""
+    h = await setup(dut)
+    checked = 0
+    for lead, fenced in ((0, 2), (0, 0), (1, 1), (2, 0)):
+        for tag in (False, True):
+            for offset in range(1, 7):
+                for c in range(3):
+                    if c == fenced:
+                        continue
+                    k = await degrade_by_double(h, fenced, lead)
+                    c_k = h.model.broadcasts[k]
+                    before = list(h.model.skews[k])
+
+                    # Take the new roles as the roles unit does
+                    after = list(before)
+                    after[fenced] = SKEW_FENCED
+                    if before[fenced] != 1:
+                        after[before.index(1)] = before[fenced]
+                    await h.run_to(k + offset)
+                    r = h.now
+
+                    def skew_at(x, channel=c):
+                        return before[channel] if x <= k else after[channel]
+
+                    named, own = r - 1 - skew_at(r - 1), r - skew_at(r)
+                    gone = set(range(k - c_k, k + 1))
+                    if before[fenced] == 0:
+                        gone.add(k + 1)  # the lead void
+                    if named not in gone:
+                        want = r + 1 - named
+                    elif tag and own not in gone:
+                        want = r + 1 - own
+                    else:
+                        want = None
+                    await h.cycle(channel_report(c, store_signature(c, 1, 2), tag))
+                    assert h.skew == after, (h.skew, after)
+                    seen = await h.cycle()
+                    assert seen["o_rollback_valid"] == int(want is not None), \
+                        (lead, fenced, tag, offset, c, seen)
+                    if want is not None:
+                        assert seen["o_rollback_distance"] == want, (lead, fenced, offset, c, seen)
+                    checked += 1
+        dut._log.info("lead %d, channel %d fenced: reports after the fence checked", lead, fenced)
+    dut._log.info("%d placements checked", checked)
+
+
+@voting_test()
+async def parity_reports(dut):
+    """Skew-line parity gives C = 3 at tap 1 and C = 4 at tap 2, operand parity
+    follows the comparator report, and each is dropped on discarded work."""
+    h = await setup(dut)
+    n = h.window
+    cases = [
+        ("tap 1", Reports(tap1=True), 3),
+        ("tap 2", Reports(tap2=True), 4),
+        ("lead state", Reports(parity_state=[True, False, False]), 4),
+        ("check output", Reports(parity_output=[0, 0, 0x10]), 4),
+    ]
+    for name, rep, want in cases:
+        await restart(h)
+        await h.cycle(rep)
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want, (name, seen)
+        dropped = kept = 0
+        for c_first in range(1, n + 1):
+            for delay in range(0, 4):
+                await h.reset(1)
+                k = await broadcast_at(h, c_first)
+                await h.idle_cycles(delay)
+                named = h.now + 1 - want
+                await h.cycle(rep)
+                seen = await h.cycle()
+                live = not (k - c_first <= named <= k)
+                if "state" in name and named == k:
+                    live = False  # retargeted onto the snapshot, checked below
+                    continue
+                assert seen["o_rollback_valid"] == int(live), (name, c_first, delay, seen)
+                dropped += int(not live)
+                kept += int(live)
+        dut._log.info("%s: C = %d, %d dropped and %d kept after a broadcast", name, want,
+                      dropped, kept)
+
+    # Operand state parity in the first cycle after a restore names the cycle
+    # before the snapshot, as the state report does
+    for c_first in (1, 3):
+        await restart(h)
+        k = await broadcast_at(h, c_first)
+        await h.run_to(k + 3)
+        await h.cycle(Reports(parity_state=[False, True, False]))
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == c_first + 5, seen
+    dut._log.info("operand state parity retargeted after a restore")
+
+    # The first check point gives the signature, which comes before the
+    # comparator's and the TCM's and names no channel
+    cases = [
+        (Reports(tcm=True, tcm_age=n, output=True, parity_state=[False, True, False],
+                 parity_output=[0, 0x06, 0x80]), ESC_DISTANCE, (3 << 8) | 0x07),
+        (Reports(tap2=True, parity_output=[0x10, 0, 0], links=link_report(h, 0, n)), ESC_LINK,
+         1 << 8),
+        (Reports(tap1=True, tap2=True, tcm=True, tcm_age=n), ESC_DISTANCE, 0),
+    ]
+    for rep, cause, location in cases:
+        await restart(h)
+        await h.cycle(rep)
+        await h.cycle()
+        seen = await h.cycle()
+        assert record_of(seen) == (cause, signature(7, location), SUSPECT_NONE, 0), record_of(seen)
+    dut._log.info("parity signatures name the first check point and its groups")
+
+
+def assert_fence(events, k_expected, channel, cause, sig):
+    fence = kinds(events, "fence")
+    degrade = kinds(events, "degrade")
+    assert [e[1:] for e in fence] == [(k_expected, channel)], events
+    assert [e[1:] for e in degrade] == [(k_expected + 1, channel, cause, sig)], events
+    assert not kinds(events, "escalate"), events
+
+
+@voting_test()
+async def degrade_retry_limit(dut):
+    """A retry-limit run whose candidates name one channel fences it: a covered-state
+    candidate names its channel and a comparator candidate its odd channel."""
+    h = await setup(dut)
+    limit = DEFAULT_LIMIT
+    for lead in range(3):
+        for c in range(3):
+            for detector in ("covered state", "comparator"):
+                await restart(h, lead)
+                if detector == "covered state":
+                    sig = store_signature(c, 1, 5)
+                    events = await run_reports(h, [channel_report(c, sig)] * (limit + 2))
+                else:
+                    sig = signature(1, (c + 1) << 8 | 0x02)
+                    events = await run_reports(h, [Reports(output=True, cmp_groups=0x02)] * (limit + 2),
+                                               follow=Reports(odd=c + 1))
+                rollbacks = kinds(events, "rollback")
+                assert [e[3] for e in rollbacks] == list(range(limit + 2)), events
+                k = rollbacks[-1][1]
+                assert_fence(events, k, c + 1, ESC_RETRY, sig)
+                seen = await h.cycle()
+                assert seen["o_retry_count"] == 0 and seen["o_degraded"] == 1
+                assert h.skew[c] == SKEW_FENCED and not h.voting
+            dut._log.info("lead %d: retry-limit runs fence channel %d", lead, c)
+
+
+async def no_verdict(h, reports, follow=None, cause=ESC_RETRY):
+    """Run the reports to a deferral without a verdict and return the events and the record."""
+    events = await run_reports(h, reports, follow=follow, tail=2)
+    escalations = kinds(events, "escalate")
+    rollbacks = kinds(events, "rollback")
+    assert not kinds(events, "fence"), events
+    assert len(escalations) == 1 and escalations[0][2] == cause, events
+    k = rollbacks[-1][1]
+    assert escalations[0][1] == k + 1, events
+    seen = await h.cycle()
+    return events, record_of(seen), seen
+
+
+@voting_test()
+async def degrade_without_verdict(dut):
+    """A run whose candidates name no channel, or two, or keep a parity candidate,
+    escalates in the cycle after its broadcast with the record of its report cycle."""
+    h = await setup(dut)
+    limit = DEFAULT_LIMIT
+    count = limit + 2
+    cmp_none = signature(1, 0x02)
+
+    # Comparator naming no channel
+    await restart(h)
+    events, record, seen = await no_verdict(h, [Reports(output=True, cmp_groups=0x02)] * count)
+    assert record == (ESC_RETRY, cmp_none, SUSPECT_UNKNOWN, 1), record
+    assert seen["o_retry_count"] == limit + 1 and seen["o_safe_state"] == 1
+    dut._log.info("comparator without an odd channel: escalation, retry count %d", limit + 1)
+
+    # Two channels' covered state
+    both = Reports(ch_store=[True, False, True], ch_tag=[True, False, True],
+                   ch_sig=[store_signature(0, 1, 4), 0, store_signature(2, 3, 1)])
+    await restart(h)
+    events, record, _ = await no_verdict(h, [both] * count)
+    assert record == (ESC_RETRY, store_signature(0, 1, 4), SUSPECT_PRI, 1), record
+
+    # Covered state of one channel, the comparator naming another
+    mixed = Reports(output=True, cmp_groups=0x01, ch_store=[False, True], ch_tag=[False, True],
+                    ch_sig=[0, store_signature(1, 1, 6)])
+    await restart(h)
+    events, record, _ = await no_verdict(h, [mixed] * count, follow=Reports(odd=3))
+    assert record == (ESC_RETRY, store_signature(1, 1, 6), SUSPECT_CHK, 1), record
+    dut._log.info("candidates naming two channels: escalation")
+
+    # A parity candidate left beside a covered-state candidate
+    with_parity = channel_report(2, store_signature(2, 1, 7))
+    with_parity.tap2 = True
+    await restart(h)
+    events, record, _ = await no_verdict(h, [with_parity] * count)
+    assert record == (ESC_RETRY, store_signature(2, 1, 7), SUSPECT_THIRD, 1), record
+
+    # Parity alone
+    await restart(h)
+    events, record, _ = await no_verdict(h, [Reports(tap1=True)] * count)
+    assert record == (ESC_RETRY, signature(7, 0), SUSPECT_NONE, 1), record
+    dut._log.info("parity candidates rule the degradation out")
+
+    # No candidate left: the record takes the first report of the cycle
+    run = [channel_report(0, store_signature(0, 1, 1))] * (count - 1) + \
+        [channel_report(1, store_signature(1, 1, 2))]
+    await restart(h)
+    events, record, _ = await no_verdict(h, run)
+    assert record == (ESC_RETRY, store_signature(1, 1, 2), SUSPECT_CHK, 0), record
+
+    # A report in the cycle after the deferral gets no broadcast
+    await restart(h)
+    events = await run_reports(h, [Reports(output=True, cmp_groups=0x02)] * (count - 1), tail=0)
+    await h.cycle(Reports(output=True, cmp_groups=0x02))
+    seen = await h.cycle(Reports(tcm=True, tcm_age=5))
+    assert seen["o_rollback_valid"] == 1
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 0 and seen["o_escalate_valid"] == 1
+    assert seen["o_escalate_cause"] == ESC_RETRY
+    dut._log.info("no broadcast beside the deferred escalation")
+
+
+@voting_test()
+async def degrade_stored_state(dut):
+    """A double confined to one channel fences it, doubles in two channels escalate,
+    and without degradation a double escalates at once."""
+    h = await setup(dut)
+    n = h.window
+    for lead in range(3):
+        for c in range(3):
+            for where, name in ((0, "read"), (1, "tag"), (4, "scrub")):
+                await restart(h, lead)
+                rep = channel_double(c, where)
+                events = await run_reports(h, [rep], period=2, tail=3)
+                rollbacks = kinds(events, "rollback")
+                assert len(rollbacks) == 1 and rollbacks[0][2] == 2 + h.model.skews[40][c], events
+                assert_fence(events, rollbacks[0][1], c + 1, ESC_STORE, rep.ch_sig[c])
+            dut._log.info("lead %d: doubles of channel %d fence it", lead, c)
+
+    # A double in the snapshot restored by a broadcast names its target
+    for c_first in (1, 2, n - 2, n - 1):
+        await restart(h)
+        k = await broadcast_at(h, c_first)
+        await h.cycle()
+        events = await run_reports(h, [channel_double(0, 5)], period=2, tail=3)
+        if c_first + 2 <= n:
+            rollbacks = kinds(events, "rollback")
+            assert rollbacks[0][1:3] == (k + 2, c_first + 2), events
+            assert_fence(events, k + 2, 1, ESC_STORE, store_signature(0, 5, 9))
+        else:
+            assert [e[1:] for e in kinds(events, "escalate")] == [(k + 2, ESC_STORE)], events
+        dut._log.info("snapshot double after C = %d: %s", c_first,
+                      "fence" if c_first + 2 <= n else "escalation")
+
+    # Doubles in two channels
+    two = Reports(ch_double=[True, True, False], ch_sig=[store_signature(0, 0, 3),
+                                                         store_signature(1, 2, 4), 0])
+    await restart(h)
+    events, record, _ = await no_verdict(h, [two], cause=ESC_STORE)
+    assert record == (ESC_STORE, store_signature(0, 0, 3), SUSPECT_PRI, 0), record
+
+    # Degradation disabled, and lockstep: the double escalates in the next cycle
+    for enable, vote in ((False, True), (True, False)):
+        h.degrade_enable = enable
+        await restart(h, vote=vote)
+        events = await run_reports(h, [channel_double(1)], period=2, tail=2)
+        assert [e[0] for e in events] == ["escalate"] and events[0][2] == ESC_STORE, events
+        assert events[0][1] == 41, events
+    h.degrade_enable = True
+    dut._log.info("two channels, degradation disabled and lockstep escalate")
+
+
+@voting_test()
+async def degrade_cycle_k(dut):
+    """The cycle after a deferral: no retry limit, an escalation there wins over the
+    verdict, and a broadcast there is the first of a new run."""
+    h = await setup(dut)
+    n = h.window
+    sig = store_signature(0, 1, 5)
+    run = [channel_report(0, sig)] * (DEFAULT_LIMIT + 1)
+
+    async def to_deferral():
+        await restart(h)
+        await run_reports(h, run, tail=0)
+        await h.cycle(channel_report(0, sig))
+        return h.now
+
+    # A report in k that would pass the limit broadcasts, and is not a retry
+    k = await to_deferral()
+    seen = await h.cycle(Reports(tcm=True, tcm_age=3, tcm_addr=0x44))
+    assert seen["o_fence_valid"] == 1 and seen["o_retry_count"] == DEFAULT_LIMIT + 1
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == 4
+    assert seen["o_retry_count"] == 0 and seen["o_degrade_valid"] == 1
+    assert h.now - 1 == k + 1
+    dut._log.info("a report in k broadcasts in k + 1 with a fresh count")
+
+    # An escalation in k takes precedence, with the record of cycle k
+    cases = [
+        ("double", channel_double(0, 0, store_signature(0, 0, 8)),
+         (ESC_STORE, store_signature(0, 0, 8), SUSPECT_PRI, 0)),
+        ("overflow", Reports(overflow=True), (ESC_OVERFLOW, 0, SUSPECT_NONE, 0)),
+        ("distance", Reports(tcm=True, tcm_age=n, tcm_addr=0x21),
+         (ESC_DISTANCE, signature(4, 0x21), SUSPECT_NONE, 0)),
+        ("held data", Reports(data_fault=True), (ESC_DATA, 0, SUSPECT_NONE, 0)),
+    ]
+    for name, rep, want in cases:
+        await to_deferral()
+        seen = await h.cycle(rep)
+        assert seen["o_rollback_valid"] == 1 and seen["o_fence_valid"] == 0, (name, seen)
+        seen = await h.cycle()
+        assert seen["o_escalate_valid"] == 1 and seen["o_degrade_valid"] == 0, (name, seen)
+        seen = await h.cycle()
+        assert record_of(seen) == want and seen["o_degraded"] == 0, (name, record_of(seen))
+        dut._log.info("%s in k: escalation with the record of k", name)
+
+
+@voting_test()
+async def degrade_new_run(dut):
+    """After a fence the count and window start again: a report within N cycles is
+    no retry, and the lockstep left escalates at its own limit with its record."""
+    h = await setup(dut)
+    n = h.window
+    for fenced in range(3):
+        for gap in (2, n):
+            k = await degrade_by_double(h, fenced)
+            await h.run_to(k + gap)
+            await h.cycle(Reports(tcm=True, tcm_age=0))
+            seen = await h.cycle()
+            assert seen["o_rollback_valid"] == 1 and seen["o_retry_count"] == 0, (fenced, gap, seen)
+        dut._log.info("channel %d fenced: the next broadcast is no retry", fenced)
+
+    # A second permanent fault escalates as in lockstep
+    k = await degrade_by_double(h, 0)
+    await h.run_to(k + 5)
+    events = await run_reports(h, [Reports(output=True, cmp_groups=0x08)] * (DEFAULT_LIMIT + 2),
+                               tail=2)
+    escalations = kinds(events, "escalate")
+    assert len(escalations) == 1 and escalations[0][2] == ESC_RETRY, events
+    assert len(kinds(events, "rollback")) == DEFAULT_LIMIT + 1 and not kinds(events, "fence")
+    seen = await h.cycle()
+    assert record_of(seen) == (ESC_RETRY, signature(1, 0x08), SUSPECT_UNKNOWN, 1)
+    assert (seen["o_degrade_channel"], seen["o_degrade_cause"]) == (1, ESC_STORE)
+    dut._log.info("second fault after a degradation escalates with its record")
+
+    # The lead void of a lead fence is discarded, and a report older than the
+    # fence sets the distance in the lead's timeline
+    k = await degrade_by_double(h, 0)
+    seen = await h.cycle(Reports(links=link_report(h, 0, 6)))
+    assert seen["o_lead_stall"] == 1
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == 7, seen
+    k = await degrade_by_double(h, 0)
+    await h.run_to(k + 3)
+    await h.cycle(Reports(tcm=True, tcm_age=2))
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 0, "report about the lead void kept"
+    await h.cycle(Reports(tcm=True, tcm_age=2))
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == 3
+    dut._log.info("lead void and the report older than the fence checked")
+
+
+@voting_test()
+async def degrade_records(dut):
+    """The degradation record holds from the cycle after the fence until reset, and
+    a degradation disabled leaves voting mode to escalate as lockstep does."""
+    h = await setup(dut)
+    sig = store_signature(1, 2, 11)
+    await restart(h, 2)
+    before = await h.cycle()
+    assert (before["o_degrade_channel"], before["o_degrade_cause"], before["o_degrade_signature"],
+            before["o_degraded"]) == (0, 0, 0, 0)
+    events = await run_reports(h, [channel_double(1, 0, sig)], period=2, tail=12)
+    assert_fence(events, 42, 2, ESC_STORE, sig)
+    seen = await h.cycle()
+    assert (seen["o_degrade_channel"], seen["o_degrade_cause"], seen["o_degrade_signature"],
+            seen["o_degraded"], seen["o_degrade_valid"]) == (2, ESC_STORE, sig, 1, 0)
+    assert seen["o_safe_state"] == 0 and record_of(seen) == (0, 0, 0, 0)
+    await h.reset()
+    seen = await h.cycle()
+    assert (seen["o_degrade_channel"], seen["o_degraded"]) == (0, 0)
+    dut._log.info("degradation record held until reset")
+
+    # Degradation disabled: the retry limit escalates in the cycle after its report
+    h.degrade_enable = False
+    await restart(h)
+    events = await run_reports(h, [channel_report(0, store_signature(0, 1, 3))] * 4, tail=2)
+    assert len(kinds(events, "rollback")) == 3 and not kinds(events, "fence"), events
+    r = 40 + 15
+    assert kinds(events, "escalate") == [("escalate", r + 1, ESC_RETRY)], events
+    h.degrade_enable = True
+    dut._log.info("degradation disabled: voting mode escalates as lockstep")
+
+    # A deferral at the top limit leaves the count at 15
+    await restart(h, limit=15)
+    events = await run_reports(h, [Reports(output=True, cmp_groups=0x02)] * 17, tail=2)
+    assert [e[2] for e in kinds(events, "escalate")] == [ESC_RETRY], events
+    assert [e[3] for e in kinds(events, "rollback")][-2:] == [15, 15], events
+    seen = await h.cycle()
+    assert seen["o_retry_count"] == 15 and seen["o_safe_state"] == 1
+    dut._log.info("retry count stops at 15")
+
+
+def voting_random_reports(h, rng, p, fault):
+    """Random reports of the running channels, and now and then a repeating fault."""
+    model = h.model
+    r = h.now
+    running = [c for c in range(3) if h.skew[c] != SKEW_FENCED]
+    links = [(rng.random() < p / 3, rng.choice(range(0, h.window + 2))) for _ in range(h.link_ports)]
+    rep = Reports(
+        state=rng.random() < p,
+        output=rng.random() < p,
+        cmp_groups=rng.choice([1, 2, 6]),
+        tcm=rng.random() < p,
+        tcm_age=rng.choice([2, 2, rng.randrange(0, 9)]),
+        tcm_addr=rng.choice([0x10, 0x7F3]),
+        links=links,
+        tap1=rng.random() < p / 4,
+        tap2=rng.random() < p / 4,
+        parity_state=[rng.random() < p / 8 for _ in range(3)],
+        parity_output=[rng.choice([0x02, 0x40]) if rng.random() < p / 8 else 0 for _ in range(3)],
+        data_fault=rng.random() < 0.0003,
+    )
+    broadcast_before = (r - 1) in model.broadcasts and r not in model.broadcasts
+    for c in running:
+        rep.ch_store[c] = rng.random() < p
+        rep.ch_tag[c] = rep.ch_store[c] and rng.random() < 0.5
+        rep.ch_sig[c] = rng.choice([store_signature(c, 0, 5), store_signature(c, 1, 3),
+                                    store_signature(c, 8, 0)])
+        rep.ch_repair[c] = rng.random() < 0.3
+        rep.ch_overflow[c] = rng.random() < 0.0002
+        rep.ch_restore[c] = (r - 2) in model.targets[c] and rng.random() < 0.05
+        restored = (r - 1) in model.targets[c] and (r - 1) in model.broadcasts
+        if rng.random() < 0.002:
+            rep.ch_double[c] = True
+            rep.ch_where[c] = rng.choice([0, 1, 2, 3, 4] + ([5, 5] if restored else []))
+        elif restored and rng.random() < 0.01:
+            rep.ch_double[c] = True
+            rep.ch_where[c] = 5
+        rep.ch_restrobe[c] = broadcast_before and restored and rng.random() < 0.2
+    lead = h.lead
+    rep.restrobe = lead is not None and rep.ch_restrobe[lead]
+    before = model.pending["rep"] if model.pending is not None else None
+    cmp_before = before is not None and (before.output or before.state)
+    rep.odd = rng.choice([0, 0, 1, 2, 3]) if cmp_before else 0
+
+    # Repeat one fault with the same signature, as a stuck bit does
+    if fault is not None and rng.random() < 0.3:
+        kind, c = fault
+        if kind == "store" and h.skew[c] != SKEW_FENCED:
+            rep.ch_store[c] = True
+            rep.ch_tag[c] = True
+            rep.ch_sig[c] = store_signature(c, 1, 7)
+        elif kind == "cmp":
+            rep.output = True
+            rep.cmp_groups = 4
+        elif kind == "parity":
+            rep.tap2 = True
+        elif kind == "double" and h.skew[c] != SKEW_FENCED and rng.random() < 0.2:
+            rep.ch_double[c] = True
+            rep.ch_where[c] = 0
+    if fault is not None and fault[0] == "cmp" and cmp_before and rng.random() < 0.9:
+        rep.odd = fault[1] + 1
+    return rep
+
+
+@voting_test()
+async def random_traffic_voting(dut):
+    """Seeded random reports in voting mode with repeating faults, degradations and
+    resets, against the model."""
+    h = await setup(dut)
+    rng = random.Random(SEED + 13)
+    counts = {"rollbacks": 0, "fences": 0, "deferred escalations": 0, "escalations": 0, "resets": 0}
+    fault = None
+    for _ in range(12000):
+        if h.model.safe and rng.random() < 0.05 or rng.random() < 0.002:
+            h.limit = rng.choice([0, 1, 2, 2, 3])
+            h.degrade_enable = rng.random() < 0.9
+            h.vote(rng.randrange(3))
+            await h.reset(rng.randint(1, 3))
+            counts["resets"] += 1
+            fault = None
+            continue
+        if rng.random() < 0.01:
+            fault = (rng.choice(["store", "store", "cmp", "parity", "double"]), rng.randrange(3))
+        p = 0.04 if rng.random() < 0.5 else 0.01
+        rep = voting_random_reports(h, rng, p, fault)
+        deferred = h.model.deferred is not None
+        seen = await h.cycle(rep)
+        counts["rollbacks"] += seen["o_rollback_valid"]
+        counts["fences"] += seen["o_fence_valid"]
+        counts["escalations"] += seen["o_escalate_valid"]
+        counts["deferred escalations"] += int(deferred and h.model.escalate_pulse)
+    dut._log.info("%s", ", ".join(f"{v} {k}" for k, v in counts.items()))
+    assert counts["rollbacks"] > 200 and counts["fences"] > 5 and counts["deferred escalations"] > 2
+
+
+@cocotb.test(skip=BUILD != "small")
+async def voting_ignored_in_small(dut):
+    """The two-channel build never defers: its voting input changes nothing."""
+    h = await setup(dut)
+    for vote in (False, True):
+        await restart(h, vote=False)
+        h.voting = vote
+        events = await run_reports(h, [channel_double(1)], period=2, tail=2)
+        assert [e[:3] for e in events] == [("escalate", 41, ESC_STORE)], events
+        await restart(h, vote=False)
+        h.voting = vote
+        events = await run_reports(h, [channel_report(0, store_signature(0, 1, 3))] * 4, tail=2)
+        assert kinds(events, "escalate") == [("escalate", 56, ESC_RETRY)], events
+        assert not kinds(events, "fence") and not kinds(events, "degrade"), events
+    dut._log.info("voting input ignored in the two-channel build")
+
+
+@cocotb.test()
+async def records_by_channel(dut):
+    """The record takes covered-state signatures in the order of the physical
+    channels, whichever channel leads."""
+    h = await setup(dut)
+    pri = store_signature(0, 1, 4)
+    chk = store_signature(1, 3, 2)
+    both = Reports(ch_store=[True, True], ch_tag=[True, True], ch_sig=[pri, chk])
+    for lead in (0, 1):
+        h.lockstep(lead)
+        seen = await report_run(h, [both] * 4)
+        assert record_of(seen) == (ESC_RETRY, pri, SUSPECT_PRI, 1), (lead, record_of(seen))
+        h.lockstep(lead)
+        seen = await report_run(h, [both] * 3 + [Reports(ch_store=[False, True], ch_sig=[0, chk])])
+        assert record_of(seen) == (ESC_RETRY, chk, SUSPECT_CHK, 1), (lead, record_of(seen))
+        dut._log.info("lead %d: the primary's candidate comes first, the checker's when alone", lead)
+    h.lockstep(0)

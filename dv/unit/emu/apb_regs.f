@@ -2,3 +2,4 @@
 ../../../rtl/common/pml_checks_on.sv
 ../../../rtl/emu/pml_regs.sv
 --top pml_regs
+-GCHANNELS=3

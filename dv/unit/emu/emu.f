@@ -2,3 +2,4 @@
 ../../../rtl/common/pml_checks_on.sv
 ../../../rtl/common/pml_ram_ar.sv
 ../../../rtl/emu/pml_emu.sv
+-GCHANNELS=2

@@ -1,6 +1,7 @@
 ../../../rtl/pkg/pml_pkg.sv
 ../../../rtl/common/pml_checks_on.sv
 ../../../rtl/lockstep/pml_bundle.sv
+-GSTATE_W=512
 -GXLEN=32
 -GISSUE=1
 -GREAD_PORTS=2

@@ -2,7 +2,10 @@
 ../../../rtl/common/pml_checks_on.sv
 ../../../rtl/lockstep/pml_cmp_tree.sv
 ../../../rtl/lockstep/pml_lockstep.sv
+-GCHANNELS=3
 -GSTATE_W=1024
+-GAXI_DATA_W=128
+-GCOP_PORTS=2
 -GSKEW_W=411
 -GRFW_W=140
 -GCSRW_W=71

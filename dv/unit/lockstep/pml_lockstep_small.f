@@ -2,7 +2,10 @@
 ../../../rtl/common/pml_checks_on.sv
 ../../../rtl/lockstep/pml_cmp_tree.sv
 ../../../rtl/lockstep/pml_lockstep.sv
+-GCHANNELS=2
 -GSTATE_W=512
+-GAXI_DATA_W=64
+-GCOP_PORTS=1
 -GSKEW_W=265
 -GRFW_W=38
 -GCSRW_W=39

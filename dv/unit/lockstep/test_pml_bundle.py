@@ -1,11 +1,11 @@
-"""Unit test of the channel output bundle against field-by-field packing."""
+"""Unit test of the channel output bundle against field-by-field packing and group parity."""
 
 import random
 
 import cocotb
 from cocotb.triggers import Timer
 
-from lockstep_model import BUILDS, group_widths
+from lockstep_model import BUILDS, GROUPS, group_widths
 
 SEED = 4409
 
@@ -68,6 +68,10 @@ def expected_groups(b, f):
     out["o_cop"] = pack_indexed(cop, 66)
 
     out["o_read_addr"] = (pack_indexed(f["rf_rd_addr"], 5) << 6) | f["csr_rd_addr"]
+
+    # Even parity of the state list and of each group as packed
+    groups = [f["state"]] + [out[f"o_{g}"] for g in GROUPS[1:]]
+    out["o_parity"] = sum((bin(value).count("1") & 1) << i for i, value in enumerate(groups))
     return out
 
 
@@ -78,6 +82,7 @@ def random_fields(rng, b, p_valid):
     r = rng.getrandbits
     xlen, d = b["XLEN"], b["AXI_DATA_W"]
     f = {
+        "state": r(b["STATE_W"]),
         "rf_wr_valid": [bit() for _ in range(b["ISSUE"])],
         "rf_wr_addr": [r(5) for _ in range(b["ISSUE"])],
         "rf_wr_data": [r(xlen) for _ in range(b["ISSUE"])],
@@ -108,7 +113,8 @@ def drive(dut, b, f):
 
 @cocotb.test()
 async def group_packing(dut):
-    """Every group is packed in order and every payload is masked by its valid."""
+    """Every group is packed in order, every payload is masked by its valid, and
+    each group's parity bit is the parity of the group as packed."""
     build = BUILDS["large" if int(dut.XLEN.value) == 64 else "small"]
     widths = group_widths(build)
     ports = {"o_rf_write": "rf_write", "o_csr_write": "csr_write", "o_axi": "axi", "o_tcm": "tcm",
@@ -124,4 +130,5 @@ async def group_packing(dut):
         for port, value in want.items():
             seen = int(getattr(dut, port).value)
             assert seen == value, f"vector {i} {port}: {seen:x} != {value:x}"
-    dut._log.info("600 vectors packed as expected, XLEN %d", build["XLEN"])
+    dut._log.info("600 vectors packed and their parity taken as expected, XLEN %d",
+                  build["XLEN"])
