@@ -565,8 +565,13 @@ module pml_xdom_end
     head_nxt = head_r + LOG_PTR_W'(deliver & i_up);
     tail_nxt = tail_r + LOG_PTR_W'(deliver_stream);
 
+    // A rollback rewinds the head by the deliveries of the broadcast's own
+    // distance, the log read's count. A void consumption stretches the
+    // monitor's rewind further, but the cut that brings it also moves the
+    // head to the tail below, so the stretched count never reaches the head
+    // and the find stays off this path.
     if (i_rollback_valid) begin
-      head_nxt = head_r - LOG_PTR_W'(rewind_deliveries);
+      head_nxt = head_r - LOG_PTR_W'(log_rewind);
     end
 
     if (apply) begin
