@@ -528,6 +528,9 @@ module pml_irf
   end
 
   // Take the first single, read ports in order and then the scrubber
+  // The word is loaded in every cycle, without the found flag as an enable,
+  // because every use of it is gated by the repair target, which is empty
+  // after a cycle without a single. That keeps the flag off its wide fanout.
   always_comb begin
     repair_found    = 1'b0;
     repair_reported = 1'b0;
@@ -559,9 +562,7 @@ module pml_irf
     end else begin
       repair_target_r   <= repair_target_nxt;
       repair_reported_r <= repair_reported;
-      if (repair_found) begin
-        repair_word_r <= repair_word_nxt;
-      end
+      repair_word_r     <= repair_word_nxt;
     end
   end
 
