@@ -1049,7 +1049,7 @@ class VotingModel(RefModel):
         for code in (1, 2, 3):
             cycles = [r for r, value in self.odd_cycles.items() if r >= first and value == code
                       and any(source in ("state", "output") for cycle, source, _, _ in self.reports if cycle == r)]
-            maybe = [r for r in cycles if 0 in self.odd_options.get(r, {value})]
+            maybe = [r for r in cycles if 0 in self.odd_options.get(r, {code})]
             ranges.append((len(cycles) - len(maybe), len(cycles)))
         return ranges
 
