@@ -226,8 +226,9 @@ class VotingModel(RefModel):
     def parity_fault(self, point, cycle, groups=0):
         """A delay-stage parity error found at a check point in a cycle.
 
-        For a skew-line tap, cycle is the cycle in which the tap's channel used the stage. For an operand
-        (lead, mid or check) it is the compare cycle and groups the groups with the error.
+        For a skew-line tap, cycle is the cycle in which the stage's output holds the error, and the model
+        reports it only if the tap's channel runs unstalled then. For an operand (lead, mid or check) it is
+        the compare cycle and groups the groups with the error.
         """
         self.parity_found.setdefault(cycle, []).append((point, groups))
 
@@ -529,7 +530,11 @@ class VotingModel(RefModel):
         """
         for point, groups in self.parity_found.pop(t, []):
             if point not in ("lead", "mid", "check"):
-                self.parity_reports.setdefault(t + 1, []).append((point, 0, t + 1 - TAP_AGE[point], "tap"))
+                # A tap is checked only while its channel takes the tap's presentations
+                mode = self.timeline.mode_at(t)
+                channel = mode.mid if point == "tap1" else mode.check
+                if mode.voting and not self.timeline.stalled(channel, t):
+                    self.parity_reports.setdefault(t + 1, []).append((point, 0, t + 1 - TAP_AGE[point], "tap"))
                 continue
             compared = {group for pair, differ in results.items() if point in pair for group in differ}
             names = set(groups) & compared

@@ -5,7 +5,7 @@ import os
 
 import cocotb
 from cocotb.handle import Force, Release
-from cocotb.triggers import ReadWrite, RisingEdge
+from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge, Timer
 
 from pmltb.core import MODE_RUN, mix_profile, mix_write_rate, read_int
 from pmltb.cover import cover
@@ -786,17 +786,14 @@ class StageFault:
         roles = timeline.mode_at(cycle)
         boundary = ref.boundary
 
-        # A tap is checked while its channel runs unstalled, and stage 1 reaches tap 2 a cycle later
+        # Stage 1 reaches tap 2 a cycle later, and the model decides whether each tap is checked
         if self.point == "tap1":
-            if not timeline.stalled(roles.mid, cycle):
-                ref.parity_fault("tap1", cycle)
+            ref.parity_fault("tap1", cycle)
             ref.presented_flip(roles.mid, cycle, AWREADY_PORT, 1)
-            if not timeline.stalled(roles.check, cycle + 1):
-                ref.parity_fault("tap2", cycle + 1)
+            ref.parity_fault("tap2", cycle + 1)
             boundary.force("chk", cycle + 1, "o_chk_" + AWREADY_PORT, 1)
         elif self.point == "tap2":
-            if not timeline.stalled(roles.check, cycle):
-                ref.parity_fault("tap2", cycle)
+            ref.parity_fault("tap2", cycle)
             boundary.force("chk", cycle, "o_chk_" + AWREADY_PORT, 1)
         else:
             ref.operand_flip(self.point, cycle, {"state"})
@@ -822,24 +819,30 @@ class StageFault:
 
     async def run(self):
         env = self.env
+        clock = env.dut.i_clk
         self.running = True
         forced = False
         while self.running and env.ref.safe_from is None:
-            await RisingEdge(env.dut.i_clk)
-            if forced:
-                # Let the select show its own value again before it is looked at
-                self.handle.value = Release()
-                forced = False
-            await ReadWrite()
-            cycle = env.cycle + 1
-            if not env.ref.timeline.mode_at(cycle).voting:
+            if self.point == "check":
+                # Force the select once the cycle's state lists are driven, and hold it over the clock edge
+                await FallingEdge(clock)
+                if forced:
+                    self.handle.value = Release()
+                    forced = False
+                await Timer(2, "ps")
+                cycle = env.cycle
+            else:
+                await RisingEdge(clock)
+                await ReadWrite()
+                cycle = env.cycle + 1
+            if cycle is None or not env.ref.timeline.mode_at(cycle).voting:
                 continue
             changed = self._apply(cycle)
             forced = changed and self.point == "check"
             if changed and not self.held:
                 break
         if forced:
-            await RisingEdge(env.dut.i_clk)
+            await FallingEdge(clock)
             self.handle.value = Release()
         self.running = False
 
