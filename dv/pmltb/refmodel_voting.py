@@ -385,6 +385,13 @@ class VotingModel(RefModel):
             self._coordinate(t)
             self._decide_deferral(t)
             self.classifier.end_report_cycle(t)
+        else:
+            # Pairs whose cycles were worked before the safe state are still compared, and their reports count
+            self._compare(t)
+
+        # Every comparator report counts by its odd channel, also one that the coordinator drops
+        if any(source in ("state", "output") for source, _, _ in self.reports_now):
+            self.odd_code(t)
         self.classifier.late_escalation(t)
         self._safe_request(t, sample)
         self._check_degrade_outputs(t, sample)
