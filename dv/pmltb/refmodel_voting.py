@@ -2,7 +2,8 @@
 
 from pmltb.core import SKEWED_NAMES
 from pmltb.faultclass import (CAUSES, COMPARATOR, COVERED_CHANNEL, GROUP_INDEX, PARITY, Classifier, Record,
-                              comparator_signature, detector_of, first_cause, odd_of, parity_signature, suspect_of)
+                              comparator_signature, covered_signature, detector_of, first_cause, odd_of,
+                              parity_signature, suspect_of)
 from pmltb.modes import CHANNELS, CODES, Mode
 from pmltb.refmodel import (DEGRADE_PORTS, GROUP_ORDER, ChannelStore, Finding, RefModel, Rollback, Track,
                             _ones)
@@ -166,6 +167,7 @@ class VotingModel(RefModel):
         self.degradations = []
         self.fences = {}
         self.would = {}
+        self.restore_as_double = {}
         self.log_entries = []
         self.restrobe_channels = {}
         if hasattr(self, "classifier") and isinstance(self.classifier, VotingClassifier):
@@ -775,6 +777,13 @@ class VotingModel(RefModel):
         doubles = self._stored_findings(r)
         in_deferral = r in self.deferrals
         degrading = self._degrading(r)
+        restore_doubles = self._restore_check_doubles(r) if degrading else []
+        doubles += restore_doubles
+
+        # A double of the channel that this cycle's verdict fences goes with the fence
+        if in_deferral:
+            fenced = self._verdict(r)[0]
+            doubles = [double for double in doubles if double.channel != fenced]
         if doubles and (not degrading or in_deferral):
             double = doubles[0]
             self._escalate(r, f"double error in the {double.channel} {double.structure}", {7}, [])
@@ -804,6 +813,8 @@ class VotingModel(RefModel):
                 else:
                     kept.append((source, named, groups))
             elif groups == ("restore",):
+                if source[len("stored_"):] in self.restore_as_double.get(r, ()):
+                    continue
                 if not self.classifier.target_dropped(named, r):
                     kept.append((source, named, groups))
             elif not self.discarded(named, r):
@@ -860,6 +871,25 @@ class VotingModel(RefModel):
         self.predicted[k] = distance
         self.rollbacks.append(Rollback(k, distance, kept))
 
+    def _restore_check_doubles(self, r):
+        """A kept restore-check report of exactly one channel, taken as a double in that channel's state."""
+        reports = [(source[len("stored_"):], named) for source, named, groups in self.reports_now
+                   if groups == ("restore",)]
+        if len({channel for channel, _ in reports}) != 1:
+            return []
+        channel, named = reports[0]
+        if self.classifier.target_dropped(named, r):
+            return []
+        self.restore_as_double[r] = {channel}
+        double = Finding(r, channel, "restore_check", "restore", "double", named)
+        self.classifier.findings.setdefault(r, []).append(double)
+
+        # The restore check's signature stands for the channel, as a double's would
+        covered = self.classifier.covered.setdefault(r, {})
+        if not any(f.status == "double" and f.channel == channel for f in self.classifier.findings[r][:-1]):
+            covered[channel] = covered_signature(channel, "restore", 0)
+        return [double]
+
     def _retarget_dropped(self, restore, target, r):
         """Whether a broadcast after the restore has discarded the new target of a state report."""
         return any(restore < k <= r and k - c <= target <= k for k, c in self.broadcasts.items())
@@ -873,6 +903,19 @@ class VotingModel(RefModel):
         if self.log is not None:
             self.log.info("reference model: escalation predicted in cycle %d (%s)", r, cause)
 
+    def _verdict(self, k):
+        """(channel, cause, signature) of the verdict on the report cycle deferred to the broadcast in k."""
+        r, codes, record, survivors, doubles = self.deferrals[k]
+        cause = first_cause(codes)
+        if cause == CAUSES["stored"]:
+            channels = {double.channel for double in doubles}
+            channel = channels.pop() if len(channels) == 1 else None
+            signature = self.classifier.covered.get(r, {}).get(channel, 0) if channel else 0
+            return channel, cause, signature
+        named = {slot: channel_of(signature) for slot, (signature, _) in survivors.items()}
+        channel = verdict(named) if record.permanent else None
+        return channel, cause, record.signature
+
     def _decide_deferral(self, k):
         """Take the verdict of the report cycle deferred to the broadcast in k, in cycle k."""
         deferral = self.deferrals.get(k)
@@ -884,16 +927,7 @@ class VotingModel(RefModel):
         # An escalation decided in k takes precedence over the verdict
         if self.safe_from == k + 1:
             return
-        cause = first_cause(codes)
-        channel = None
-        if cause == CAUSES["stored"]:
-            channels = {double.channel for double in doubles}
-            channel = channels.pop() if len(channels) == 1 else None
-            signature = classifier.covered.get(r, {}).get(channel, 0) if channel else 0
-        else:
-            named = {slot: channel_of(signature) for slot, (signature, _) in survivors.items()}
-            channel = verdict(named) if record.permanent else None
-            signature = record.signature
+        channel, cause, signature = self._verdict(k)
         if channel is None:
             self.predicted.pop(k + 1, None)
             self.rollbacks = [rb for rb in self.rollbacks if rb.cycle != k + 1]

@@ -428,17 +428,9 @@ async def degrade_case(bench, kind, role, second=False):
     degradation = await wait_degradation(bench)
     stopper()
 
-    # A stuck restore path escalates by distance when the restore check's C + 3 passes N, which the model decides
-    if kind == "restore" and degradation is None:
-        record = env.ref.classifier.record
-        bench.log.info("%s: no degradation, %s", what, record)
-        bench.check(f"{what}: suspect channel of the escalation", CODES[channel], record.suspect if record else None)
-        await env.run(8)
-        await bench.check_status(what)
-        bench.cover(f"Degradation fencing the faulty channel, for a stuck core output, covered-state word and "
-                    f"restore path in each role: {kind}, {role}", False)
-        return False
-    ok = await check_degradation(bench, what, channel, CAUSES["retry"])
+    # The restore check of one channel alone counts as a double in its state
+    cause = CAUSES["stored"] if kind == "restore" else CAUSES["retry"]
+    ok = await check_degradation(bench, what, channel, cause)
     bench.cover(f"Degradation fencing the faulty channel, for a stuck core output, covered-state word and restore "
                 f"path in each role: {kind}, {role}", ok and degradation is not None)
     if not ok:

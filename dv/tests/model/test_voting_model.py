@@ -261,14 +261,15 @@ def run_to_read(block, channel, read=40):
             return t
 
 
-def test_double_in_a_word_read_on_consecutive_cycles_escalates():
+def test_double_in_a_word_read_on_consecutive_cycles_degrades():
     block = IdealBlock(Mode(CHANNELS, "pri"), ops=300, script=single_read_script(300, read=40) | {
         41: {"kind": "alu", "dest0": 9, "dest1": None, "srcs": [6] * 4, "csr_src": 0}})
     t = run_to_read(block, "pri")
     block.model.upset(t, "pri", "rf_word", 6, [2, 9])
     block.run(t, t + 8)
-    assert block.model.degradation is None
-    assert block.model.safe_from == t + 3 and block.model.safe_codes == {7}
+    degradation = block.model.degradation
+    assert degradation is not None and degradation.channel == "pri" and degradation.cause == 7
+    assert block.model.safe_from is None
 
 
 def test_double_fences_the_lead_and_an_old_target_restores_by_the_old_skew():
