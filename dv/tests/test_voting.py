@@ -177,8 +177,12 @@ def channel_of_role(env, role):
     return getattr(env.roles, role)
 
 
-async def calm(env, quiet=None):
-    """Wait for a cycle start with no broadcast near and every running channel in its program."""
+async def calm(env, quiet=None, ended=False):
+    """Wait for a cycle start with no broadcast near and every running channel in its program.
+
+    A channel that has left its program never runs it again, so the wait gives up then: with ended set it
+    returns None, and otherwise it fails.
+    """
     n = env.params["WINDOW"]
     quiet = quiet or 2 * n + 4
     for _ in range(env.budget):
@@ -186,8 +190,11 @@ async def calm(env, quiet=None):
         await ReadWrite()
         cycle = env.cycle + 1
         last = env.broadcasts[-1][0] if env.broadcasts else -100
-        if cycle - last > quiet and env.ref.safe_from is None and cycle > 12 \
-                and all(core.mode == MODE_RUN for core in env.running):
+        if any(core.done for core in env.running) or env.ref.safe_from is not None:
+            if ended:
+                return None
+            raise AssertionError(f"cycle {cycle}: the program or the run ended before a calm cycle")
+        if cycle - last > quiet and cycle > 12 and all(core.mode == MODE_RUN for core in env.running):
             return cycle
     raise AssertionError("no calm cycle within the budget")
 
@@ -208,15 +215,20 @@ async def rollback_once(bench, what, injection, odd=None):
 
 
 # Covered-state reads of one physical channel
-async def find_read(env, channel, structure="rf_word", limit=600):
+async def find_read(env, channel, structure="rf_word", limit=600, ended=False):
+    """A calm cycle in which the channel reads a word of the structure, or None if ended and none is found."""
     core = env.cores[channel]
     for _ in range(limit):
-        cycle = await calm(env, env.params["WINDOW"] + 6)
+        cycle = await calm(env, env.params["WINDOW"] + 6, ended)
+        if cycle is None:
+            return None
         addresses, _ = core.model.read_addresses(core.layout.unpack(core.state))
         for address in addresses:
             where = env.ref.store_location(channel, "rf", address, cycle)
             if where is not None and where[0] == structure:
                 return cycle, where[1], address
+    if ended:
+        return None
     raise AssertionError(f"no {channel} read of a {structure} within {limit} cycles")
 
 
@@ -1051,8 +1063,7 @@ class VotingStress:
         n = env.params["WINDOW"]
         end = env.cycle + self.cycles
         while env.cycle < end and env.ref.safe_from is None and not all(c.done for c in env.running):
-            await calm(env, 2 * n + self.rng.randint(2, 20))
-            if any(core.done or core.mode != MODE_RUN for core in env.running):
+            if await calm(env, 2 * n + self.rng.randint(2, 20), ended=True) is None:
                 break
             kind = self.rng.choice(("state", "output", "tcm", "covered"))
             role = self.rng.choice(("lead", "mid", "check") if env.roles.voting else ("lead", "check"))
@@ -1060,10 +1071,10 @@ class VotingStress:
                 env.soc.inject_flip(bits=tuple(self.rng.sample(range(72), self.rng.choice((1, 1, 2)))))
             elif kind == "covered":
                 channel = channel_of_role(env, role)
-                try:
-                    cycle, location, _ = await find_read(env, channel, limit=40)
-                except AssertionError:
+                found = await find_read(env, channel, limit=40, ended=True)
+                if found is None:
                     continue
+                cycle, location, _ = found
                 bit = codeword_bit("rf_word", env.params, "data", self.rng.randrange(env.params["XLEN"]))
                 self.bench.store.deposit(channel, "rf_word", location, [bit])
             else:
