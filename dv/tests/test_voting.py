@@ -39,6 +39,7 @@ AWREADY_PORT = "axi_awready"
 # Program points of the scripted faults
 FAULT_PC = 60
 SECOND_FAULT_PC = 400
+TARGET_FAULT_PC = 300
 REGISTER = 6
 READ_PC = 48
 
@@ -1011,7 +1012,8 @@ async def test_voting_targets(dut):
 
     # Restore in the cycle after the TCM report, then a fence of each role and the same figures after it
     for role in ("lead", "mid", "check"):
-        await restart(bench, VOTING["pri"], program_ops=ops, profile="traffic", script=alu_script(ops, [FAULT_PC]))
+        await restart(bench, VOTING["pri"], program_ops=ops, profile="traffic",
+                      script=alu_script(ops, [TARGET_FAULT_PC]))
         await env.run(60)
         env.soc.inject_flip(bits=(11,))
         await env.run_until(lambda: env.broadcasts or env.ref.safe_from is not None, 600, "the TCM rollback")
@@ -1019,7 +1021,11 @@ async def test_voting_targets(dut):
         bench.check("restore in the cycle after the TCM report", reports[0] + 1 if reports else None,
                     env.broadcasts[0][0] if env.broadcasts else None)
         channel = channel_of_role(env, role)
-        fault = StuckOutput(env, channel, FAULT_PC)
+
+        # Arm the stuck output ahead of the program point, which the faulty channel reaches last
+        bench.check(f"{role}: {channel} before the stuck program point", True,
+                    env.cores[channel].pc < TARGET_FAULT_PC)
+        fault = StuckOutput(env, channel, TARGET_FAULT_PC)
         fault.start()
         degradation = await wait_degradation(bench)
         fault.stop()
