@@ -356,7 +356,7 @@ the interface specification.
        Every restore, invalidation, count and drop of a channel for a target
        T of the lead uses the channel's own cycle T + s(T), so its distance
        is C - s(T).
-     - ``test_voting`` (``test_fence_lead_then_old_target``,
+     - ``test_voting_faults`` (``test_fence_lead_then_old_target``,
        ``test_fence_check_then_old_target``: a lead fence and a check fence,
        each followed within N cycles by a link report and by a comparator
        state report that name a cycle before the fence, restore the model's
@@ -376,7 +376,7 @@ the interface specification.
        fields that no channel decodes. A parity error is a report that names
        no channel, a comparator report in the same report cycle names none
        either, and a parity candidate blocks the degradation.
-     - ``test_voting`` (``test_stuck_shared_stage``: a bit held stuck at
+     - ``test_voting_faults`` (``test_stuck_shared_stage``: a bit held stuck at
        each parity check point ends with no channel fenced and an escalation
        whose record names no channel; ``test_shared_stage_flip``: a single
        flip at each check point rolls back once with the C of its check
@@ -390,7 +390,7 @@ the interface specification.
      - A re-strobe of a channel fenced in the same cycle is void, with no
        strobe and no stall anywhere, and the fence rule alone sets the
        others' stalls.
-     - ``test_voting`` (``test_fence_lead_with_restrobe``: a single in the
+     - ``test_voting_faults`` (``test_fence_lead_with_restrobe``: a single in the
        lead's restored snapshot in the broadcast that fences it ends with
        the model's egress and no escalation)
    * - V4
@@ -401,6 +401,6 @@ the interface specification.
      - Needless escalation
      - The fence clears the retry count and the run's candidates, and the
        next broadcast starts a new run.
-     - ``test_voting`` (``test_tcm_after_degradation``: a TCM single in the
+     - ``test_voting_faults`` (``test_tcm_after_degradation``: a TCM single in the
        first N cycles after a degradation rolls back once with no
        escalation)
