@@ -631,9 +631,16 @@ the self-tests running it also accepts an odd channel of none, because a
 report in the cycle of a comparator self-test names no channel and the
 self-test phase is not visible at the ports. Covered-state reports are aged by
 the reporting channel's skew. Delay-stage parity errors are stimulus that the
-test describes to the model (the check point, the cycle in which it is found
-and, for an operand, the groups), together with the presentations or operands
-that the flipped bit changes.
+test describes to the model (the check point, the cycle in which the stage
+holds the error and, for an operand, the groups), together with the
+presentations or operands that the flipped bit changes. The model reports a
+skew-line tap only in a cycle in which the channel at the tap takes its
+presentations (voting mode, running and not stalled), and an operand only in
+a cycle in which it takes part in a compare of the group. The pairs whose
+cycles were worked before an escalation are still compared in the first
+cycle of the safe state, and their comparator and parity reports are
+counted. Every comparator report counts in ``COUNT[16]`` to ``COUNT[18]`` by
+its odd channel, also one that the coordinator drops.
 
 The coordinator of the model defers a retry-limit or stored-state escalation
 to a broadcast while degradation is enabled, decides the verdict in the
@@ -641,7 +648,13 @@ broadcast cycle from the run's candidates or the channel of the doubles, and
 then either fences the channel from the next cycle, with its record on
 ``o_degrade_channel``, ``o_degrade_cause`` and ``o_degrade_signature``, in
 ``DEGRADATION`` and in ``STATUS``, or escalates a cycle later with the record
-of the report cycle. The environment takes the roles left by the fence from
+of the report cycle. While degradation is enabled, a kept restore-check
+report of exactly one channel in a report cycle is taken as a double in that
+channel's state, with the restore check's signature, so a stuck restore path
+degrades with cause 7. Reports of two or more channels' restore checks in one
+cycle stay ordinary reports. In the degrading broadcast cycle a double of the
+channel that the verdict fences is dropped with the fence, and a double of
+any other channel escalates at once. The environment takes the roles left by the fence from
 the model in the cycle after the degrading broadcast, so the fenced channel
 is driven at random and checked from then on (its read data excepted), and
 the boundary model samples the new lead.
@@ -653,7 +666,13 @@ lead fence, the odd-channel table and the verdict, and runs of the model
 against an ideal block that follows its predictions, with an upset in each
 role and a stuck output in each role ending in the expected degradation.
 
-.. list-table:: Voting-mode tests (``test_voting``, Large build)
+The tests are in three modules of about equal run time, each a job of its
+own: ``test_voting`` (traffic, upsets, modes and stress),
+``test_voting_faults`` (degradation and the design review cases) and
+``test_voting_targets``. The other two import their helpers from
+``test_voting``.
+
+.. list-table:: Voting-mode tests (Large build)
    :header-rows: 1
    :widths: 30 70
 
@@ -675,12 +694,21 @@ role and a stuck output in each role ending in the expected degradation.
    * - ``test_permanent_faults_degrade``
      - A stuck core output, a stuck register-file word and a stuck restore
        data bit in the lead, the mid and the check channel, each ending in a
-       degradation that fences that channel, with the record in the
+       degradation that fences that channel (cause 2 for the output and the
+       word, cause 7 for the restore path), with the record in the
        registers and the fence's log entry, and traffic to the end of the
-       program. After each check-channel case a stuck output in the new lead
-       escalates with a permanent retry-limit record.
+       program. The restore path is driven by rollbacks of C = 3 from a
+       single that the mid channel reads, because after a comparator
+       rollback the state report of the wrong restore has C = 9 and
+       escalates. After each check-channel case a stuck output in the new
+       lead escalates with a permanent retry-limit record.
    * - ``test_double_degrades``
-     - A double in a register-file word of each role, fenced with cause 7.
+     - A double in a register-file word of each role, read once, fenced with
+       cause 7.
+   * - ``test_double_read_twice_degrades``
+     - A double in a register-file word that each role reads in every
+       operation, so that it is found again in the degrading broadcast cycle,
+       fenced with cause 7 and no escalation.
    * - ``test_degradation_in_flight``
      - A degradation of the mid channel with W beats held back on the
        egress, replay deliveries pending, a TCM correction entry live and
@@ -716,7 +744,9 @@ role and a stuck output in each role ending in the expected degradation.
        buffer ready in each skew-line stage, a state bit of the lead and mid
        delay stages and of the check operand's select), ending with no
        channel fenced and a record with a delay-stage parity signature and
-       no suspect.
+       no suspect. The check operand's select is forced after the falling
+       edge, once the cycle's state lists are driven, so that the forced
+       value is that of the cycle.
    * - ``test_shared_stage_flip``
      - Design review V2: one flip at each check point, one rollback with
        C = 3 at tap 1 and C = 4 elsewhere.
@@ -731,7 +761,9 @@ role and a stuck output in each role ending in the expected degradation.
        ready low, stalls only in the mid's cycle 0 and the check's cycles 0
        and 1), the throttle at the mix under 1%, the broadcast in the cycle
        after a TCM report, and a fence of each role with at most one lead
-       stall beyond the rollback and the same figures after it.
+       stall beyond the rollback and the same figures after it. The stuck
+       output is placed at program point 300, which the faulty channel has
+       not reached when it is armed after the TCM rollback.
    * - ``test_voting_cross_domain``
      - The hub-rollback phase sweep of the coprocessor link tests in voting
        mode, every second phase, 250 MHz.
@@ -742,8 +774,8 @@ role and a stuck output in each role ending in the expected degradation.
      - The long form of the stress run. It runs only when
        ``PML_VOTING_CAMPAIGN`` gives a cycle count, outside CI.
 
-Every test but ``test_mode_inputs`` skips itself in the Small build, and the
-module logs why.
+Every test but ``test_mode_inputs`` skips itself in the Small build, and
+each module logs why.
 
 .. list-table:: Voting-mode cover points
    :header-rows: 1
@@ -764,6 +796,8 @@ module logs why.
      - ``test_permanent_faults_degrade``
    * - Covered-state double degrading each role
      - ``test_double_degrades``
+   * - Covered-state double found in the degrading broadcast too, each role
+     - ``test_double_read_twice_degrades``
    * - Degradation with a burst, a re-delivery, a TCM entry and a cut in
        flight
      - ``test_degradation_in_flight``
@@ -826,9 +860,13 @@ specification before it is one for the design.
      - Checked only in cycles in which the channel is not stalled. In
        lockstep and split mode the boundary model still checks the check
        channel's AXI4, TCM and interrupt fields in every cycle.
-   * - Whether a skew-line tap is checked in a cycle in which its channel is
-       stalled
-     - Not checked, so a stage fault found there makes no report.
+   * - A restore-check report of one channel that a later broadcast has
+       discarded, while degradation is enabled
+     - Dropped like any restore-check report, so it is not taken as a
+       double.
+   * - The log entry of a restore-check report taken as a double
+     - Marks the channel's report in [18], [17] or [7] and no double in
+       [16], because [14:12] has no code for the restore check.
 
 Permanent faults
 ----------------
