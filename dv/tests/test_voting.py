@@ -269,7 +269,7 @@ async def check_degradation(bench, what, channel, cause):
     if not bench.check(f"{what}: fenced channel and replaced cause", (channel, cause),
                        (degradation.channel, degradation.cause) if degradation else None):
         return False
-    bench.check(f"{what}: no escalation", None, env.ref.safe_from)
+    escalated = not bench.check(f"{what}: no escalation", None, env.ref.safe_from)
     await env.run(4)
     await bench.check_status(what)
     bench.check(f"{what}: IRQ_STATUS [3]", IRQ_DEGRADE, (await bench.read(IRQ_STATUS)) & IRQ_DEGRADE)
@@ -285,7 +285,9 @@ async def check_degradation(bench, what, channel, cause):
     else:
         bench.check(f"{what}: a log entry with [2] set among the newest three", True, False)
     bench.check(f"{what}: the degraded channel fenced in the environment", True, channel in env.fence.prefixes)
-    return True
+
+    # A block that escalated never reaches the end of the program
+    return not escalated
 
 
 # Voting traffic
