@@ -2,7 +2,8 @@
 
 from pmltb.core import SKEWED_NAMES
 from pmltb.faultclass import (CAUSES, COMPARATOR, COVERED_CHANNEL, GROUP_INDEX, PARITY, Classifier, Record,
-                              comparator_signature, detector_of, first_cause, odd_of, parity_signature, suspect_of)
+                              comparator_signature, covered_signature, detector_of, first_cause, odd_of,
+                              parity_signature, suspect_of)
 from pmltb.modes import CHANNELS, CODES, Mode
 from pmltb.refmodel import (DEGRADE_PORTS, GROUP_ORDER, ChannelStore, Finding, RefModel, Rollback, Track,
                             _ones)
@@ -166,6 +167,7 @@ class VotingModel(RefModel):
         self.degradations = []
         self.fences = {}
         self.would = {}
+        self.restore_as_double = {}
         self.log_entries = []
         self.restrobe_channels = {}
         if hasattr(self, "classifier") and isinstance(self.classifier, VotingClassifier):
@@ -226,8 +228,9 @@ class VotingModel(RefModel):
     def parity_fault(self, point, cycle, groups=0):
         """A delay-stage parity error found at a check point in a cycle.
 
-        For a skew-line tap, cycle is the cycle in which the tap's channel used the stage. For an operand
-        (lead, mid or check) it is the compare cycle and groups the groups with the error.
+        For a skew-line tap, cycle is the cycle in which the stage's output holds the error, and the model
+        reports it only if the tap's channel runs unstalled then. For an operand (lead, mid or check) it is
+        the compare cycle and groups the groups with the error.
         """
         self.parity_found.setdefault(cycle, []).append((point, groups))
 
@@ -384,6 +387,13 @@ class VotingModel(RefModel):
             self._coordinate(t)
             self._decide_deferral(t)
             self.classifier.end_report_cycle(t)
+        else:
+            # Pairs whose cycles were worked before the safe state are still compared, and their reports count
+            self._compare(t)
+
+        # Every comparator report counts by its odd channel, also one that the coordinator drops
+        if any(source in ("state", "output") for source, _, _ in self.reports_now):
+            self.odd_code(t)
         self.classifier.late_escalation(t)
         self._safe_request(t, sample)
         self._check_degrade_outputs(t, sample)
@@ -529,7 +539,11 @@ class VotingModel(RefModel):
         """
         for point, groups in self.parity_found.pop(t, []):
             if point not in ("lead", "mid", "check"):
-                self.parity_reports.setdefault(t + 1, []).append((point, 0, t + 1 - TAP_AGE[point], "tap"))
+                # A tap is checked only while its channel takes the tap's presentations
+                mode = self.timeline.mode_at(t)
+                channel = mode.mid if point == "tap1" else mode.check
+                if mode.voting and not self.timeline.stalled(channel, t):
+                    self.parity_reports.setdefault(t + 1, []).append((point, 0, t + 1 - TAP_AGE[point], "tap"))
                 continue
             compared = {group for pair, differ in results.items() if point in pair for group in differ}
             names = set(groups) & compared
@@ -763,6 +777,13 @@ class VotingModel(RefModel):
         doubles = self._stored_findings(r)
         in_deferral = r in self.deferrals
         degrading = self._degrading(r)
+        restore_doubles = self._restore_check_doubles(r) if degrading else []
+        doubles += restore_doubles
+
+        # A double of the channel that this cycle's verdict fences goes with the fence
+        if in_deferral:
+            fenced = self._verdict(r)[0]
+            doubles = [double for double in doubles if double.channel != fenced]
         if doubles and (not degrading or in_deferral):
             double = doubles[0]
             self._escalate(r, f"double error in the {double.channel} {double.structure}", {7}, [])
@@ -792,6 +813,8 @@ class VotingModel(RefModel):
                 else:
                     kept.append((source, named, groups))
             elif groups == ("restore",):
+                if source[len("stored_"):] in self.restore_as_double.get(r, ()):
+                    continue
                 if not self.classifier.target_dropped(named, r):
                     kept.append((source, named, groups))
             elif not self.discarded(named, r):
@@ -848,6 +871,25 @@ class VotingModel(RefModel):
         self.predicted[k] = distance
         self.rollbacks.append(Rollback(k, distance, kept))
 
+    def _restore_check_doubles(self, r):
+        """A kept restore-check report of exactly one channel, taken as a double in that channel's state."""
+        reports = [(source[len("stored_"):], named) for source, named, groups in self.reports_now
+                   if groups == ("restore",)]
+        if len({channel for channel, _ in reports}) != 1:
+            return []
+        channel, named = reports[0]
+        if self.classifier.target_dropped(named, r):
+            return []
+        self.restore_as_double[r] = {channel}
+        double = Finding(r, channel, "restore_check", "restore", "double", named)
+        self.classifier.findings.setdefault(r, []).append(double)
+
+        # The restore check's signature stands for the channel, as a double's would
+        covered = self.classifier.covered.setdefault(r, {})
+        if not any(f.status == "double" and f.channel == channel for f in self.classifier.findings[r][:-1]):
+            covered[channel] = covered_signature(channel, "restore", 0)
+        return [double]
+
     def _retarget_dropped(self, restore, target, r):
         """Whether a broadcast after the restore has discarded the new target of a state report."""
         return any(restore < k <= r and k - c <= target <= k for k, c in self.broadcasts.items())
@@ -861,6 +903,19 @@ class VotingModel(RefModel):
         if self.log is not None:
             self.log.info("reference model: escalation predicted in cycle %d (%s)", r, cause)
 
+    def _verdict(self, k):
+        """(channel, cause, signature) of the verdict on the report cycle deferred to the broadcast in k."""
+        r, codes, record, survivors, doubles = self.deferrals[k]
+        cause = first_cause(codes)
+        if cause == CAUSES["stored"]:
+            channels = {double.channel for double in doubles}
+            channel = channels.pop() if len(channels) == 1 else None
+            signature = self.classifier.covered.get(r, {}).get(channel, 0) if channel else 0
+            return channel, cause, signature
+        named = {slot: channel_of(signature) for slot, (signature, _) in survivors.items()}
+        channel = verdict(named) if record.permanent else None
+        return channel, cause, record.signature
+
     def _decide_deferral(self, k):
         """Take the verdict of the report cycle deferred to the broadcast in k, in cycle k."""
         deferral = self.deferrals.get(k)
@@ -872,16 +927,7 @@ class VotingModel(RefModel):
         # An escalation decided in k takes precedence over the verdict
         if self.safe_from == k + 1:
             return
-        cause = first_cause(codes)
-        channel = None
-        if cause == CAUSES["stored"]:
-            channels = {double.channel for double in doubles}
-            channel = channels.pop() if len(channels) == 1 else None
-            signature = classifier.covered.get(r, {}).get(channel, 0) if channel else 0
-        else:
-            named = {slot: channel_of(signature) for slot, (signature, _) in survivors.items()}
-            channel = verdict(named) if record.permanent else None
-            signature = record.signature
+        channel, cause, signature = self._verdict(k)
         if channel is None:
             self.predicted.pop(k + 1, None)
             self.rollbacks = [rb for rb in self.rollbacks if rb.cycle != k + 1]
@@ -1049,7 +1095,7 @@ class VotingModel(RefModel):
         for code in (1, 2, 3):
             cycles = [r for r, value in self.odd_cycles.items() if r >= first and value == code
                       and any(source in ("state", "output") for cycle, source, _, _ in self.reports if cycle == r)]
-            maybe = [r for r in cycles if 0 in self.odd_options.get(r, {value})]
+            maybe = [r for r in cycles if 0 in self.odd_options.get(r, {code})]
             ranges.append((len(cycles) - len(maybe), len(cycles)))
         return ranges
 
