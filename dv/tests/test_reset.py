@@ -6,22 +6,28 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from pmltb.env import make_env
 from pmltb.core import read_int
 from pmltb.cover import cover
+from pmltb.modes import build_channels
+from test_regs import ID, ID_VALUE
 
-ID = 0x000
-ID_VALUE = 0x504D4C01
 RESET_CYCLES = 5
 
-# Every valid and ready that the block drives, and the two stalls
-QUIET_LOW = (
-    [f"o_{c}_{name}" for c in ("pri", "chk") for name in (
-        "csr_wr_ready", "axi_awready", "axi_wready", "axi_arready", "axi_bvalid", "axi_rvalid",
-        "irq_valid", "restore_valid", "rollback_valid", "cop_req_ready", "cop_rsp_valid")]
-    + ["o_m_axi_awvalid", "o_m_axi_wvalid", "o_m_axi_arvalid", "o_m_axi_bready", "o_m_axi_rready",
-       "o_tcm_req", "o_irq_ready", "o_cop_req_valid", "o_cop_rollback_valid", "o_apb_pready"]
-)
-# The port side of a link is not in reset during a core reset: it takes and
-# drops the coprocessor's late responses, so o_cop_rsp_ready may stay high.
-QUIET_HIGH = ("o_pri_stall", "o_chk_stall")
+# Valids and readies that the block drives. The port side of a link is not in
+# reset during a core reset: it takes and drops the coprocessor's late
+# responses, so o_cop_rsp_ready may stay high.
+CHANNEL_QUIET = ("csr_wr_ready", "axi_awready", "axi_wready", "axi_arready", "axi_bvalid", "axi_rvalid",
+                 "irq_valid", "restore_valid", "rollback_valid", "cop_req_ready", "cop_rsp_valid")
+SOC_QUIET = ("o_m_axi_awvalid", "o_m_axi_wvalid", "o_m_axi_arvalid", "o_m_axi_bready", "o_m_axi_rready",
+             "o_tcm_req", "o_irq_ready", "o_cop_req_valid", "o_cop_rollback_valid", "o_apb_pready")
+
+
+def quiet_low(build):
+    """Every valid and ready that the block drives."""
+    return [f"o_{c}_{name}" for c in build_channels(build) for name in CHANNEL_QUIET] + list(SOC_QUIET)
+
+
+def quiet_high(build):
+    """Every channel's stall."""
+    return [f"o_{c}_stall" for c in build_channels(build)]
 
 
 class ResetWatch:
@@ -31,6 +37,8 @@ class ResetWatch:
         self.env = env
         self.errors = []
         self.edges = 0
+        self.low = quiet_low(env.build)
+        self.high = quiet_high(env.build)
 
     def __call__(self, edge):
         # The first edge after the assertion resets the logic; check the cycles after it
@@ -38,8 +46,8 @@ class ResetWatch:
         if edge < 1:
             return
         dut = self.env.dut
-        wrong = [name for name in QUIET_LOW if read_int(getattr(dut, name)) != 0]
-        wrong += [name for name in QUIET_HIGH if read_int(getattr(dut, name)) != 1]
+        wrong = [name for name in self.low if read_int(getattr(dut, name)) != 0]
+        wrong += [name for name in self.high if read_int(getattr(dut, name)) != 1]
         if wrong:
             self.errors.append(f"reset {self.env.resets}, cycle after edge {edge - 1} of the reset: "
                                + ", ".join(wrong))
