@@ -1176,7 +1176,7 @@ async def test_escalation(dut):
 
     # Escalate at the default retry limit of 2
     await regs.write(IRQ_ENABLE, IRQ_ESCALATE)
-    await regs.expect(STATUS, 0, "STATUS before the fault")
+    await regs.expect(STATUS, env.status_mode, "STATUS before the fault")
     expected, report = await retry_escalation(env, regs, env.params["RETRY_LIMIT"], point)
     await check_escalation(regs, expected, report, "retry limit 2")
     env.check()
