@@ -11,7 +11,7 @@ from cocotb.utils import get_sim_time
 from pmltb.apb import ApbPort
 from pmltb.core import read_int
 from pmltb.env import BUILDS, CLOCK_PS, build_of
-from pmltb.modes import build_channels
+from pmltb.modes import build_channels, sampled
 from pmltb.soc import COP_HALF_PERIOD_PS, CORE_INPUTS
 
 # SoC-side inputs held at zero, and the egress readies held high
@@ -41,6 +41,10 @@ class IdleBench:
         self.events = {"o_pri_rollback_valid": [], "o_pri_stall": [], "o_irq": []}
         self.apb = None
 
+        # Tie the mode inputs to zero, which selects the default mode
+        self.mode_inputs = (0, 0)
+        self.mode = sampled(*self.mode_inputs, self.build)
+
     @property
     def cycle(self):
         if self.start_ps is None:
@@ -57,8 +61,7 @@ class IdleBench:
             getattr(dut, name).value = 0
         for name in READIES:
             getattr(dut, name).value = 1
-        dut.i_mode_run.value = 0
-        dut.i_mode_lead.value = 0
+        dut.i_mode_run.value, dut.i_mode_lead.value = self.mode_inputs
         dut.i_rst_n.value = 1
         dut.i_clk.value = 0
         self.apb = ApbPort(dut, cycle=lambda: self.cycle)

@@ -139,9 +139,11 @@ async def test_sweep_idle(dut):
                    runs, span, SWEEP_PERIOD, runs // 2, 16 * bench.params["STATE_W"])
     if not low <= runs <= high:
         problems.append(f"self-tests in {span} cycles at period {SWEEP_PERIOD}: expected {low}..{high}, seen {runs}")
-    for address, name in ((LATENT_COUNT, "COUNT[7] (latent fault)"), (ROLLBACK_COUNT, "COUNT[5] (rollback)"),
-                          (IRQ_STATUS, "IRQ_STATUS"), (LOG_STATUS, "LOG_STATUS"), (STATUS, "STATUS")):
-        check(f"{name} after the sweep", 0, (await bench.read(address)).rdata)
+    roles = bench.mode.status(bench.build)
+    for address, name, expected in ((LATENT_COUNT, "COUNT[7] (latent fault)", 0),
+                                    (ROLLBACK_COUNT, "COUNT[5] (rollback)", 0), (IRQ_STATUS, "IRQ_STATUS", 0),
+                                    (LOG_STATUS, "LOG_STATUS", 0), (STATUS, "STATUS", roles)):
+        check(f"{name} after the sweep", expected, (await bench.read(address)).rdata)
     check("broadcasts in the sweep", [], bench.events["o_pri_rollback_valid"])
     check("cycles in which o_pri_stall rose", [], bench.events["o_pri_stall"])
     check("cycles in which o_irq rose", [], bench.events["o_irq"])
