@@ -1907,6 +1907,13 @@ async def test_header(dut):
         name.startswith("PML_CAUSE_") and macros[name][0] is None and value(name) == CAUSE_STORE for name in macros))
     expect("PML_COUNT_CLEAR_ALL", 0xFFFFF, lambda: value("PML_COUNT_CLEAR_ALL"))
 
+    # The ID and the STATUS flags as constants of any name
+    constants = {name: _try(value, name) for name, (parameters, _) in macros.items() if parameters is None}
+    expect("a constant with the ID value", True, lambda: ID_VALUE in constants.values())
+    for bit, what in ((2, "degradation"), (26, "permanent mark")):
+        expect(f"a PML_STATUS_ flag for the {what} [{bit}]", True, lambda bit=bit: any(
+            name.startswith("PML_STATUS_") and constant == 1 << bit for name, constant in constants.items()))
+
     # Every counter's offset and clearing bit through some one-argument macro
     single = [name for name, (parameters, _) in macros.items() if parameters is not None and len(parameters) == 1]
 
@@ -1922,7 +1929,15 @@ async def test_header(dut):
     probes = (0x0000_0000, 0xFFFF_FFFF, 0x1234_5678, 0xA5C3_0F5A, 0x0003_005F)
     fields = {"SCRUB_PROGRESS next word [6:0]": lambda v: v & 0x7F,
               "SCRUB_PROGRESS sweeps [31:16]": lambda v: v >> 16,
-              "log structure of the double [14:12]": lambda v: (v >> 12) & 7}
+              "log structure of the double [14:12]": lambda v: (v >> 12) & 7,
+              "log suspect channel [10:8]": lambda v: (v >> 8) & 7,
+              "log odd channel [4:3]": lambda v: (v >> 3) & 3,
+              "STATUS running channels [13:11]": lambda v: (v >> 11) & 7,
+              "STATUS lead channel [15:14]": lambda v: (v >> 14) & 3,
+              "STATUS mid channel [17:16]": lambda v: (v >> 16) & 3,
+              "STATUS check channel [19:18]": lambda v: (v >> 18) & 3,
+              "STATUS fenced channels [22:20]": lambda v: (v >> 20) & 7,
+              "STATUS suspect channel [25:23]": lambda v: (v >> 23) & 7}
     for what, field in fields.items():
         expect(f"a macro reading the {what}", True, lambda field=field: bool(any_macro([(p, field(p)) for p in probes])()))
     flags = {name: value(name) for name, (parameters, _) in macros.items()
