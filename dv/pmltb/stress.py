@@ -36,7 +36,7 @@ SCRUB_INTERVAL = 0x080
 COUNT_BASE = 0x040
 COUNT_SELFTEST = COUNT_BASE + 4 * 8
 COUNT_CLEAR = 0x070
-CLEAR_ALL = 0x3FFF
+CLEAR_ALL = 0xFFFFF
 SINGLE_COUNT_BASE = 0x090
 SINGLE_COUNTERS = ("primary covered-state singles", "checker covered-state singles", "held-data singles",
                    "link response singles")
@@ -44,7 +44,8 @@ COUNTERS = ("comparator state reports", "comparator output reports", "TCM single
             "link reports", "rollbacks", "escalations", "latent faults")
 
 # Escalation causes of the STATUS register
-CAUSES = {1: "distance", 2: "retry limit", 3: "overflow", 4: "target before reset", 5: "link", 6: "held data"}
+CAUSES = {1: "distance", 2: "retry limit", 3: "overflow", 4: "target before reset", 5: "link", 6: "held data",
+          7: "stored state"}
 
 # Cover points of the stress test, with the builds that can reach them
 COVER = (
