@@ -401,7 +401,8 @@ Top-level tests
      - Core-domain resets during an egress write burst, two cycles into a
        replay, and right after a core-side AW handshake. From the first cycle
        after the first edge of reset until cycle 0, every valid and ready the
-       block drives is low and both stalls are high. The run after the last
+       block drives is low and every channel's stall is high, the third
+       channel's included in the Large build. The run after the last
        reset ends equal to the golden run, so nothing from before a reset
        reached the egress or the core.
    * - ``test_reset``
@@ -1047,7 +1048,8 @@ Random error stress
 does, without waiting for quiet between them. It drives both channels with the
 pseudo-core, the SoC agents and the coprocessor agents of the link tests, and
 it is checked only by the reference model and the invariants below. Each of its
-three tests runs on its own seed (the job seed times 1000, plus 0, 1 or 2) for
+three tests (``test_stress_0`` to ``test_stress_2``) runs on its own seed (the
+job seed times 1000, plus 0, 1 or 2) for
 ``STRESS_CYCLES`` core cycles, 7,000 unless you set the variable in the
 environment, and prints its cycle, injection and broadcast counts every 1,000
 cycles. Set ``STRESS_TRACE=1`` to log every injection, broadcast, TCM transfer

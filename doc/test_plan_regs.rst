@@ -196,12 +196,13 @@ register traffic left the channels' work unchanged.
    * - ``test_header``
      - Reads ``sw/pml_regs.h`` and evaluates its macros. Every register
        offset, the offset and clearing bit of every counter, cause 7, the
-       fields of ``SCRUB_PROGRESS`` and the covered-state log fields must
-       be given.
+       ``ID`` value, the channel, suspect and flag fields of ``STATUS``,
+       the fields of ``SCRUB_PROGRESS``, the log entry's suspect and odd
+       channel and its covered-state fields must be given.
 
 The module ``test_counters`` checks the clearable counters and the unread
 log, and the module ``test_selftest`` the comparator self-test sweep. They
-use the same testbench, except that ``test_sweep_idle`` holds both channels
+use the same testbench, except that ``test_sweep_idle`` holds every channel
 at one constant state with no traffic, so that a whole sweep (65,536 cycles
 in Small and 131,072 in Large at a period of 4) runs in one or two minutes.
 
@@ -258,8 +259,9 @@ in Small and 131,072 in Large at a period of 4) runs in one or two minutes.
      - Runs 32 times ``STATE_W`` periods at a period of 4 with idle channels,
        which is 16 times ``STATE_W`` comparator self-tests, one sweep over
        every bit of every group in both trees. No latent fault, rollback,
-       stall, interrupt, log entry or ``STATUS`` bit may appear, and the
-       self-test count must follow the period.
+       stall, interrupt or log entry may appear, ``STATUS`` must hold only
+       the roles of the default mode, which the mode inputs tied to zero
+       select, and the self-test count must follow the period.
    * - ``test_sweep_under_traffic``
      - A 32nd of a sweep at a period of 4 under traffic, backpressure
        and SoC interrupts, with a fault every 150 to 300 cycles taken in turn
