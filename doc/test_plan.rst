@@ -525,6 +525,9 @@ the common ones), or with ``env.reset(raw=(run, lead))``, which presents the
 two values as they are and expects the mode that the sampling rules give. In
 the Large build there is a channel model on the third channel's ports too,
 the same pseudo-core seeded identically.
+The idle bench of ``test_sweep_idle`` and the scripted bench of the boundary
+and register tests tie both inputs to zero, which selects the default mode,
+and hold the third channel's inputs constant.
 
 The channel model of the lead takes the primary's role everywhere: it is fed
 directly with no skew, the reference model checks it with every rule of the
