@@ -594,6 +594,9 @@ coprocessor link tests, section "Clock phases and port frequencies". They run
 the lockstep phase sweeps at 250 MHz with a ring tag flip of the lead in place
 of the state-list flip.
 
+Cover points
+^^^^^^^^^^^^
+
 .. list-table:: Split-mode cover points
    :header-rows: 1
    :widths: 60 40
@@ -780,6 +783,9 @@ own: ``test_voting`` (traffic, upsets, modes and stress),
 
 Every test but ``test_mode_inputs`` skips itself in the Small build, and
 each module logs why.
+
+Cover points
+^^^^^^^^^^^^
 
 .. list-table:: Voting-mode cover points
    :header-rows: 1
@@ -1233,6 +1239,9 @@ The counters are read with these allowances:
   in the safe state is not checked, because the escalation check reads
   ``STATUS`` itself and the specification gives the retry count of the safe
   state no value.
+
+Cover points
+^^^^^^^^^^^^
 
 .. list-table:: Stress cover points, each reached on the CI seed
    :header-rows: 1
