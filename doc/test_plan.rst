@@ -1241,7 +1241,7 @@ The counters are read with these allowances:
   state no value.
 
 Cover points
-^^^^^^^^^^^^
+~~~~~~~~~~~~
 
 .. list-table:: Stress cover points, each reached on the CI seed
    :header-rows: 1
