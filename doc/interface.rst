@@ -554,7 +554,9 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   dropped.
 - A restore-check report names the target k - C of the restore it checks
   (see Restore check), and is dropped like an output report if a later
-  broadcast has discarded that cycle.
+  broadcast has discarded that cycle. In voting mode with degradation
+  enabled, a kept restore-check report of one channel alone also counts as a
+  double in that channel's state (see Degradation).
 - In voting mode a skew-line parity report names x = r - 2 (tap 1) or
   x = r - 3 (tap 2) and is dropped like an output report when x is
   discarded. A parity report of a comparator operand is kept, dropped and
@@ -573,7 +575,7 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
 - A sparse-buffer overflow escalates, and so does an uncorrectable entry in
   the commit or replay buffer (see Held-data protection) or in a link (see
   Link check bits), and a double error in covered state (see Check bits on
-  covered state). The overflow is registered, so the escalation is decided
+  covered state) or a restore-check report counted as one. The overflow is registered, so the escalation is decided
   in the cycle after the write that caused it.
 - In voting mode with degradation enabled, an escalation with cause 2 (retry
   limit) or 7 (stored state) becomes a broadcast, and the next cycle decides
@@ -1083,9 +1085,14 @@ word raw, so they protect nothing on the way. The R, B, interrupt and
 coprocessor response codewords are left out, because each channel decodes and
 corrects its own copy. The bit is computed from the lead's presentations as
 they enter stage 1 and moves with them into stage 2. The output of each stage
-is checked in every cycle in which the channel at its tap runs, and the
+is checked in every cycle in which the channel at its tap takes the tap's
+presentations, that is while the block is in voting mode and that channel
+runs and is not stalled. Stage 1 is therefore checked when the mid channel
+is not stalled, and stage 2 when the check channel is not stalled. The
 result is registered, so a parity error found in cycle w is reported in
-w + 1.
+w + 1. A stalled channel takes nothing from its tap, and a report from its
+stall would name a cycle that it never executed (before cycle 0 in the
+first cycles after reset, where it would escalate with cause 4).
 
 For the comparator, each channel computes the even parity of each comparator
 group of its own outputs and state list, one bit a group, before any role
@@ -1169,7 +1176,20 @@ can become a degradation:
   check has the age that a single found there would have, one found by the
   scrubber the age of a read report of the scrub read's cycle, and one in a
   restored snapshot, found in the cycle after the restore, names the restore's
-  target, as a restore check does.
+  target, as a restore check does. A kept restore-check report of channel c,
+  with no other channel's restore-check report kept in its report cycle, is
+  also counted as a double of c. It keeps its own distance (C + 3, or C + 4
+  after a re-strobe), and its signature is the restore check's (structure 8)
+  even when c has another finding in that cycle.
+
+The restore-check rule exists because a stuck restore path cannot reach the
+retry limit. Each retry restores again, and its restore-check report names a
+target C + 3 cycles back, so after one retry C passes N and the report cycle
+escalates with cause 1. Restore-check reports of two or more channels in one
+report cycle stay ordinary reports, because a fault that reaches several
+restores lies outside the channels. A restore-check report counted as a
+double that cannot broadcast, for example with C + 3 above N, escalates with
+cause 7, which ranks above cause 1.
 
 Where the block would escalate with cause 2 or 7 in report cycle r, it
 broadcasts the rollback instead, as an ordinary retry in k = r + 1, with C
@@ -1193,11 +1213,20 @@ safe state.
 
 Cycle k decides its own reports as usual, with two exceptions. The retry
 limit does not apply to them, because the verdict of the same cycle either
-fences a channel, which starts a new run, or escalates. A double found in k
-escalates at once and is not deferred again. An escalation decided in k takes
-precedence over the verdict: no channel is fenced and the record is that of
-cycle k. A broadcast decided in k falls in k + 1, together with the fence,
-and is the first broadcast of the new run.
+fences a channel, which starts a new run, or escalates. A double found in k,
+a restore-check report counted as one included, is not a report of k:
+
+- a double of the channel that the verdict of k fences is dropped with the
+  fence and does not escalate, so that a word read in two consecutive cycles,
+  whose second read finds the double again in k, fences its channel;
+- a double of any other channel escalates at once with cause 7 and is not
+  deferred again.
+
+An escalation decided in k takes precedence over the verdict: no channel is
+fenced, the record is that of cycle k, and every double of k counts for it,
+that of the channel the verdict named included. A broadcast decided in k
+falls in k + 1, together with the fence, and is the first broadcast of the
+new run.
 
 .. list-table:: Fence from cycle k + 1
    :header-rows: 1
@@ -1363,7 +1392,8 @@ the same distances.
 Each degradation leaves a record: the fenced channel, the cause that it
 replaced (2 or 7) and the signature that named the channel, which is the
 record's signature of the retry-limit escalation or the covered-state
-signature of the double. It is on the outputs below from cycle k + 1 until
+signature of the double (the restore check's, for a restore-check report
+counted as a double). It is on the outputs below from cycle k + 1 until
 core reset, and zero before. It is in ``DEGRADATION`` and ``STATUS`` from the
 cycle after, the log writes an entry in k + 1, and ``IRQ_STATUS`` bit 3 is
 set.
@@ -1705,7 +1735,10 @@ they are the corrected slices' check bits. Any difference is a
 restore-check report of that channel. It names the lead's cycle k - C, the
 target of the restore it checks, for every channel whatever its skew, so it
 gives a distance of C + 3 after a broadcast and C + 4 after a re-strobe, and
-above N it escalates with cause 1 like any other report. A channel rolled
+above N it escalates with cause 1 like any other report. In voting mode with
+degradation enabled, a restore-check report of one channel alone is instead
+counted as a double of that channel, so that a stuck restore path fences its
+channel (see Degradation). A channel rolled
 back by distance 0, or not rolled back (C below its skew), has no restore to
 check. In split mode the restore check is the only check of the restore
 path.
