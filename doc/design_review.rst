@@ -355,12 +355,26 @@ the interface specification.
      - The roles unit keeps each channel's skew for the last N + 4 cycles.
        Every restore, invalidation, count and drop of a channel for a target
        T of the lead uses the channel's own cycle T + s(T), so its distance
-       is C - s(T).
-     - ``test_voting`` (``test_fence_lead_then_old_target``,
-       ``test_fence_check_then_old_target``: a lead fence and a check fence,
-       each followed within N cycles by a link report and by a comparator
-       state report that name a cycle before the fence, restore the model's
-       state in every running channel with no escalation)
+       is C - s(T). A comparator state report names a cycle before the fence
+       only through its retarget, which gives C = C' + 5 after a check fence
+       and C' + 6 after a lead fence, whose lead void acts as a re-strobe. In
+       the Large build that is within N only after a lead fence with C' = 2,
+       from a lead double found by a read check. The fence of cycle 100 then
+       has the target 98, cycle 101 is the lead void, and the state report
+       of 104 names 97, so C = 8. After a check fence C' is at least 4 (the
+       check channel's read report or the comparator), so the report of
+       k + 3 gives C = 9, and a smaller C' comes only from a report aged from
+       a broadcast in k - C' - 1, which the retarget then names. Such a
+       report escalates by distance, as the interface specification
+       requires under Coordinator.
+     - ``test_voting`` (``test_fence_lead_then_old_target``: a lead fence
+       with C = 2 followed by a link report and by a state report of k + 4,
+       each naming a cycle before the fence, restores the model's state in
+       every running channel with no escalation;
+       ``test_fence_check_then_old_target``: a check fence followed by a
+       link report in k + 1 that names k - 5, C = 7, does the same, and a
+       state report of k + 3 escalates by distance), coordinator unit test
+       (``fence_then_old_state_report``)
    * - V2
      - A bit of the skew line's first stage (a commit-buffer ready) sticks
        at 1. The mid and check channels both see it and agree, so the lead
