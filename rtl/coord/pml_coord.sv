@@ -125,6 +125,15 @@ module pml_coord
   localparam int GAP_MAX = WINDOW + 1;
   localparam int GAP_W = $clog2(GAP_MAX + 1);
 
+  // Covered-state source of a physical channel
+  function automatic sig_source_e store_source(input int channel);
+    unique case (channel)
+      0: return SIG_PRI_STORE;
+      1: return SIG_CHK_STORE;
+      default: return SIG_THIRD_STORE;
+    endcase
+  endfunction
+
   // Parameter checks
   if (MAP_DEPTH > MAP_MAX) begin : g_map_check
     $error("WINDOW + 4 exceeds MAP_MAX");
@@ -196,6 +205,10 @@ module pml_coord
   logic      [ CHANNELS-1:0][      AGE_W-1:0] restore_age_r;
   logic      [ CHANNELS-1:0]                  restore_undone_r;
   logic      [    AGE_W-1:0]                  snapshot_age_r;
+  logic      [ CHANNELS-1:0]                  restore_kept;
+  logic      [ CHANNELS-1:0]                  restore_double;
+  logic      [ CHANNELS-1:0]                  doubles;
+  logic      [ CHANNELS-1:0]                  fence_mask;
 
   // Report slots
   logic      [    SLOTS-1:0]                  slot_valid;
@@ -214,6 +227,7 @@ module pml_coord
   logic                                       orphan;
   logic                                       overflow;
   logic                                       store_fault;
+  logic                                       store_any;
   logic                                       window_open;
   logic                                       retry_exhausted;
   logic                                       retry;
@@ -230,6 +244,8 @@ module pml_coord
   escalate_e                                  escalate_cause;
   logic                                       rollback_nxt;
   logic      [   DIST_W-1:0]                  distance_nxt;
+
+  assign active = !safe_r;
 
   // Present the maps with the current broadcast and re-strobe included
   // The restore map takes a re-strobe only once registered. In its own cycle it
@@ -275,7 +291,10 @@ module pml_coord
   assign state_orphan = restore_seen && restored_now[remap_age];
 
   // Take a double as a report of its channel while degradation can follow
+  // In the cycle after a deferral a double is no report, because it is either
+  // dropped with the fence of its channel or escalates.
   assign doubles_report = CHANNELS == CHANNELS_MAX && i_voting && i_degrade_enable;
+  assign degrade_on = doubles_report && !deferred_r;
 
   // Age each channel's covered-state report from its own skew
   // A read report of cycle r concerns the channel's cycle r - 1, which is the
@@ -292,12 +311,10 @@ module pml_coord
       named_gone[c] = named_discarded[c] || named_age[c] > cycle_r;
       own_gone[c] = discarded_now[own_age[c]] || own_age[c] > cycle_r;
 
-      double_tag[c] = doubles_report && i_store_double[c]
+      double_tag[c] = degrade_on && i_store_double[c]
           && (i_store_where[c] == STORE_RF_TAG || i_store_where[c] == STORE_CSR_TAG);
-      double_snapshot[c] = doubles_report && i_store_double[c]
-          && i_store_where[c] == STORE_SNAPSHOT;
-      double_other[c] = doubles_report && i_store_double[c]
-          && !double_tag[c] && !double_snapshot[c];
+      double_snapshot[c] = degrade_on && i_store_double[c] && i_store_where[c] == STORE_SNAPSHOT;
+      double_other[c] = degrade_on && i_store_double[c] && !double_tag[c] && !double_snapshot[c];
       store_tagged[c] = i_store_tag[c] || double_tag[c];
     end
   end
@@ -316,6 +333,21 @@ module pml_coord
           AGE_W'(restore_distance_r[1]) + AGE_W'(2) : AGE_W'(restore_distance_r[2]) + AGE_W'(3);
     end
   end
+
+  // Take a restore check of one channel alone as a double of that channel
+  // A stuck restore path gives C + 3 at every retry and would pass N before the
+  // retry limit, so it degrades as a double does. Reports of two or more
+  // channels point outside the channels and stay ordinary reports.
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      restore_kept[c] = active && i_restore_fail[c] && !restore_undone_r[c]
+          && !(rollback_r && AGE_W'(distance_r) >= restore_age_r[c]);
+    end
+  end
+
+  assign restore_double = (doubles_report && restore_kept != '0
+      && (restore_kept & (restore_kept - 1'b1)) == '0) ? restore_kept : '0;
+  assign doubles = i_store_double | restore_double;
 
   // Collect the report slots
   always_comb begin
@@ -358,10 +390,10 @@ module pml_coord
           : !named_discarded[c];
       slot_age[SLOT_STORE+c] = (store_tagged[c] && named_gone[c]) ? own_age[c] : named_age[c];
 
-      // Drop a report whose target a broadcast in this cycle or the one before undid
+      // Drop a report whose target a broadcast in this cycle or the one before
+      // undid, and a restore double in the cycle after a deferral
       slot_valid[SLOT_RESTORE+c] = i_restore_fail[c];
-      slot_keep[SLOT_RESTORE+c] = !restore_undone_r[c] &&
-          !(rollback_r && AGE_W'(distance_r) >= restore_age_r[c]);
+      slot_keep[SLOT_RESTORE+c] = restore_kept[c] && !(deferred_r && restore_double[c]);
       slot_age[SLOT_RESTORE+c] = restore_age_r[c];
 
       slot_valid[SLOT_SNAPSHOT+c] = double_snapshot[c];
@@ -376,8 +408,7 @@ module pml_coord
     end
   end
 
-  assign active = !safe_r;
-  assign kept   = active ? slot_valid & slot_keep : '0;
+  assign kept = active ? slot_valid & slot_keep : '0;
 
   // Merge the kept ages into one reach vector
   // Bit j of the reach is set when some kept report names cycle r - j or
@@ -417,15 +448,25 @@ module pml_coord
   assign retry = window_open && !fence;
 
   // Split the causes into those that voting mode can defer and the rest
+  // A double of the channel that the verdict fences is dropped with the fence.
+  // The cause still ranks every double, because it matters only when the
+  // cycle escalates, and then no channel is fenced.
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      fence_mask[c] = verdict_valid && verdict_channel == chan_e'(c + 1);
+    end
+  end
+
   assign overflow = |i_overflow;
-  assign store_fault = |i_store_double;
+  assign store_any = |doubles;
+  assign store_fault = |(doubles & ~fence_mask);
   assign hard_fault = i_data_fault || overflow
       || (any_kept && (before_reset || local_too_far || link_too_far || orphan));
   assign soft_fault = store_fault || (any_kept && retry_exhausted);
 
   // Defer a retry-limit or stored-state escalation into a broadcast
-  // A double found in the cycle after a deferral escalates at once.
-  assign degrade_on = doubles_report && !deferred_r;
+  // A double of another channel found in the cycle after a deferral escalates
+  // at once.
   assign defer = active && degrade_on && any_kept && soft_fault && !hard_fault;
 
   // Escalate a deferral without a verdict, and fence on a verdict
@@ -443,7 +484,7 @@ module pml_coord
   always_comb begin
     if (overflow) escalate_cause = ESC_OVERFLOW;
     else if (i_data_fault) escalate_cause = ESC_DATA;
-    else if (store_fault) escalate_cause = ESC_STORE;
+    else if (store_any) escalate_cause = ESC_STORE;
     else if (before_reset) escalate_cause = ESC_RESET;
     else if (local_too_far || orphan) escalate_cause = ESC_DISTANCE;
     else if (link_too_far) escalate_cause = ESC_LINK;
@@ -483,6 +524,12 @@ module pml_coord
     for (int c = 0; c < CHANNELS; c++) begin
       class_kept[c] = kept[SLOT_STORE+c] || kept[SLOT_RESTORE+c] || kept[SLOT_SNAPSHOT+c];
       class_signature[c] = i_store_signature[c];
+      if (restore_double[c] && !i_store_double[c]) begin
+        class_signature[c] = '{
+            source: store_source(c),
+            location: SIG_LOCATION_W'(SIG_RESTORE) << 8
+        };
+      end
     end
     class_kept[CLASS_PARITY] = kept[SLOT_PARITY_STATE] || kept[SLOT_PARITY_OUTPUT]
         || kept[SLOT_TAP1] || kept[SLOT_TAP2];
@@ -507,7 +554,7 @@ module pml_coord
       .i_rst_n            (i_rst_n),
       .i_kept             (class_kept),
       .i_signature        (class_signature),
-      .i_store_double     (i_store_double),
+      .i_store_double     (doubles),
       .i_repair_written   (i_repair_written),
       .i_broadcast        (rollback_nxt),
       .i_retry            (retry),

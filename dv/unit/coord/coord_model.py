@@ -27,6 +27,7 @@ STORE_CSR_WORD = 2
 STORE_CSR_TAG = 3
 STORE_SCRUB = 4
 STORE_SNAPSHOT = 5
+STRUCTURE_RESTORE = 8
 
 # Signature detectors, suspect channels and the structures that take a repair
 SIG_CMP = 1
@@ -346,6 +347,9 @@ class CoordModel:
         """Work on the report cycle of the cycle before, with the odd channel of now."""
         rep = pending["rep"]
         sigs = {c: rep.ch_sig[c] for c in range(self.channels)}
+        for c in pending["restore_doubles"]:
+            if not rep.ch_double[c]:
+                sigs[c] = store_signature(c, STRUCTURE_RESTORE, 0)
         sigs["parity"] = self._parity_signature(rep)
         sigs["cmp"] = cmp_signature(rep.cmp_groups, odd)
         sigs["tcm"] = signature(SIG_TCM, rep.tcm_addr)
@@ -362,9 +366,8 @@ class CoordModel:
         cause = pending["cause"]
         permanent = cause == ESC_RETRY and bool(survivors)
         reported = dict(slots)
-        for c in range(self.channels):
-            if rep.ch_double[c]:
-                reported[c] = sigs[c]
+        for c in pending["doubles"]:
+            reported[c] = sigs[c]
         pool = survivors if permanent else reported
         first = next((pool[d] for d in self._order() if d in pool), 0)
         record = (first, suspect_of(first), int(permanent))
@@ -378,7 +381,7 @@ class CoordModel:
                 if "parity" not in survivors and len(named) == 1:
                     verdict = (named.pop() + 1, first)
             elif cause == ESC_STORE:
-                doubles = [c for c in range(self.channels) if rep.ch_double[c]]
+                doubles = sorted(pending["doubles"])
                 if len(doubles) == 1:
                     verdict = (doubles[0] + 1, sigs[doubles[0]])
         return slots, survivors, record, verdict
@@ -405,6 +408,7 @@ class CoordModel:
                             or rep.ch_restrobe[c] or rep.ch_overflow[c]), f"report of fenced channel {c}"
         doubles_report = self.channels == CHANNELS_MAX and voting and degrade_enable
         in_k = self.deferred is not None
+        degrade_on = doubles_report and not in_k
 
         # Classify the report cycle before, and give the verdict on a deferral
         classified = None
@@ -415,6 +419,7 @@ class CoordModel:
         # Keep the reports about live work
         kept = []  # (target, is_link, detector)
         orphan = False
+        restore_doubles = set()
         if active:
             state = self._target_of_state_report(strobe) \
                 if rep.state or any(rep.parity_state) else None
@@ -434,8 +439,18 @@ class CoordModel:
                     kept.append((r - age, False, "parity"))
             if rep.tcm and not self._discarded_now(r - rep.tcm_age, strobe):
                 kept.append((r - rep.tcm_age, False, "tcm"))
+            # A restore check of one channel alone counts as a double of it, and
+            # no double is a report in the cycle after a deferral
+            restore_targets = {}
             for c in range(self.channels):
-                double = doubles_report and rep.ch_double[c]
+                if rep.ch_restore[c]:
+                    target = self._restore_target(c)
+                    if target is not None:
+                        restore_targets[c] = target
+            if doubles_report and len(restore_targets) == 1:
+                restore_doubles = set(restore_targets)
+            for c in range(self.channels):
+                double = degrade_on and rep.ch_double[c]
                 where = rep.ch_where[c]
                 tag_double = double and where in (STORE_RF_TAG, STORE_CSR_TAG)
                 snapshot_double = double and where == STORE_SNAPSHOT
@@ -445,10 +460,8 @@ class CoordModel:
                     target = self._store_target(r - 1 - skew_prev[c], r - skew_now[c], tagged, strobe)
                     if target is not None:
                         kept.append((target, False, c))
-                if rep.ch_restore[c]:
-                    target = self._restore_target(c)
-                    if target is not None:
-                        kept.append((target, False, c))
+                if c in restore_targets and not (in_k and c in restore_doubles):
+                    kept.append((restore_targets[c], False, c))
                 if snapshot_double:
                     target = self._snapshot_target(c)
                     if target is not None:
@@ -464,7 +477,11 @@ class CoordModel:
         link_too_far = any(r + 1 - t > window for t, link, _ in kept if link)
         overflow = active and any(rep.ch_overflow[: self.channels])
         data = active and rep.data_fault
-        store_fault = active and any(rep.ch_double[: self.channels])
+        # A double of the channel that the verdict fences is dropped with the fence
+        doubles = {c for c in range(self.channels) if rep.ch_double[c]} | restore_doubles
+        fenced = {verdict[0] - 1} if verdict is not None else set()
+        store_any = active and bool(doubles)
+        store_fault = active and bool(doubles - fenced)
         window_open = self.last_broadcast is not None and \
             self._counted(self.last_broadcast, r - 1) < window + 1
         retry_exhausted = bool(kept) and window_open and self.retry_count + 1 > retry_limit \
@@ -472,13 +489,12 @@ class CoordModel:
         hard = overflow or data or (bool(kept) and (before_reset or too_far or link_too_far))
         soft = store_fault or retry_exhausted
 
-        causes = [(overflow, ESC_OVERFLOW), (data, ESC_DATA), (store_fault, ESC_STORE),
+        causes = [(overflow, ESC_OVERFLOW), (data, ESC_DATA), (store_any, ESC_STORE),
                   (before_reset, ESC_RESET), (too_far, ESC_DISTANCE),
                   (link_too_far, ESC_LINK), (retry_exhausted, ESC_RETRY)]
         cause = next((code for flag, code in causes if flag), ESC_NONE)
 
         # Defer a retry-limit or stored-state escalation in voting mode
-        degrade_on = doubles_report and not in_k
         defer = active and degrade_on and bool(kept) and soft and not hard
         fence = active and in_k and verdict is not None and not hard and not store_fault
         deferred_fail = active and in_k and verdict is None
@@ -555,6 +571,8 @@ class CoordModel:
             "cause": cause,
             "defer": defer,
             "deferred_escalate": deferred_fail and not hard and not store_fault,
+            "doubles": doubles,
+            "restore_doubles": restore_doubles,
         }
         self.deferred = cause if defer else None
 

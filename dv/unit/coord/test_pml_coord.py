@@ -1840,8 +1840,8 @@ async def degrade_cycle_k(dut):
 
     # An escalation in k takes precedence, with the record of cycle k
     cases = [
-        ("double", channel_double(0, 0, store_signature(0, 0, 8)),
-         (ESC_STORE, store_signature(0, 0, 8), SUSPECT_PRI, 0)),
+        ("double of another channel", channel_double(1, 0, store_signature(1, 0, 8)),
+         (ESC_STORE, store_signature(1, 0, 8), SUSPECT_CHK, 0)),
         ("overflow", Reports(overflow=True), (ESC_OVERFLOW, 0, SUSPECT_NONE, 0)),
         ("distance", Reports(tcm=True, tcm_age=n, tcm_addr=0x21),
          (ESC_DISTANCE, signature(4, 0x21), SUSPECT_NONE, 0)),
@@ -1856,6 +1856,197 @@ async def degrade_cycle_k(dut):
         seen = await h.cycle()
         assert record_of(seen) == want and seen["o_degraded"] == 0, (name, record_of(seen))
         dut._log.info("%s in k: escalation with the record of k", name)
+
+
+def restore_check(c):
+    restore = [False] * 3
+    restore[c] = True
+    return Reports(ch_restore=restore)
+
+
+@voting_test()
+async def degrade_restore_check(dut):
+    """A restore check of one channel alone is a double of that channel: it fences
+    the channel with cause 7 and the restore check's signature, or escalates with
+    cause 7 when C + 3 passes N. Checks of two channels stay ordinary reports."""
+    h = await setup(dut)
+    n = h.window
+    for lead in range(3):
+        for c in range(3):
+            # Restore check after a comparator rollback, C = 4 + 3
+            await restart(h, lead)
+            k = await broadcast_at(h, 4, 44)
+            await h.idle_cycles(2)
+            events = await run_reports(h, [restore_check(c)], period=2, tail=3)
+            rollbacks = kinds(events, "rollback")
+            assert [e[1:3] for e in rollbacks] == [(k + 3, 7)], events
+            assert_fence(events, k + 3, c + 1, ESC_STORE, store_signature(c, 8, 0))
+        dut._log.info("lead %d: a restore check of one channel fences it", lead)
+
+    # A read report of the same channel in the report cycle leaves the signature
+    # to the restore check
+    await restart(h)
+    k = await broadcast_at(h, 4, 44)
+    await h.idle_cycles(2)
+    rep = channel_report(2, store_signature(2, 0, 6), tag=False)
+    rep.ch_restore = [False, False, True]
+    events = await run_reports(h, [rep], period=2, tail=3)
+    assert_fence(events, k + 3, 3, ESC_STORE, store_signature(2, 8, 0))
+    dut._log.info("restore check with a read report of its channel: restore-check signature")
+
+    # Too far to broadcast: cause 7, not cause 1
+    await restart(h)
+    k = await broadcast_at(h, n - 2, 44)
+    await h.idle_cycles(2)
+    events = await run_reports(h, [restore_check(1)], period=2, tail=2)
+    assert [e[1:] for e in kinds(events, "escalate")] == [(k + 3, ESC_STORE)], events
+    assert not kinds(events, "rollback") and not kinds(events, "fence"), events
+    seen = await h.cycle()
+    assert record_of(seen) == (ESC_STORE, store_signature(1, 8, 0), SUSPECT_CHK, 0), record_of(seen)
+    dut._log.info("restore check with C + 3 above N escalates with cause 7")
+
+    # Two channels: an ordinary report, a retry and no deferral
+    for pair in ((0, 1), (1, 2), (0, 2)):
+        await restart(h)
+        k = await broadcast_at(h, 4, 44)
+        await h.idle_cycles(2)
+        both = Reports(ch_restore=[c in pair for c in range(3)])
+        events = await run_reports(h, [both], period=2, tail=3)
+        assert [e[1:] for e in kinds(events, "rollback")] == [(k + 3, 7, 1)], events
+        assert not kinds(events, "fence") and not kinds(events, "escalate"), events
+    dut._log.info("restore checks of two channels stay ordinary reports")
+
+    # Lockstep and degradation disabled: the second restore check passes N
+    for enable, vote in ((False, True), (True, False)):
+        h.degrade_enable = enable
+        await restart(h, vote=vote)
+        k = await broadcast_at(h, 4, 44)
+        await h.idle_cycles(2)
+        events = await run_reports(h, [restore_check(0)], period=2, tail=0)
+        assert [e[1:3] for e in kinds(events, "rollback")] == [(k + 3, 7)], events
+        await h.idle_cycles(1)
+        events = await run_reports(h, [restore_check(0)], period=2, tail=2)
+        assert [e[1:] for e in kinds(events, "escalate")] == [(k + 6, ESC_DISTANCE)], events
+        assert not kinds(events, "fence"), events
+    h.degrade_enable = True
+    dut._log.info("lockstep and degradation disabled: restore checks escalate by distance")
+
+
+@voting_test()
+async def degrade_drops_own_double(dut):
+    """A double of the channel that the verdict of k fences, found in k, is dropped
+    with the fence. One of another channel, or one beside another escalation,
+    escalates with the record of cycle k."""
+    h = await setup(dut)
+    n = h.window
+    for lead in range(3):
+        for c in range(3):
+            # A word read in two consecutive cycles
+            await restart(h, lead)
+            rep = channel_double(c, 0, store_signature(c, 0, 12))
+            events = await run_reports(h, [rep, rep], period=1, tail=4)
+            rollbacks = kinds(events, "rollback")
+            assert len(rollbacks) == 1, events
+            assert_fence(events, rollbacks[0][1], c + 1, ESC_STORE, store_signature(c, 0, 12))
+
+            # A double of the fenced channel in k after a retry-limit deferral
+            await restart(h, lead)
+            sig = store_signature(c, 1, 5)
+            events = await run_reports(h, [channel_report(c, sig)] * (DEFAULT_LIMIT + 1), tail=0)
+            events_of(h, await h.cycle(channel_report(c, sig)), events)
+            k = h.now
+            events += await run_reports(h, [channel_double(c, 0)], period=1, tail=3)
+            assert_fence(events, k, c + 1, ESC_RETRY, sig)
+            assert len(kinds(events, "rollback")) == DEFAULT_LIMIT + 2, events
+        dut._log.info("lead %d: doubles of the fenced channel in k dropped with the fence", lead)
+
+    # Another channel, and the fenced channel beside an escalation by distance
+    cases = [
+        ("double of another channel", [channel_double(0, 0), channel_double(1, 0, store_signature(1, 0, 3))],
+         (ESC_STORE, store_signature(1, 0, 3), SUSPECT_CHK, 0)),
+        ("double of the fenced channel and a distance", [
+            channel_double(2, 0, store_signature(2, 0, 4)),
+            Reports(ch_double=[False, False, True], ch_sig=[0, 0, store_signature(2, 0, 5)], tcm=True,
+                    tcm_age=n, tcm_addr=0x12)],
+         (ESC_STORE, store_signature(2, 0, 5), SUSPECT_THIRD, 0)),
+    ]
+    for name, reports, want in cases:
+        await restart(h)
+        events = await run_reports(h, reports, period=1, tail=2)
+        assert len(kinds(events, "rollback")) == 1 and not kinds(events, "fence"), (name, events)
+        k = kinds(events, "rollback")[0][1]
+        assert [e[1:] for e in kinds(events, "escalate")] == [(k + 1, ESC_STORE)], (name, events)
+        seen = await h.cycle()
+        assert record_of(seen) == want and seen["o_degraded"] == 0, (name, record_of(seen))
+        dut._log.info("%s in k: escalation with the record of k", name)
+
+    # Restore checks in k: the fenced channel's is dropped, another's escalates
+    for other in (False, True):
+        await restart(h)
+        await broadcast_at(h, 3, 44)
+        await h.idle_cycles(1)
+        tag = channel_double(0, 1, store_signature(0, 1, 2))
+        events = await run_reports(h, [tag, restore_check(1 if other else 0)], period=1, tail=3)
+        if other:
+            assert not kinds(events, "fence") and [e[2] for e in kinds(events, "escalate")] == [ESC_STORE], \
+                events
+        else:
+            assert_fence(events, 46, 1, ESC_STORE, store_signature(0, 1, 2))
+            assert [e[1:3] for e in kinds(events, "rollback")] == [(46, 1)], events
+        dut._log.info("restore check of %s channel in k: %s", "another" if other else "the fenced",
+                      "escalation" if other else "dropped")
+
+
+@voting_test()
+async def fence_then_old_state_report(dut):
+    """A state report after a fence that names a cycle before the fence's target:
+    within N only after a lead fence with C = 2, an escalation by distance after
+    a check fence, and a link report after a check fence broadcasts C = 7."""
+    h = await setup(dut)
+    n = h.window
+    assert n == 8
+
+    # Lead fence at k with C = 2, lead void in k + 1, report of k + 4 names k - 3
+    k = await degrade_by_double(h, 0)
+    assert h.model.broadcasts[k] == 2
+    await h.run_to(k + 4)
+    await h.cycle(Reports(state=True, cmp_groups=0x01))
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == 8, seen
+    assert seen["o_escalate_valid"] == 0
+    dut._log.info("lead fence with C = 2: the state report of k + 4 gives C = 8")
+
+    # Lead fence with C = 4 from a comparator run: C = 10
+    await restart(h)
+    run = Reports(output=True, cmp_groups=0x02)
+    await run_reports(h, [run] * (DEFAULT_LIMIT + 1), follow=Reports(odd=1), tail=0)
+    await h.cycle(run)
+    k = h.now
+    seen = await h.cycle(Reports(odd=1))
+    assert seen["o_fence_valid"] == 1 and seen["o_fence_channel"] == 1, seen
+    assert h.model.broadcasts[k] == 4
+    await h.run_to(k + 4)
+    await h.cycle(Reports(state=True, cmp_groups=0x01))
+    seen = await h.cycle()
+    assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == ESC_DISTANCE, seen
+    dut._log.info("lead fence with C = 4: the state report of k + 4 escalates by distance")
+
+    # Check fence at k with C = 4, report of k + 3 names k - 5, C = 9
+    k = await degrade_by_double(h, 2)
+    assert h.model.broadcasts[k] == 4
+    await h.run_to(k + 3)
+    await h.cycle(Reports(state=True, cmp_groups=0x01))
+    seen = await h.cycle()
+    assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == ESC_DISTANCE, seen
+    dut._log.info("check fence with C = 4: the state report of k + 3 escalates by distance")
+
+    # Check fence at k with C = 4, link report in k + 1 naming k - 5, C = 7
+    k = await degrade_by_double(h, 2)
+    await h.cycle(Reports(links=link_report(h, 0, 6)))
+    seen = await h.cycle()
+    assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == 7, seen
+    assert seen["o_escalate_valid"] == 0
+    dut._log.info("check fence: a link report in k + 1 naming k - 5 gives C = 7")
 
 
 @voting_test()
