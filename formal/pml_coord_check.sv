@@ -102,6 +102,18 @@ module pml_coord_check
   logic                                   restore_kept_r;
   logic                                   restore_dropped_r;
   logic  [     DIST_W:0]                  restore_distance_r;
+  logic  [ CHANNELS-1:0]                  restore_one_r;
+  logic                                   restore_as_double;
+  logic                                   restore_defer_r;
+  logic  [ CHANNELS-1:0]                  restore_defer_one_r;
+  logic                                   quiet_but_doubles;
+  logic                                   double_alone;
+  logic  [ CHANNELS-1:0]                  double_one_r;
+  logic                                   double_own;
+  logic                                   double_other;
+  logic                                   double_other_r;
+  chan_e                                  double_channel;
+  chan_e                                  restore_channel;
   logic  [    SIG_W+6:0]                  record;
   logic  [    SIG_W+6:0]                  record_r;
   logic                                   escalated_r;
@@ -163,9 +175,10 @@ module pml_coord_check
   // gone cycle the channel's own cycle r - s(r), unless that cycle is gone as
   // well. A read report about a cycle before cycle 0 is kept and escalates, so
   // it is followed by a property of its own.
-  assign others_quiet = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid && !i_tcm_valid
-      && i_link_valid == '0 && !i_parity_tap1 && !i_parity_tap2 && i_parity_state == '0
-      && i_parity_output == '0 && i_overflow == '0 && !i_data_fault && i_store_double == '0;
+  assign quiet_but_doubles = !o_safe_state && !i_cmp_state_valid && !i_cmp_output_valid
+      && !i_tcm_valid && i_link_valid == '0 && !i_parity_tap1 && !i_parity_tap2
+      && i_parity_state == '0 && i_parity_output == '0 && i_overflow == '0 && !i_data_fault;
+  assign others_quiet = quiet_but_doubles && i_store_double == '0;
   assign store_alone = others_quiet && i_restore_fail == '0 && i_store_report != '0
       && (i_store_report & (i_store_report - 1'b1)) == '0;
 
@@ -216,10 +229,56 @@ module pml_coord_check
       restore_kept_r     <= 1'b0;
       restore_dropped_r  <= 1'b0;
       restore_distance_r <= '0;
+      restore_one_r      <= '0;
     end else begin
       restore_kept_r     <= restore_alone && !restore_undone;
       restore_dropped_r  <= restore_alone && restore_undone;
       restore_distance_r <= restore_distance;
+      restore_one_r      <= i_restore_fail;
+    end
+  end
+
+  // Count a kept restore check of one channel alone as a double in voting mode
+  // Outside the cycle after a deferral it defers, and the verdict that follows
+  // names its channel.
+  assign restore_as_double = CHANNELS == 3 && restore_kept_r && voting_r && enable_r;
+
+  always_comb begin
+    restore_channel = CHAN_NONE;
+    double_channel  = CHAN_NONE;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (restore_defer_one_r[c]) restore_channel = chan_e'(c + 1);
+      if (double_one_r[c]) double_channel = chan_e'(c + 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_defer_r     <= 1'b0;
+      restore_defer_one_r <= '0;
+    end else begin
+      restore_defer_r     <= restore_as_double && !deferred_k_r && o_rollback_valid;
+      restore_defer_one_r <= restore_one_r;
+    end
+  end
+
+  // Follow a double of one channel alone into the cycle after its deferral
+  // There a double of the same channel is dropped with the fence, and one of
+  // another channel escalates with cause 7.
+  assign double_alone = quiet_but_doubles && i_store_report == '0 && i_restore_fail == '0
+      && i_store_double != '0 && (i_store_double & (i_store_double - 1'b1)) == '0 && !deferred_r;
+  assign double_own = double_one_r != '0 && deferred_r && quiet_but_doubles
+      && i_store_report == '0 && i_restore_fail == '0 && (i_store_double & ~double_one_r) == '0;
+  assign double_other = double_one_r != '0 && deferred_r && quiet_but_doubles
+      && (i_store_double & ~double_one_r) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      double_one_r   <= '0;
+      double_other_r <= 1'b0;
+    end else begin
+      double_one_r   <= double_alone ? i_store_double : '0;
+      double_other_r <= double_other;
     end
   end
 
@@ -347,10 +406,29 @@ module pml_coord_check
       || (!o_rollback_valid && (!o_escalate_valid || deferred_k_r)));
   a_restore_kept :
   assert property (@(posedge i_clk) !i_rst_n || !restore_kept_r || o_escalate_valid
-      || (o_rollback_valid && (DIST_W + 1)'(o_rollback_distance) == restore_distance_r));
+      || (o_rollback_valid && (DIST_W + 1)'(o_rollback_distance) == restore_distance_r)
+      || (restore_as_double && deferred_k_r && fence_r));
   a_restore_escalates :
   assert property (@(posedge i_clk) !i_rst_n || !restore_kept_r
-      || 32'(restore_distance_r) <= WINDOW || o_escalate_valid);
+      || 32'(restore_distance_r) <= WINDOW || o_escalate_valid
+      || (restore_as_double && deferred_k_r && fence_r));
+  a_restore_double_cause :
+  assert property (@(posedge i_clk) !i_rst_n || !restore_as_double || !o_escalate_valid
+      || o_escalate_cause == ESC_STORE);
+  a_restore_double_defers :
+  assert property (@(posedge i_clk) !i_rst_n || !restore_as_double || deferred_k_r
+      || o_escalate_valid || deferred_r);
+  a_restore_double_fences :
+  assert property (@(posedge i_clk) !i_rst_n || !restore_defer_r || o_escalate_valid
+      || (fence_r && fence_channel_r == restore_channel));
+  a_double_dropped_in_k :
+  assert property (@(posedge i_clk) !i_rst_n || !double_own
+      || (o_fence_valid && o_fence_channel == double_channel));
+  a_double_other_in_k :
+  assert property (@(posedge i_clk) !i_rst_n || !double_other || !o_fence_valid);
+  a_double_other_escalates :
+  assert property (@(posedge i_clk) !i_rst_n || !double_other_r
+      || (o_escalate_valid && o_escalate_cause == ESC_STORE));
   a_restore_dropped :
   assert property (@(posedge i_clk) !i_rst_n || !restore_dropped_r
       || (!o_rollback_valid && (!o_escalate_valid || deferred_k_r)));
@@ -479,7 +557,8 @@ module pml_coord_check
   a_restore_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
       restore_kept_r |-> o_escalate_valid
-      || (o_rollback_valid && (DIST_W + 1)'(o_rollback_distance) == restore_distance_r))
+      || (o_rollback_valid && (DIST_W + 1)'(o_rollback_distance) == restore_distance_r)
+      || (restore_as_double && deferred_k_r && fence_r))
   else
     $error(
         "restore check gave distance %0d, expected %0d", o_rollback_distance, restore_distance_r
@@ -487,8 +566,39 @@ module pml_coord_check
 
   a_restore_escalates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-      restore_kept_r && 32'(restore_distance_r) > WINDOW |-> o_escalate_valid)
+      restore_kept_r && 32'(restore_distance_r) > WINDOW |-> o_escalate_valid
+      || (restore_as_double && deferred_k_r && fence_r))
   else $error("restore check beyond the window did not escalate");
+
+  a_restore_double_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      restore_as_double && o_escalate_valid |-> o_escalate_cause == ESC_STORE)
+  else $error("restore check taken as a double escalated with cause %0d", o_escalate_cause);
+
+  a_restore_double_defers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      restore_as_double && !deferred_k_r |-> o_escalate_valid || deferred_r)
+  else $error("restore check taken as a double neither deferred nor escalated");
+
+  a_restore_double_fences :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      restore_defer_r |-> o_escalate_valid || (fence_r && fence_channel_r == restore_channel))
+  else $error("restore check taken as a double did not fence channel code %0d", restore_channel);
+
+  a_double_dropped_in_k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      double_own |-> o_fence_valid && o_fence_channel == double_channel)
+  else $error("double of the channel being fenced stopped the fence of code %0d", double_channel);
+
+  a_double_other_in_k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      double_other |-> !o_fence_valid)
+  else $error("fence beside a double of another channel");
+
+  a_double_other_escalates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      double_other_r |-> o_escalate_valid && o_escalate_cause == ESC_STORE)
+  else $error("double of another channel in the verdict cycle did not escalate with cause 7");
 
   a_restore_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
