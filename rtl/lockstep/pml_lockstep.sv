@@ -279,14 +279,17 @@ module pml_lockstep
   assign o_tap1 = skew_d1_r;
   assign o_tap2 = skew_d2_r;
 
-  // Check each tap while three channels run
+  // Check each tap while its channel takes it in voting mode
+  // A stalled channel takes nothing from its tap, and a report from its stall
+  // would name a cycle that it never ran, before cycle 0 just after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       parity_tap1_r <= 1'b0;
       parity_tap2_r <= 1'b0;
     end else begin
-      parity_tap1_r <= voting && (^(skew_d1_r & SKEW_PARITY) != skew_d1_parity_r);
-      parity_tap2_r <= voting && (^(skew_d2_r & SKEW_PARITY) != skew_d2_parity_r);
+      parity_tap1_r <= voting && mid_valid_select
+          && (^(skew_d1_r & SKEW_PARITY) != skew_d1_parity_r);
+      parity_tap2_r <= voting && check_valid && (^(skew_d2_r & SKEW_PARITY) != skew_d2_parity_r);
     end
   end
 
@@ -789,6 +792,18 @@ module pml_lockstep
       voting
   ))
   else $error("skew-line or output parity reported outside voting mode");
+
+  a_tap1_parity_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_parity_tap1 |-> $past(
+      mid_valid_select
+  ))
+  else $error("tap 1 parity reported for a cycle in which the mid channel was stalled");
+
+  a_tap2_parity_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_parity_tap2 |-> $past(
+      check_valid
+  ))
+  else $error("tap 2 parity reported for a cycle in which the check channel was stalled");
 
   a_fenced_pair_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

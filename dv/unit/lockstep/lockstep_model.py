@@ -418,12 +418,13 @@ class LockstepModel:
         return groups
 
     def _tap_parity(self, x):
-        """Tap 1 and tap 2 parity errors found in cycle x."""
+        """Tap 1 and tap 2 parity errors found in cycle x, each only while the
+        channel at the tap takes it: in voting mode, running and not stalled."""
         if not self._ok(x) or not self.voting(x):
             return False, False
         v = self.views[x]
-        return (parity(v.tap1 & self.skew_mask) != v.tap1_parity,
-                parity(v.tap2 & self.skew_mask) != v.tap2_parity)
+        return (self._role_valid(x, MID) and parity(v.tap1 & self.skew_mask) != v.tap1_parity,
+                self._role_valid(x, CHECK) and parity(v.tap2 & self.skew_mask) != v.tap2_parity)
 
     def _any_parity(self, x):
         tap1, tap2 = self._tap_parity(x - 1) if self._ok(x - 1) else (False, False)

@@ -802,6 +802,51 @@ async def voting_parity_points(dut):
     dut._log.info("a channel's parity flip reports at its role's operand")
 
 
+@cocotb.test(skip=SMALL)
+async def voting_tap_parity_stalls(dut):
+    """A tap is checked only in the cycles in which its channel takes it, so a
+    flip seen by a stalled channel raises nothing there, and after reset the
+    stalled mid and check channels leave both taps unchecked."""
+    h = await setup(dut, SEED + 11, roles=voting_roles(CHAN_CHK))
+    await h.run(4)
+
+    # Stage, whether the mid channel runs in w and the check channel in w + 1,
+    # and the offsets of the reports expected
+    cases = [
+        ("skew_d1", 0, 1, [(2, "o_parity_tap2")]),
+        ("skew_d1", 1, 0, [(1, "o_parity_tap1")]),
+        ("skew_d1", 0, 0, []),
+        ("skew_d1_parity", 0, 1, [(2, "o_parity_tap2")]),
+        ("skew_d2", 1, 0, []),
+        ("skew_d2_parity", 1, 0, []),
+    ]
+    for key, mid_runs, check_runs, reports in cases:
+        field = "tcm_held" if key == "skew_d1" else "csr_wr_ready"
+        planted = parity_bit_of(h, field) if key in ("skew_d1", "skew_d2") else 1
+        check_first = check_runs if key.startswith("skew_d2") else 1
+        c = h.next_cycle(mid_valid=mid_runs, check_valid=check_first)
+        c.deposit = {key: planted}
+        seen = [await h.cycle(c), await h.cycle(check_valid=check_runs)]
+        seen += [await h.cycle() for _ in range(2)]
+        flagged = [(offset, port) for offset, s in enumerate(seen)
+                   for port in ("o_parity_tap1", "o_parity_tap2") if s[port]]
+        assert flagged == reports, (key, mid_runs, check_runs, flagged)
+        dut._log.info("%s flip, mid %s, check %s: reports %s", key,
+                      "running" if mid_runs else "stalled", "running" if check_runs else "stalled",
+                      flagged or "none")
+        await h.run(2)
+
+    # First cycles after reset: the mid channel is stalled in cycle 0 and the
+    # check channel in cycles 0 and 1. Only the parity bits are flipped, because
+    # the stages' data must start from zero.
+    await h.reset()
+    c = h.next_cycle(mid_valid=0, check_valid=0)
+    c.deposit = {"skew_d1_parity": 1, "skew_d2_parity": 1}
+    seen = [await h.cycle(c), await h.cycle(check_valid=0)] + [await h.cycle() for _ in range(2)]
+    assert all(s["o_parity_tap1"] == 0 and s["o_parity_tap2"] == 0 for s in seen), seen
+    dut._log.info("parity flips in both stages in cycle 0 raise nothing while the channels are stalled")
+
+
 @cocotb.test(skip=SMALL or ON_VERILATOR)
 async def voting_select_parity(dut):
     """A fault forced on a role select's output reports at that operand and names
