@@ -2194,6 +2194,8 @@ def voting_random_reports(h, rng, p, fault):
         elif kind == "double" and h.skew[c] != SKEW_FENCED and rng.random() < 0.2:
             rep.ch_double[c] = True
             rep.ch_where[c] = 0
+        elif kind == "restore" and h.skew[c] != SKEW_FENCED and (r - 2) in model.targets[c]:
+            rep.ch_restore[c] = True
     if fault is not None and fault[0] == "cmp" and cmp_before and rng.random() < 0.9:
         rep.odd = fault[1] + 1
     return rep
@@ -2207,6 +2209,7 @@ async def random_traffic_voting(dut):
     rng = random.Random(SEED + 13)
     counts = {"rollbacks": 0, "fences": 0, "deferred escalations": 0, "escalations": 0, "resets": 0}
     fault = None
+    restore_fences = 0
     for _ in range(12000):
         if h.model.safe and rng.random() < 0.05 or rng.random() < 0.002:
             h.limit = rng.choice([0, 1, 2, 2, 3])
@@ -2217,7 +2220,7 @@ async def random_traffic_voting(dut):
             fault = None
             continue
         if rng.random() < 0.01:
-            fault = (rng.choice(["store", "store", "cmp", "parity", "double"]), rng.randrange(3))
+            fault = (rng.choice(["store", "store", "cmp", "parity", "double", "restore"]), rng.randrange(3))
         p = 0.04 if rng.random() < 0.5 else 0.01
         rep = voting_random_reports(h, rng, p, fault)
         deferred = h.model.deferred is not None
@@ -2226,8 +2229,11 @@ async def random_traffic_voting(dut):
         counts["fences"] += seen["o_fence_valid"]
         counts["escalations"] += seen["o_escalate_valid"]
         counts["deferred escalations"] += int(deferred and h.model.escalate_pulse)
-    dut._log.info("%s", ", ".join(f"{v} {k}" for k, v in counts.items()))
+        restore_fences += int(seen["o_degrade_valid"] and (seen["o_degrade_signature"] >> 8) & 0xF == 8)
+    dut._log.info("%s, %d fences by a restore check", ", ".join(f"{v} {k}" for k, v in counts.items()),
+                  restore_fences)
     assert counts["rollbacks"] > 200 and counts["fences"] > 5 and counts["deferred escalations"] > 2
+    assert restore_fences > 0
 
 
 @cocotb.test(skip=BUILD != "small")
