@@ -575,8 +575,9 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
 - A sparse-buffer overflow escalates, and so does an uncorrectable entry in
   the commit or replay buffer (see Held-data protection) or in a link (see
   Link check bits), and a double error in covered state (see Check bits on
-  covered state) or a restore-check report counted as one. The overflow is registered, so the escalation is decided
-  in the cycle after the write that caused it.
+  covered state) or a restore-check report counted as one. The overflow is
+  registered, so the escalation is decided in the cycle after the write that
+  caused it.
 - In voting mode with degradation enabled, an escalation with cause 2 (retry
   limit) or 7 (stored state) becomes a broadcast, and the next cycle decides
   between a degradation and the escalation (see Degradation).
@@ -1183,9 +1184,9 @@ can become a degradation:
   even when c has another finding in that cycle.
 
 The restore-check rule exists because a stuck restore path cannot reach the
-retry limit. Each retry restores again, and its restore-check report names a
-target C + 3 cycles back, so after one retry C passes N and the report cycle
-escalates with cause 1. Restore-check reports of two or more channels in one
+retry limit. Each retry restores again, and its restore-check report gives a
+distance 3 above that of the retry, so the second report passes N and
+escalates with cause 1 before the limit is reached. Restore-check reports of two or more channels in one
 report cycle stay ordinary reports, because a fault that reaches several
 restores lies outside the channels. A restore-check report counted as a
 double that cannot broadcast, for example with C + 3 above N, escalates with
@@ -1738,9 +1739,8 @@ gives a distance of C + 3 after a broadcast and C + 4 after a re-strobe, and
 above N it escalates with cause 1 like any other report. In voting mode with
 degradation enabled, a restore-check report of one channel alone is instead
 counted as a double of that channel, so that a stuck restore path fences its
-channel (see Degradation). A channel rolled
-back by distance 0, or not rolled back (C below its skew), has no restore to
-check. In split mode the restore check is the only check of the restore
+channel (see Degradation). A channel rolled back by distance 0, or not rolled
+back (C below its skew), has no restore to check. In split mode the restore check is the only check of the restore
 path.
 
 Scrubbing
