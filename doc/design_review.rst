@@ -357,7 +357,8 @@ the interface specification.
        T of the lead uses the channel's own cycle T + s(T), so its distance
        is C - s(T). A comparator state report names a cycle before the fence
        only through its retarget, which gives C = C' + 5 after a check fence
-       and C' + 6 after a lead fence, whose lead void acts as a re-strobe. In
+       and C' + 6 after a lead fence, where C' is the distance of the fence's
+       broadcast and the lead void acts as a re-strobe. In
        the Large build that is within N only after a lead fence with C' = 2,
        from a lead double found by a read check. The fence of cycle 100 then
        has the target 98, cycle 101 is the lead void, and the state report
