@@ -82,12 +82,9 @@ module pml_regs
       window: FIELD_W'(WINDOW)
   };
 
-  localparam int COUNT_SEL_W = $clog2(COUNT_INDEX_COUNT);
   localparam int FIRST_COUNT = 9;
   localparam int VOTING_COUNT_FIRST = 13;
   localparam int MORE_COUNT = COUNT_INDEX_COUNT - FIRST_COUNT;
-  localparam int LATE_COUNT = VOTING_COUNT_FIRST - FIRST_COUNT;
-  localparam int VOTING_COUNT = COUNT_INDEX_COUNT - VOTING_COUNT_FIRST;
   localparam int WORD_W = 32;
   localparam int BYTE_W = 8;
   localparam int SWEEP_LSB = 16;
@@ -112,53 +109,80 @@ module pml_regs
   end
 
   // Address decode
-  logic                   count_first_hit;
-  logic                   count_more_hit;
-  logic                   count_voting_hit;
-  logic                   count_hit;
-  logic [COUNT_SEL_W-1:0] count_index;
-  logic                   writable;
-  logic                   readable;
+  // Every register lies in the first 256 bytes, so reads and their errors are
+  // looked up by word index, with the upper address bits and the byte offset
+  // checked beside the lookup. This keeps range compares and index arithmetic
+  // off the path from the setup-phase address to prdata_r.
+  localparam int WORD_INDEX_W = 6;
+  localparam int WORDS = 2 ** WORD_INDEX_W;
 
-  assign count_first_hit = (i_paddr >= REG_COUNT_BASE)
-      && (i_paddr < REG_COUNT_BASE + APB_ADDR_W'(4 * FIRST_COUNT)) && (i_paddr[1:0] == 2'b00);
-  assign count_more_hit = (i_paddr >= REG_COUNT_MORE_BASE)
-      && (i_paddr < REG_COUNT_MORE_BASE + APB_ADDR_W'(4 * LATE_COUNT)) && (i_paddr[1:0] == 2'b00);
-  assign count_voting_hit = (i_paddr >= REG_COUNT_VOTING_BASE)
-      && (i_paddr < REG_COUNT_VOTING_BASE + APB_ADDR_W'(4 * VOTING_COUNT))
-      && (i_paddr[1:0] == 2'b00);
-  assign count_hit = count_first_hit | count_more_hit | count_voting_hit;
+  function automatic int word_of(input logic [APB_ADDR_W-1:0] address);
+    return int'(address) >> 2;
+  endfunction
 
-  always_comb begin
-    if (count_voting_hit) begin
-      count_index = COUNT_SEL_W'(VOTING_COUNT_FIRST) + COUNT_SEL_W'((i_paddr - REG_COUNT_VOTING_BASE) >> 2);
-    end else if (count_more_hit) begin
-      count_index = COUNT_SEL_W'(FIRST_COUNT) + COUNT_SEL_W'((i_paddr - REG_COUNT_MORE_BASE) >> 2);
-    end else begin
-      count_index = COUNT_SEL_W'((i_paddr - REG_COUNT_BASE) >> 2);
+  function automatic logic [APB_ADDR_W-1:0] count_address(input int index);
+    if (index >= VOTING_COUNT_FIRST) begin
+      return REG_COUNT_VOTING_BASE + APB_ADDR_W'(4 * (index - VOTING_COUNT_FIRST));
+    end else if (index >= FIRST_COUNT) begin
+      return REG_COUNT_MORE_BASE + APB_ADDR_W'(4 * (index - FIRST_COUNT));
     end
+    return REG_COUNT_BASE + APB_ADDR_W'(4 * index);
+  endfunction
+
+  function automatic logic [WORDS-1:0] writable_words();
+    logic [WORDS-1:0] mask;
+    mask = '0;
+    mask[word_of(REG_CONTROL)] = 1'b1;
+    mask[word_of(REG_SAFE_TIMEOUT)] = 1'b1;
+    mask[word_of(REG_SELFTEST_PERIOD)] = 1'b1;
+    mask[word_of(REG_IRQ_STATUS)] = 1'b1;
+    mask[word_of(REG_IRQ_ENABLE)] = 1'b1;
+    mask[word_of(REG_LOG_INDEX)] = 1'b1;
+    mask[word_of(REG_COUNT_CLEAR)] = 1'b1;
+    mask[word_of(REG_SCRUB_INTERVAL)] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic logic [WORDS-1:0] readable_words();
+    logic [WORDS-1:0] mask;
+    mask = writable_words();
+    mask[word_of(REG_ID)] = 1'b1;
+    mask[word_of(REG_CONFIG)] = 1'b1;
+    mask[word_of(REG_STATUS)] = 1'b1;
+    mask[word_of(REG_LOG_STATUS)] = 1'b1;
+    mask[word_of(REG_LOG_DATA0)] = 1'b1;
+    mask[word_of(REG_LOG_DATA1)] = 1'b1;
+    mask[word_of(REG_LOG_DATA2)] = 1'b1;
+    mask[word_of(REG_LOG_DATA3)] = 1'b1;
+    mask[word_of(REG_LOG_UNREAD)] = 1'b1;
+    mask[word_of(REG_LOG_LOST)] = 1'b1;
+    mask[word_of(REG_SCRUB_PROGRESS)] = 1'b1;
+    mask[word_of(REG_ESCALATION_SIGNATURE)] = 1'b1;
+    mask[word_of(REG_DEGRADATION)] = 1'b1;
+    for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
+      mask[word_of(count_address(index))] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam int LAST_WORD = word_of(count_address(COUNT_INDEX_COUNT - 1));
+
+  if (LAST_WORD >= WORDS || word_of(REG_DEGRADATION) >= WORDS) begin : g_page_check
+    $error("a register lies outside the first %0d words", WORDS);
   end
 
-  always_comb begin
-    unique case (i_paddr)
-      REG_CONTROL, REG_SAFE_TIMEOUT, REG_SELFTEST_PERIOD, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-          REG_LOG_INDEX, REG_COUNT_CLEAR, REG_SCRUB_INTERVAL:
-      writable = 1'b1;
-      default: writable = 1'b0;
-    endcase
-  end
+  localparam logic [WORDS-1:0] WRITABLE_WORDS = writable_words();
+  localparam logic [WORDS-1:0] READABLE_WORDS = readable_words();
 
-  always_comb begin
-    unique case (i_paddr)
-      REG_ID, REG_CONFIG, REG_CONTROL, REG_SAFE_TIMEOUT, REG_SELFTEST_PERIOD, REG_STATUS,
-          REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LOG_STATUS, REG_LOG_INDEX, REG_LOG_DATA0,
-          REG_LOG_DATA1, REG_LOG_DATA2, REG_LOG_DATA3, REG_COUNT_CLEAR, REG_LOG_UNREAD,
-          REG_LOG_LOST, REG_SCRUB_INTERVAL, REG_SCRUB_PROGRESS, REG_ESCALATION_SIGNATURE,
-          REG_DEGRADATION:
-      readable = 1'b1;
-      default: readable = count_hit;
-    endcase
-  end
+  logic                    in_page;
+  logic [WORD_INDEX_W-1:0] word_index;
+  logic                    writable;
+  logic                    readable;
+
+  assign in_page = (i_paddr[APB_ADDR_W-1:WORD_INDEX_W+2] == '0) && (i_paddr[1:0] == 2'b00);
+  assign word_index = i_paddr[WORD_INDEX_W+1:2];
+  assign writable = in_page & WRITABLE_WORDS[word_index];
+  assign readable = in_page & READABLE_WORDS[word_index];
 
   // Control registers
   logic       [         RETRY_W-1:0] retry_limit_r;
@@ -324,21 +348,11 @@ module pml_regs
     roles.fenced = i_roles.fenced & BUILD_CHANNELS;
   end
 
-  // Read data
-  logic [APB_DATA_W-1:0] read_data;
-  logic [APB_DATA_W-1:0] prdata_r;
-  logic                  pslverr_r;
+  // Status words
+  status_reg_t     status_value;
+  log_status_reg_t log_status_value;
 
-  always_comb begin
-    read_data = '0;
-    unique case (i_paddr)
-      REG_ID: read_data = BLOCK_ID;
-      REG_CONFIG: read_data = CONFIG_VALUE;
-      REG_CONTROL: read_data = control_value;
-      REG_SAFE_TIMEOUT: read_data = APB_DATA_W'(safe_timeout_r);
-      REG_SELFTEST_PERIOD: read_data = APB_DATA_W'(selftest_period_r);
-      REG_STATUS:
-      read_data = status_reg_t'{
+  assign status_value = '{
           reserved_high: '0,
           permanent: escalate_permanent_r,
           suspect: escalate_suspect_r,
@@ -350,36 +364,47 @@ module pml_regs
           safe_request: i_safe_request,
           safe_state: i_safe_state
       };
-      REG_IRQ_STATUS: read_data = APB_DATA_W'(irq_status_r);
-      REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_r);
-      REG_LOG_STATUS:
-      read_data = log_status_reg_t'{
+  assign log_status_value = '{
           head: LOG_FIELD_W'(i_log_head),
           fill: LOG_FIELD_W'(i_log_fill),
           default: '0
       };
-      REG_LOG_INDEX: read_data = APB_DATA_W'(log_index_r);
-      REG_LOG_DATA0: read_data = i_log_entry[0*WORD_W+:WORD_W];
-      REG_LOG_DATA1: read_data = log_copy_r[0*WORD_W+:WORD_W];
-      REG_LOG_DATA2: read_data = log_copy_r[1*WORD_W+:WORD_W];
-      REG_LOG_DATA3: read_data = log_record_copy_r;
-      REG_COUNT_CLEAR: read_data = '0;
-      REG_LOG_UNREAD: read_data = APB_DATA_W'(i_log_unread);
-      REG_LOG_LOST: read_data = APB_DATA_W'(i_log_lost);
-      REG_SCRUB_INTERVAL: read_data = APB_DATA_W'(scrub_interval_r);
-      REG_SCRUB_PROGRESS:
-      read_data = (APB_DATA_W'(i_scrub_sweeps) << SWEEP_LSB) | APB_DATA_W'(i_scrub_index);
-      REG_ESCALATION_SIGNATURE: read_data = APB_DATA_W'(escalate_signature_r);
-      REG_DEGRADATION: read_data = degradation_r;
-      default: begin
-        for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
-          if (count_hit && count_index == COUNT_SEL_W'(index)) begin
-            read_data = APB_DATA_W'(i_count[index]);
-          end
-        end
-      end
-    endcase
+
+  // Read data, one word for each register and zero elsewhere
+  logic [     WORDS-1:0][APB_DATA_W-1:0] words;
+  logic [APB_DATA_W-1:0]                 read_data;
+  logic [APB_DATA_W-1:0]                 prdata_r;
+  logic                                  pslverr_r;
+
+  always_comb begin
+    words = '0;
+    words[word_of(REG_ID)] = BLOCK_ID;
+    words[word_of(REG_CONFIG)] = CONFIG_VALUE;
+    words[word_of(REG_CONTROL)] = control_value;
+    words[word_of(REG_SAFE_TIMEOUT)] = APB_DATA_W'(safe_timeout_r);
+    words[word_of(REG_SELFTEST_PERIOD)] = APB_DATA_W'(selftest_period_r);
+    words[word_of(REG_STATUS)] = status_value;
+    words[word_of(REG_IRQ_STATUS)] = APB_DATA_W'(irq_status_r);
+    words[word_of(REG_IRQ_ENABLE)] = APB_DATA_W'(irq_enable_r);
+    words[word_of(REG_LOG_STATUS)] = log_status_value;
+    words[word_of(REG_LOG_INDEX)] = APB_DATA_W'(log_index_r);
+    words[word_of(REG_LOG_DATA0)] = i_log_entry[0*WORD_W+:WORD_W];
+    words[word_of(REG_LOG_DATA1)] = log_copy_r[0*WORD_W+:WORD_W];
+    words[word_of(REG_LOG_DATA2)] = log_copy_r[1*WORD_W+:WORD_W];
+    words[word_of(REG_LOG_DATA3)] = log_record_copy_r;
+    words[word_of(REG_LOG_UNREAD)] = APB_DATA_W'(i_log_unread);
+    words[word_of(REG_LOG_LOST)] = APB_DATA_W'(i_log_lost);
+    words[word_of(REG_SCRUB_INTERVAL)] = APB_DATA_W'(scrub_interval_r);
+    words[word_of(REG_SCRUB_PROGRESS)] = (APB_DATA_W'(i_scrub_sweeps) << SWEEP_LSB) |
+        APB_DATA_W'(i_scrub_index);
+    words[word_of(REG_ESCALATION_SIGNATURE)] = APB_DATA_W'(escalate_signature_r);
+    words[word_of(REG_DEGRADATION)] = degradation_r;
+    for (int index = 0; index < COUNT_INDEX_COUNT; index++) begin
+      words[word_of(count_address(index))] = APB_DATA_W'(i_count[index]);
+    end
   end
+
+  assign read_data = in_page ? words[word_index] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
