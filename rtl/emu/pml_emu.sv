@@ -56,6 +56,7 @@ module pml_emu
 
     // Latent-fault self-tests
     input  logic   [          15:0] i_selftest_period,
+    input  logic   [          15:0] i_selftest_last,
     output logic                    o_cmp_selftest_valid,
     output logic   [           1:0] o_cmp_selftest_tree,
     output group_e                  o_cmp_selftest_group,
@@ -207,7 +208,6 @@ module pml_emu
   // Tests alternate between the comparator trees and the TCM decoders. The
   // TCM test alternates a single and a double flip at a walking position.
   logic [    PERIOD_W-1:0] period_count_r;
-  logic [    PERIOD_W-1:0] period;
   logic                    selftest_due;
   logic                    selftest_tcm_r;
   logic [ GROUP_SEL_W-1:0] selftest_group_r;
@@ -215,12 +215,8 @@ module pml_emu
   logic [FLIP_INDEX_W-1:0] flip_index_r;
   logic                    flip_double_r;
 
-  // Stretch periods under four cycles, so that a test never starts before the last one ends
-  assign period = (i_selftest_period < PERIOD_W'(SELFTEST_MIN)) ? PERIOD_W'(SELFTEST_MIN) :
-      i_selftest_period;
-
   // Run only TCM tests in split mode, where the comparator is off
-  logic selftest_tcm;
+  logic                    selftest_tcm;
 
   assign selftest_tcm = selftest_tcm_r | split;
 
@@ -244,10 +240,12 @@ module pml_emu
   end
 
   // A period lowered below the running count starts a test at once
+  // The last count comes with the period, stretched to at least four cycles so
+  // that a test never starts before the previous one ends.
   // No test starts in the safe state, because the stalled channels can differ
   // there and a comparator test would find a fault that is not one.
   assign selftest_due = (i_selftest_period != '0) && !i_safe_state
-      && (period_count_r >= period - PERIOD_W'(1));
+      && (period_count_r >= i_selftest_last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -32,6 +32,7 @@ module pml_regs
     output logic [RETRY_W-1:0] o_retry_limit,
     output logic [TIMEOUT_W-1:0] o_safe_timeout,
     output logic [PERIOD_W-1:0] o_selftest_period,
+    output logic [PERIOD_W-1:0] o_selftest_last,
     output logic [SCRUB_INTERVAL_W-1:0] o_scrub_interval,
     output logic o_degrade_enable,
 
@@ -88,6 +89,7 @@ module pml_regs
   localparam int WORD_W = 32;
   localparam int BYTE_W = 8;
   localparam int SWEEP_LSB = 16;
+  localparam int SELFTEST_MIN = 4;
 
   // COUNT_CLEAR bits as software sees them
   // LOG_LOST keeps bit 9, so counters 9 on sit one bit above their index.
@@ -220,13 +222,12 @@ module pml_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      retry_limit_r     <= RETRY_W'(RETRY_LIMIT);
-      degrade_enable_r  <= 1'b1;
-      safe_timeout_r    <= TIMEOUT_W'(SAFE_TIMEOUT);
-      selftest_period_r <= '0;
-      irq_enable_r      <= '0;
-      log_index_r       <= '0;
-      scrub_interval_r  <= SCRUB_INTERVAL_W'(SCRUB_RESET_INTERVAL);
+      retry_limit_r    <= RETRY_W'(RETRY_LIMIT);
+      degrade_enable_r <= 1'b1;
+      safe_timeout_r   <= TIMEOUT_W'(SAFE_TIMEOUT);
+      irq_enable_r     <= '0;
+      log_index_r      <= '0;
+      scrub_interval_r <= SCRUB_INTERVAL_W'(SCRUB_RESET_INTERVAL);
     end else if (write_access) begin
       unique case (i_paddr)
         REG_CONTROL: begin
@@ -235,8 +236,6 @@ module pml_regs
         end
         REG_SAFE_TIMEOUT:
         safe_timeout_r <= TIMEOUT_W'((i_pwdata & write_mask) | (APB_DATA_W'(safe_timeout_r) & ~write_mask));
-        REG_SELFTEST_PERIOD:
-        selftest_period_r <= PERIOD_W'((i_pwdata & write_mask) | (APB_DATA_W'(selftest_period_r) & ~write_mask));
         REG_IRQ_ENABLE:
         irq_enable_r <= IRQ_COUNT'((i_pwdata & write_mask) | (APB_DATA_W'(irq_enable_r) & ~write_mask));
         REG_LOG_INDEX:
@@ -245,6 +244,29 @@ module pml_regs
         scrub_interval_r <= SCRUB_INTERVAL_W'((i_pwdata & write_mask) | (APB_DATA_W'(scrub_interval_r) & ~write_mask));
         default: ;
       endcase
+    end
+  end
+
+  // Keep the self-test period and the scheduler's last count
+  // The last count is the period stretched to at least four cycles, less
+  // one. It is registered from the period's next value, so that the stretch
+  // and the subtraction stay off the path from the scheduler's count through
+  // the comparator's self-test into the coordinator.
+  logic [PERIOD_W-1:0] selftest_period_nxt;
+  logic [PERIOD_W-1:0] selftest_last_r;
+
+  assign selftest_period_nxt = (write_access && i_paddr == REG_SELFTEST_PERIOD) ?
+      PERIOD_W'((i_pwdata & write_mask) | (APB_DATA_W'(selftest_period_r) & ~write_mask)) :
+      selftest_period_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      selftest_period_r <= '0;
+      selftest_last_r   <= PERIOD_W'(SELFTEST_MIN - 1);
+    end else begin
+      selftest_period_r <= selftest_period_nxt;
+      selftest_last_r <= (selftest_period_nxt < PERIOD_W'(SELFTEST_MIN)) ?
+          PERIOD_W'(SELFTEST_MIN - 1) : selftest_period_nxt - PERIOD_W'(1);
     end
   end
 
@@ -332,6 +354,7 @@ module pml_regs
   assign o_retry_limit = retry_limit_r;
   assign o_safe_timeout = safe_timeout_r;
   assign o_selftest_period = selftest_period_r;
+  assign o_selftest_last = selftest_last_r;
   assign o_log_index = log_index_r;
   assign o_scrub_interval = scrub_interval_r;
   assign o_degrade_enable = degrade_enable_r;
@@ -436,6 +459,12 @@ module pml_regs
       irq_clear
   )) == '0)
   else $error("interrupt status bit survived its clear");
+
+  a_selftest_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      selftest_last_r == ((selftest_period_r < PERIOD_W'(SELFTEST_MIN)) ?
+      PERIOD_W'(SELFTEST_MIN - 1) : selftest_period_r - PERIOD_W'(1)))
+  else $error("self-test last count does not follow the period");
 
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

@@ -443,6 +443,7 @@ module pml_top
   logic                                                    degrade_enable;
   logic        [        TIMEOUT_W-1:0]                     safe_timeout;
   logic        [         PERIOD_W-1:0]                     selftest_period;
+  logic        [         PERIOD_W-1:0]                     selftest_last;
   logic        [ SCRUB_INTERVAL_W-1:0]                     scrub_interval;
   logic                                                    cmp_selftest_valid;
   logic        [                  1:0]                     cmp_selftest_tree;
@@ -1871,6 +1872,7 @@ module pml_top
       .i_held_corrected    (commit_corrected | replay_corrected | tcm_held_corrected),
       .i_link_corrected    (|link_rsp_corrected),
       .i_selftest_period   (selftest_period),
+      .i_selftest_last     (selftest_last),
       .o_cmp_selftest_valid(cmp_selftest_valid),
       .o_cmp_selftest_tree (cmp_selftest_tree),
       .o_cmp_selftest_group(cmp_selftest_group),
@@ -1923,6 +1925,7 @@ module pml_top
       .o_retry_limit       (retry_limit),
       .o_safe_timeout      (safe_timeout),
       .o_selftest_period   (selftest_period),
+      .o_selftest_last     (selftest_last),
       .o_scrub_interval    (scrub_interval),
       .o_degrade_enable    (degrade_enable),
       .i_safe_state        (safe_state),

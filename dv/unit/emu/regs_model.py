@@ -47,6 +47,7 @@ def count_offset(index):
 
 COUNTS = [count_offset(index) for index in range(COUNTERS)]
 SCRUB_RESET_INTERVAL = 256
+SELFTEST_MIN = 4
 RETRY_MASK = 0xF
 DEGRADE_ENABLE = 1 << 4
 WRITABLE = {CONTROL: RETRY_MASK | DEGRADE_ENABLE, SAFE_TIMEOUT: 0xFFFF, SELFTEST_PERIOD: 0xFFFF,
@@ -142,6 +143,7 @@ class Outputs:
     retry_limit: int
     safe_timeout: int
     selftest_period: int
+    selftest_last: int
     log_index: int
     scrub_interval: int
     count_clear: int
@@ -202,7 +204,8 @@ class RegsModel:
         clear = unit_clear(inputs.pwdata & mask) if write and inputs.paddr == COUNT_CLEAR else 0
         return Outputs(pready=inputs.ready, prdata=self.prdata, pslverr=int(bool(complete and self.pslverr)),
                        retry_limit=self.control & RETRY_MASK, safe_timeout=self.safe_timeout,
-                       selftest_period=self.selftest_period, log_index=self.log_index,
+                       selftest_period=self.selftest_period,
+                       selftest_last=max(self.selftest_period, SELFTEST_MIN) - 1, log_index=self.log_index,
                        scrub_interval=self.scrub_interval, count_clear=clear,
                        log_read=int(bool(capture and not inputs.pwrite and inputs.paddr == LOG_DATA0)),
                        irq=int(bool(self.irq_status & self.irq_enable)),

@@ -222,7 +222,8 @@ class Harness:
         bad = []
         seen = {"pready": dut.o_pready, "prdata": dut.o_prdata, "pslverr": dut.o_pslverr,
                 "retry_limit": dut.o_retry_limit, "safe_timeout": dut.o_safe_timeout,
-                "selftest_period": dut.o_selftest_period, "log_index": dut.o_log_index,
+                "selftest_period": dut.o_selftest_period, "selftest_last": dut.o_selftest_last,
+                "log_index": dut.o_log_index,
                 "scrub_interval": dut.o_scrub_interval, "degrade_enable": dut.o_degrade_enable,
                 "count_clear": dut.o_count_clear, "log_read": dut.o_log_read, "irq": dut.o_irq}
         for name, handle in seen.items():

@@ -102,6 +102,7 @@ class Harness:
         dut.i_held_corrected.value = int(inputs.held_corrected)
         dut.i_link_corrected.value = int(inputs.link_corrected)
         dut.i_selftest_period.value = inputs.period
+        dut.i_selftest_last.value = max(inputs.period, SELFTEST_MIN) - 1
         dut.i_cmp_selftest_done.value = int(inputs.cmp_done)
         dut.i_cmp_selftest_pass.value = int(inputs.cmp_pass)
         dut.i_tcm_selftest_done.value = int(inputs.tcm_done)
