@@ -115,8 +115,8 @@ if {[llength [get_ports -quiet i_chk_state*]]} {
   named_path $summary $out egress_valid $coord_regs [get_ports -quiet {o_m_axi_awvalid o_m_axi_wvalid o_m_axi_arvalid}]
   named_path $summary $out lead_select [get_ports -quiet {i_chk_axi_* i_chk_tcm_* i_chk_irq_ack* i_chk_cop_*}] \
       [get_pins -quiet {*u_commit.*/D *u_replay.*/D *u_tcm.*/D *g_link*/D}]
-  named_path $summary $out selftest_to_coord [get_cells -quiet {*u_regs.selftest_period_r* *u_regs.selftest_last_r*}] \
-      $coord_pins
+  named_path $summary $out selftest_to_coord \
+      [get_cells -quiet {*u_regs.selftest_period_r* *u_regs.selftest_last_r* *u_emu.period_count_r*}] $coord_pins
 }
 
 # Named paths of voting mode, in the build with a third channel
