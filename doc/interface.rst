@@ -742,7 +742,9 @@ permanent, or two escalations in a row with the same cause and signature. One
 escalation of another cause cannot tell a permanent fault from a transient
 one, which is why the second rule exists: a stuck bit in a channel's restore
 path, for example, escalates by distance after every reset with the same
-restore-check signature. For a permanent fault, restart the block with a core
+restore-check signature. In voting mode with degradation enabled, a
+restore-check report of one channel counts as a double instead, so it fences
+that channel (see Degradation). For a permanent fault, restart the block with a core
 reset and the running channels below, and hold every core that does not run
 in reset or stop its clock. A channel fenced by an earlier degradation stays
 out of the running set unless the table under Degradation says otherwise.
@@ -1793,7 +1795,8 @@ corrected in the port's clock domain and are not counted.
 
 Every double error in covered state escalates with cause 7, and the
 escalation's log entry names the channel and the structure. In voting mode a
-double confined to one channel fences that channel instead (see
+double confined to one channel fences that channel instead, and a
+restore-check report of one channel counts as such a double (see
 Degradation).
 
 What each upset does
@@ -2744,7 +2747,9 @@ of the broadcast in k.
        structure of the double (0 register-file word, 1 ring tag, 2
        control-file word, 3 sparse-buffer tag, 4 scrub read, 5 snapshot).
        With doubles in several channels the first of primary, checker and
-       third channel is named.
+       third channel is named. A restore-check report that counts as a
+       double in voting mode sets its channel's report bit and leaves [16:12]
+       clear, and the record's signature names the restore check.
    * - [11]
      - The escalation is marked permanent (0 in other entries)
    * - [10:8]
