@@ -15,12 +15,19 @@ CHANNEL_CONTROLS = ("csr_wr_ready", "restore_valid", "rollback_valid", "stall", 
 SOC_CONTROLS = ("o_m_axi_awvalid", "o_m_axi_wvalid", "o_m_axi_arvalid", "o_m_axi_bready",
                 "o_m_axi_rready", "o_tcm_req", "o_irq_ready", "o_cop_req_valid", "o_cop_rsp_ready",
                 "o_cop_rollback_valid", "o_apb_pready", "o_irq", "o_safe_state_req")
-CONTROLS = tuple(f"o_{channel}_{name}" for channel in ("pri", "chk") for name in CHANNEL_CONTROLS) \
-    + SOC_CONTROLS
+
+
+def channels_of(dut):
+    return ("pri", "chk", "third") if hasattr(dut, "o_third_stall") else ("pri", "chk")
+
+
+def controls_of(dut):
+    return tuple(f"o_{channel}_{name}" for channel in channels_of(dut) for name in CHANNEL_CONTROLS) \
+        + SOC_CONTROLS
 
 
 def unknown_controls(dut):
-    return [f"{name}={getattr(dut, name).value}" for name in CONTROLS
+    return [f"{name}={getattr(dut, name).value}" for name in controls_of(dut)
             if not getattr(dut, name).value.is_resolvable]
 
 
@@ -36,7 +43,7 @@ async def toggle_ports(dut, width):
 @cocotb.test()
 async def controls_known_after_reset(dut):
     """Every control output is known from reset release on, with all flops unknown at the start."""
-    missing = [name for name in CONTROLS if not hasattr(dut, name)]
+    missing = [name for name in controls_of(dut) if not hasattr(dut, name)]
     assert not missing, f"ports not found: {', '.join(missing)}"
 
     # Drive every input low and hold both resets
@@ -48,7 +55,7 @@ async def controls_known_after_reset(dut):
     dut.i_clk.value = 0
     await Timer(1, "ps")
     start = unknown_controls(dut)
-    dut._log.info("%d of %d control outputs unknown at time zero", len(start), len(CONTROLS))
+    dut._log.info("%d of %d control outputs unknown at time zero", len(start), len(controls_of(dut)))
 
     cocotb.start_soon(Clock(dut.i_clk, CORE_PS, unit="ps").start())
     cocotb.start_soon(toggle_ports(dut, ports))
@@ -59,7 +66,8 @@ async def controls_known_after_reset(dut):
         unknown = unknown_controls(dut)
         dut._log.info("reset edge %d: %d unknown", edge + 1, len(unknown))
     assert not unknown, f"unknown at the end of reset: {', '.join(unknown)}"
-    assert int(dut.o_pri_stall.value) == 1 and int(dut.o_chk_stall.value) == 1, "stalls low in reset"
+    running = [channel for channel in channels_of(dut) if int(getattr(dut, f"o_{channel}_stall").value) != 1]
+    assert not running, f"stalls low in reset: {', '.join(running)}"
 
     # Release both resets and check every cycle after
     dut.i_rst_n.value = 1
