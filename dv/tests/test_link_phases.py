@@ -62,9 +62,9 @@ class PhaseBench(Bench):
         return "" if not self.env.split else f"{self.env.mode} leading, "
 
     def _watch_checker(self, *args):
-        # In split mode the fence checks the other channel's presentations instead, and in voting mode the
-        # reference model checks those of the mid and check channels
-        if not self.env.split and not self.env.voting:
+        # In split mode the fence checks the other channel's presentations instead, and in voting mode and
+        # after a degradation the reference model checks those of the channels that trail the lead
+        if not self.env.split and self.env.ref is not self.env.voting_ref:
             super()._watch_checker(*args)
 
     def finish(self, allowed_broadcasts=()):
@@ -162,10 +162,10 @@ async def tag_rollback(bench, store, index, tries=1):
 
 
 # Hub rollback over requests that the coprocessor took, one broadcast per port phase
-async def hub_sweep(dut, period_ps, mode="lockstep", step=1):
+async def hub_sweep(dut, period_ps, mode="lockstep", step=1, prepare=None, **options):
     split = mode_of(mode).split
     bench = await PhaseBench.at_period(dut, SEEDS["hub"], period_ps, budget=12000, cop={"latency": 3, "depth": 8},
-                                       hub={"total": None, "rate": HUB_RATE, "ready": 1.0}, mode=mode)
+                                       hub={"total": None, "rate": HUB_RATE, "ready": 1.0}, mode=mode, **options)
     env = bench.env
     store = Store(env)
     flip_after = BROADCAST_AFTER["split" if split else "lockstep"]
@@ -173,6 +173,8 @@ async def hub_sweep(dut, period_ps, mode="lockstep", step=1):
     missed = []
     rows = []
     await bench.run(60)
+    if prepare is not None:
+        await prepare(bench)
     env.log.info("hub rollback%s: phase is the time from the start of the broadcast cycle to the next port edge",
                  f" with the {mode} leading" if split else "")
     env.log.info("  %-5s %-9s %-6s %-6s %-9s %s", "phase", "at ps", "k", "taken", "command", "reopened")
