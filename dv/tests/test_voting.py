@@ -9,7 +9,7 @@ from cocotb.triggers import ReadWrite, RisingEdge
 from pmltb.core import MODE_RUN, mix_profile, read_int
 from pmltb.cover import cover
 from pmltb.env import Injection, make_env
-from pmltb.faultclass import STATUS_DEGRADED, STATUS_ROLES
+from pmltb.faultclass import CAUSES, GROUP_INDEX, STATUS_DEGRADED, STATUS_ROLES
 from pmltb.modes import CHANNELS, CODES, Mode, every_mode, sampled
 from pmltb.store import SCRUB_INTERVAL, Store, codeword_bit
 
@@ -34,6 +34,8 @@ VOTING = {lead: Mode(CHANNELS, lead) for lead in CHANNELS}
 FAULT_PC = 60
 REGISTER = 6
 READ_PC = 48
+ODD_PC = 40
+ODD_OPS = 200
 
 SMALL = os.environ.get("PML_BUILD") == "small"
 if SMALL:
@@ -354,6 +356,163 @@ async def test_single_upsets(dut):
     bench.finish()
 
 
+# The odd channel in the comparator signature
+class RepeatedUpset:
+    """One channel's output or state wrong at every arrival at a program point, with the cycles it went wrong."""
+
+    def __init__(self, env, channel, kind, pc):
+        self.env = env
+        self.channel = channel
+        self.kind = kind
+        self.pc = pc
+        self.bit = env.cores[channel].layout.trace_offset + 3
+        self.cycles = []
+        self.active = False
+        self.skew = None
+        env.at_cycle_end(self._step)
+
+    def start(self):
+        self.active = True
+        self.skew = self.env.roles.skew(self.channel)
+        if self.kind == "output":
+            self.env.cores[self.channel].inject_persistent(self.pc, 7)
+
+    def stop(self):
+        self.active = False
+        self.env.cores[self.channel].pc_faults.pop(self.pc, None)
+
+    def _step(self, cycle, sample):
+        core = self.env.cores[self.channel]
+        view = core.view
+        if not self.active or view is None or view.cycle != cycle:
+            return
+
+        # The output goes wrong in the cycle that executes the point, the state in the cycle that arrives at it
+        if self.kind == "output":
+            if view.pc == self.pc and not view.stall and core.mode == MODE_RUN:
+                self.cycles.append(cycle)
+        elif view.pc != self.pc and core.pc == self.pc and core.mode == MODE_RUN:
+            core.inject_state_flip(self.bit)
+            self.cycles.append(cycle + 1)
+
+    def first_broadcast(self):
+        """The broadcast that the first wrong cycle gives, by the comparator's timing."""
+        if not self.cycles:
+            return None
+        return self.cycles[0] - self.skew + (3 if self.kind == "state" else 4)
+
+
+def signature_fields(signature):
+    """Detector, odd channel, groups and the bits that a comparator signature leaves zero."""
+    return {"detector": (signature >> 21) & 7, "odd": (signature >> 8) & 3, "groups": signature & 0xFF,
+            "zero": (signature >> 10) & 0x7FF}
+
+
+def check_odd_signature(bench, what, signature, channel, kind):
+    fields = signature_fields(signature)
+    group = 1 << (0 if kind == "state" else GROUP_INDEX["rf_write"])
+    bench.log.info("%s: signature 0x%06x, detector %d, odd channel %d, groups 0x%02x", what, signature,
+                   fields["detector"], fields["odd"], fields["groups"])
+    bench.check(f"{what}: signature [23:21] comparator, [20:10] zero and [9:8] the odd channel",
+                (1, 0, CODES[channel]), (fields["detector"], fields["zero"], fields["odd"]))
+    bench.check(f"{what}: signature [7:0] with the group of the upset", group, fields["groups"] & group)
+
+
+async def first_rollback_entry(bench, what, upset):
+    """The first broadcast of the run in its cycle with C = 4, and its log entry naming the odd channel."""
+    env = bench.env
+    expected = upset.first_broadcast()
+    first = next(((k, c) for k, c in env.broadcasts if expected is not None and k >= upset.cycles[0]), None)
+    bench.check(f"{what}: first broadcast", (expected, 4), first)
+    if first is None:
+        return
+
+    # Every broadcast since reset wrote one entry, so the first broadcast's entry is found by its index
+    words = await bench.entry(env.broadcasts.index(first))
+    low = words[0]
+    bench.check(f"{what}: log entry of the first broadcast, [95:64] stamp, [4:3] odd channel and a comparator "
+                f"report in [20:19]", (first[0], CODES[upset.channel], True),
+                (words[2], (low >> 3) & 3, (low >> 19) & 3 != 0))
+
+
+async def odd_channel_case(bench, role, kind, degrade):
+    env = bench.env
+    channel = channel_of_role(env, role)
+    what = f"{env.mode}: {kind} wrong at every replay in the {role} channel ({channel})"
+    upset = RepeatedUpset(env, channel, kind, ODD_PC)
+    bench.check(f"{what}: armed ahead of the program point", True, env.cores[channel].pc < ODD_PC)
+    upset.start()
+    if degrade:
+        degradation = await wait_degradation(bench, 600)
+        upset.stop()
+        await first_rollback_entry(bench, what, upset)
+        if not await check_degradation(bench, what, channel, CAUSES["retry"]):
+            return False
+        outputs = read_int(env.dut.o_degrade_signature)
+        bench.check(f"{what}: o_degrade_signature against DEGRADATION", await bench.read(DEGRADATION) & 0xFFFFFF,
+                    outputs)
+        check_odd_signature(bench, f"{what}, degradation record", outputs, channel, kind)
+        return degradation is not None
+
+    # With degradation disabled the retry limit escalates with the odd channel as the suspect
+    await env.run_until(lambda: env.ref.safe_from is not None or env.ref.degradation is not None, 600,
+                        "the escalation")
+    await env.run(8)
+    upset.stop()
+    await first_rollback_entry(bench, what, upset)
+    record = bench.classifier.record
+    bench.log.info("%s: %s", what, record)
+    bench.check(f"{what}: no degradation", None, env.ref.degradation)
+    code = CODES[channel]
+    signature = read_int(env.dut.o_escalate_signature)
+    bench.check(f"{what}: o_escalate_cause, o_escalate_suspect and o_escalate_permanent", (CAUSES["retry"], code, 1),
+                tuple(read_int(getattr(env.dut, name)) for name in ("o_escalate_cause", "o_escalate_suspect",
+                                                                    "o_escalate_permanent")))
+    bench.check(f"{what}: ESCALATION_SIGNATURE against o_escalate_signature", signature,
+                await bench.read(ESCALATION_SIGNATURE))
+    bench.check(f"{what}: signature against the model", hex(record.signature) if record else None, hex(signature))
+    check_odd_signature(bench, f"{what}, escalation record", signature, channel, kind)
+    await bench.check_status(what)
+
+    # The escalation's entry holds the evidence of its report cycle
+    words = await bench.entry()
+    low = words[0]
+    bench.check(f"{what}: escalation log entry [31:29] cause, [28], [11] permanent, [10:8] suspect, [4:3] odd",
+                (CAUSES["retry"], 1, 1, code, code),
+                ((low >> 29) & 7, (low >> 28) & 1, (low >> 11) & 1, (low >> 8) & 7, (low >> 3) & 3))
+    bench.check(f"{what}: LOG_DATA3 of the escalation entry", hex(signature), hex(words[3] & 0xFFFFFF))
+    return record is not None and record.suspect == code
+
+
+@cocotb.test(skip=SMALL, timeout_time=3000, timeout_unit="us")
+async def test_odd_channel_signature(dut):
+    """A state or output upset repeated at every replay in each channel in each role: the first rollback's log
+    entry, the degradation record's signature and, with degradation disabled, the escalation record name the odd
+    channel."""
+    script = alu_script(ODD_OPS, [ODD_PC])
+    env, bench = await start(dut, seed=221, program_ops=ODD_OPS, budget=40000, profile="noaxi", script=script)
+    first = True
+    for lead in CHANNELS:
+        for role in ("lead", "mid", "check"):
+            for kind in ("state", "output"):
+                if not first:
+                    await restart(bench, VOTING[lead], script=script)
+                first = False
+                reached = await odd_channel_case(bench, role, kind, degrade=True)
+                bench.cover(f"Degradation signature naming the odd channel, each kind in each channel and role: "
+                            f"{VOTING[lead].name}, {kind}, {role}", reached)
+
+    # Each channel in each role once with degradation disabled, the kinds taken in turn
+    for index, (lead, role) in enumerate((lead, role) for lead in CHANNELS for role in ("lead", "mid", "check")):
+        kind = ("state", "output")[index % 2]
+        await restart(bench, VOTING[lead], script=script)
+        await bench.set_degradation(False)
+        reached = await odd_channel_case(bench, role, kind, degrade=False)
+        bench.cover(f"Escalation signature and suspect naming the odd channel, each channel in each role: "
+                    f"{env.mode}, {kind}, {role}", reached)
+    bench.finish()
+
+
 @cocotb.test(skip=SMALL)
 async def test_three_differ(dut):
     """All three channels differ in one group: one rollback that names no channel."""
@@ -502,9 +661,11 @@ async def voting_stress(dut, seed, cycles, ops):
     env.soc.set_backpressure(0.1)
     env.soc.irq_rate = 0.01
     stress = VotingStress(bench, seed, cycles)
+    bench.log.info("voting stress, seed %d: up to %d cycles of a %d-operation program", seed, cycles, ops)
     await stress.run()
-    bench.log.info("voting stress, seed %d: %d cycles, injections %s, %d broadcasts, escalation %s", seed, env.cycle,
-                   stress.injections, len(env.broadcasts), env.ref.safe_from)
+    ended = "the program ended" if all(c.done for c in env.running) else "the cycle count was reached"
+    bench.log.info("voting stress, seed %d: %d cycles (%s), injections %s, %d broadcasts, escalation %s", seed,
+                   env.cycle, ended, stress.injections, len(env.broadcasts), env.ref.safe_from)
     bench.check("no escalation under spaced single upsets", None, env.ref.safe_from)
     if env.ref.safe_from is None:
         await env.finish(check=False)
@@ -524,12 +685,18 @@ async def test_voting_stress_2(dut):
     await voting_stress(dut, 1220, 2500, 900)
 
 
-# The long campaign runs outside CI when PML_VOTING_CAMPAIGN gives its cycle count
-CAMPAIGN = int(os.environ.get("PML_VOTING_CAMPAIGN", "0"))
+# Cycles of the long campaign, which runs outside CI only when VOTING_STRESS_CYCLES gives them
+CAMPAIGN_CYCLES = int(os.environ.get("VOTING_STRESS_CYCLES", "0"))
 
 
-@cocotb.test(skip=SMALL or not CAMPAIGN)
+def campaign_seed():
+    """VOTING_STRESS_SEED, or a seed drawn from the job's seed."""
+    if os.environ.get("VOTING_STRESS_SEED"):
+        return int(os.environ["VOTING_STRESS_SEED"])
+    return int(os.environ.get("COCOTB_RANDOM_SEED", "1")) * 1000 + 700
+
+
+@cocotb.test(skip=SMALL or not CAMPAIGN_CYCLES)
 async def test_voting_campaign(dut):
-    """The long random campaign in voting mode, seeded from the run's seed."""
-    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) * 7919
-    await voting_stress(dut, seed, CAMPAIGN, max(900, CAMPAIGN // 3))
+    """The long random campaign in voting mode, its cycle count and seed from the environment."""
+    await voting_stress(dut, campaign_seed(), CAMPAIGN_CYCLES, CAMPAIGN_CYCLES)
