@@ -628,6 +628,7 @@ class VotingStress:
         self.rng = random.Random(seed)
         self.cycles = cycles
         self.injections = {}
+        self.history = []
 
     async def run(self):
         env = self.env
@@ -651,8 +652,19 @@ class VotingStress:
             else:
                 role_name = {"lead": "pri", "mid": "mid", "check": "chk"}[role]
                 env.inject(role_name, kind, self.rng.choice(("rf_write", "csr_write", "axi", "tcm")))
+            self.history.append((env.cycle + 1, kind, role, channel_of_role(env, role)))
             key = f"{kind} {role}"
             self.injections[key] = self.injections.get(key, 0) + 1
+
+
+def stress_trace(bench, stress, depth=8):
+    """Log the last injections, broadcasts and model reports before a failure."""
+    env = bench.env
+    last = env.cycle
+    bench.log.info("last injections (cycle, kind, role, channel): %s", stress.history[-depth:])
+    bench.log.info("last broadcasts (k, C): %s", env.broadcasts[-depth:])
+    reports = [(r, source, named) for r, source, named, _ in env.ref.reports if r > last - 40]
+    bench.log.info("model reports of the last 40 cycles (cycle, source, named cycle): %s", reports)
 
 
 async def voting_stress(dut, seed, cycles, ops):
@@ -663,10 +675,13 @@ async def voting_stress(dut, seed, cycles, ops):
     stress = VotingStress(bench, seed, cycles)
     bench.log.info("voting stress, seed %d: up to %d cycles of a %d-operation program", seed, cycles, ops)
     await stress.run()
-    ended = "the program ended" if all(c.done for c in env.running) else "the cycle count was reached"
-    bench.log.info("voting stress, seed %d: %d cycles (%s), injections %s, %d broadcasts, escalation %s", seed,
+    ended = "an escalation" if env.ref.safe_from is not None else \
+        "the end of the program" if all(c.done for c in env.running) else "the cycle count"
+    bench.log.info("voting stress, seed %d: %d cycles, stopped by %s, injections %s, %d broadcasts, escalation %s", seed,
                    env.cycle, ended, stress.injections, len(env.broadcasts), env.ref.safe_from)
     bench.check("no escalation under spaced single upsets", None, env.ref.safe_from)
+    if bench.problems or env.ref.all_failures():
+        stress_trace(bench, stress)
     if env.ref.safe_from is None:
         await env.finish(check=False)
     bench.cover("Voting stress with upsets in every role", sum(stress.injections.values()) > 5 and not bench.problems)
