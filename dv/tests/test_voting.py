@@ -655,6 +655,20 @@ class VotingStress:
             self.history.append((env.cycle + 1, kind, role, channel_of_role(env, role)))
             key = f"{kind} {role}"
             self.injections[key] = self.injections.get(key, 0) + 1
+            await self.settle(kind)
+
+    async def settle(self, kind):
+        """Wait until the upset has had its broadcast, so that the next calm cycle is counted from it.
+
+        A TCM flip waits for the next TCM read, and a covered-state single is reported a cycle after its read,
+        so without the wait a second upset can land in the first one's broadcast cycle or window.
+        """
+        env = self.env
+        for _ in range(400 if kind == "tcm" else 0):
+            if not env.soc.tcm.flips or env.ref.safe_from is not None or all(c.done for c in env.running):
+                break
+            await env.run(1)
+        await env.run(env.params["WINDOW"] + 4)
 
 
 def stress_trace(bench, stress, depth=8):
@@ -676,7 +690,7 @@ async def voting_stress(dut, seed, cycles, ops):
     bench.log.info("voting stress, seed %d: up to %d cycles of a %d-operation program", seed, cycles, ops)
     await stress.run()
     ended = "an escalation" if env.ref.safe_from is not None else \
-        "the end of the program" if all(c.done for c in env.running) else "the cycle count"
+        "the end of the program" if any(c.done for c in env.running) else "the cycle count"
     bench.log.info("voting stress, seed %d: %d cycles, stopped by %s, injections %s, %d broadcasts, escalation %s", seed,
                    env.cycle, ended, stress.injections, len(env.broadcasts), env.ref.safe_from)
     bench.check("no escalation under spaced single upsets", None, env.ref.safe_from)
