@@ -7,10 +7,11 @@ from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge, Timer
 
 from pmltb.core import read_int
-from pmltb.faultclass import CAUSES, STATUS_DEGRADED, STATUS_ROLES, SUSPECT_NONE, detector_of
+from pmltb.faultclass import (CAUSES, STATUS_DEGRADED, STATUS_ROLES, SUSPECT, SUSPECT_NONE, covered_signature,
+                              detector_of)
 from pmltb.held import flip, handle_at
 from pmltb.store import codeword_bit
-from test_voting import (DEGRADATION, FAULT_PC, SMALL, STATUS, VOTING, StuckOutput, alu_script, calm,
+from test_voting import (DEGRADATION, FAULT_PC, REGISTER, SMALL, STATUS, VOTING, StuckOutput, alu_script, calm,
                          channel_of_role, check_degradation, find_read, register_script, restart, single_read_script,
                          start, stuck_word, wait_degradation)
 
@@ -154,6 +155,57 @@ async def test_double_read_twice_degrades(dut):
         if ok:
             await env.finish(check=False)
         bench.cover(f"Covered-state double found in the degrading broadcast too, each role: {role}", ok and again)
+    bench.finish()
+
+
+@cocotb.test(skip=SMALL)
+async def test_double_in_discarded_cycle(dut):
+    """A second single in a register-file word of each role, read in the broadcast cycle of the first before its
+    repair, gives a double whose named cycle that broadcast discards. The model keeps the double as a report of
+    its channel, so the channel is fenced with cause 7."""
+    ops = 500
+    env, bench = await start(dut, seed=222, program_ops=ops, profile="noaxi", script=register_script(ops))
+    for index, role in enumerate(("lead", "mid", "check")):
+        if index:
+            await restart(bench, VOTING["pri"], script=register_script(ops))
+        channel = channel_of_role(env, role)
+        core = env.cores[channel]
+        await env.run_until(lambda: core.pc > 30, 400, f"{channel} in the scripted reads")
+        cycle, location, address = await find_read(env, channel)
+        while address != REGISTER:
+            cycle, location, address = await find_read(env, channel)
+        bench.store.deposit(channel, "rf_word", location, [codeword_bit("rf_word", env.params, "data", 3)])
+
+        # Deposit the second single at the start of the first one's broadcast cycle, ahead of its repair
+        for _ in range(2):
+            await RisingEdge(dut.i_clk)
+            await ReadWrite()
+        second = env.cycle + 1
+        reads, _ = core.model.read_addresses(core.layout.unpack(core.state))
+        where = env.ref.store_location(channel, "rf", address, second)
+        bench.check(f"{role}: x{address} read from its file word in cycle {second}", (True, ("rf_word", location)),
+                    (address in reads, where))
+        bench.store.deposit(channel, "rf_word", location, [codeword_bit("rf_word", env.params, "data", 8)])
+        degradation = await wait_degradation(bench, 200)
+        bench.log.info("%s (%s): singles in x%d in cycles %d and %d, broadcasts %s", role, channel, address, cycle,
+                       second, env.broadcasts[-3:])
+        what = f"double in a discarded cycle of the {role} channel ({channel})"
+        ok = await check_degradation(bench, what, channel, CAUSES["stored"])
+        if ok:
+            await env.finish(check=False)
+        else:
+            # A block that escalates instead must still give the double's own record
+            await env.run(4)
+            outputs = tuple(read_int(getattr(dut, name)) for name in ("o_escalate_cause", "o_escalate_signature",
+                                                                       "o_escalate_suspect"))
+            words = await bench.entry()
+            bench.log.info("%s: escalation record (cause, signature, suspect) (%d, 0x%06x, %d), log entry %s", what,
+                           outputs[0], outputs[1], outputs[2], [hex(word) for word in words])
+            bench.check(f"{what}: escalation record of the double (cause, signature, suspect)",
+                        (CAUSES["stored"], hex(covered_signature(channel, "rf", address)), SUSPECT[channel]),
+                        (outputs[0], hex(outputs[1]), outputs[2]))
+        bench.cover(f"Covered-state double naming a discarded cycle, each role: {role}",
+                    ok and degradation is not None)
     bench.finish()
 
 
