@@ -142,9 +142,11 @@ class VotingModel(RefModel):
         self.roles_start = Mode(CHANNELS, "pri")
         self.reset()
 
-    # Everything a core-domain reset clears
+    # Everything a core-domain reset clears, CONTROL [4] and SELFTEST_PERIOD included
     def reset(self):
         super().reset()
+        self.degrade_enabled = True
+        self.selftest_period = 0
         self.tracks = {channel: Track(channel) for channel in CHANNELS}
         self.stores = {channel: ChannelStore(self.params) for channel in CHANNELS}
         self.store_active = {channel: False for channel in CHANNELS}
