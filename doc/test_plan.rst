@@ -666,8 +666,8 @@ lead fence, the odd-channel table and the verdict, and runs of the model
 against an ideal block that follows its predictions, with an upset in each
 role and a stuck output in each role ending in the expected degradation.
 
-The tests are in three modules of about equal run time, each a job of its
-own: ``test_voting`` (traffic, upsets, modes and stress),
+The tests are in three modules, each a job of its own that took under 100 s
+in the last runs, two jobs at a time on a shared machine: ``test_voting`` (traffic, upsets, modes and stress),
 ``test_voting_faults`` (degradation and the design review cases) and
 ``test_voting_targets``. The other two import their helpers from
 ``test_voting``.
@@ -688,6 +688,18 @@ own: ``test_voting`` (traffic, upsets, modes and stress),
        single in the lead, the mid and the check channel, each rolled back
        once (C = 4, and C = 2 + s for the word) with the odd channel in the
        log entry.
+   * - ``test_odd_channel_signature``
+     - With each lead, a state bit and a core output of the lead, the mid
+       and the check channel made wrong at every arrival at one program
+       point. The first broadcast falls in the cycle that the comparator
+       timing gives, with C = 4, and its log entry names the odd channel.
+       The retry run ends in a degradation whose signature on
+       ``o_degrade_signature``, in ``DEGRADATION`` and in ``LOG_DATA3`` has
+       the comparator in [23:21], the odd channel in [9:8] and the upset's
+       group in [7:0]. With degradation disabled, each channel in each role
+       once (the kinds taken in turn) escalates with cause 2, marked
+       permanent, with the same signature, the odd channel as the suspect
+       and the escalation's log entry naming it.
    * - ``test_three_differ``
      - The state of one lead cycle flipped in all three channels: one
        rollback that names no channel.
@@ -709,6 +721,15 @@ own: ``test_voting`` (traffic, upsets, modes and stress),
      - A double in a register-file word that each role reads in every
        operation, so that it is found again in the degrading broadcast cycle,
        fenced with cause 7 and no escalation.
+   * - ``test_double_in_discarded_cycle``
+     - In each role, a single in register-file word x6, which the scripted
+       program reads in every operation, and a second single in the same
+       word at the start of the first one's broadcast cycle, ahead of its
+       repair. The read of that cycle finds a double whose named cycle the
+       broadcast discards. The model fences the channel with cause 7 (see
+       Undecided cases). A block that escalates instead is checked for the
+       double's own record (cause 7, the covered-state signature of x6 and
+       the channel as the suspect).
    * - ``test_degradation_in_flight``
      - A degradation of the mid channel with W beats held back on the
        egress, replay deliveries pending, a TCM correction entry live and
@@ -759,20 +780,41 @@ own: ``test_voting`` (traffic, upsets, modes and stress),
    * - ``test_voting_targets``
      - Error-free runs with each lead (W latency exactly N, no core-side
        ready low, stalls only in the mid's cycle 0 and the check's cycles 0
-       and 1), the throttle at the mix under 1%, the broadcast in the cycle
-       after a TCM report, and a fence of each role with at most one lead
-       stall beyond the rollback and the same figures after it. The stuck
-       output is placed at program point 300, which the faulty channel has
-       not reached when it is armed after the TCM rollback.
+       and 1), and the throttle under 1% on a 3,000-operation program at 20
+       times the write mix, scaled back to the mix.
+   * - ``test_voting_fence_targets``
+     - A fence of the lead, the mid and the check channel in turn, each by a
+       stuck output at program point 300 on a 2,000-operation program at 20
+       times the write mix. Before the fence and after it, the broadcast of
+       a TCM single falls in the cycle after its report. The stall output of
+       every running channel in the five cycles after the degrading
+       broadcast k is checked against the cycles that the fence table of the
+       specification gives (Degradation, in Voting mode), and it may hold at
+       most one stall beyond those of an ordinary rollback in the role that
+       the channel held before. From the quiet point after the
+       fence to the end of the program, the W latency is exactly N, no
+       core-side ready is low, no channel stalls and the new lead's throttle
+       at the mix is under 1%.
    * - ``test_voting_cross_domain``
      - The hub-rollback phase sweep of the coprocessor link tests in voting
        mode, every second phase, 250 MHz.
+   * - ``test_voting_cross_domain_lead_fenced``,
+       ``test_voting_cross_domain_mid_fenced``,
+       ``test_voting_cross_domain_check_fenced``
+     - The same sweep after a stuck output at program point 150 has fenced
+       the lead, the mid or the check channel, with the degradation record
+       checked first.
    * - ``test_voting_stress_1``, ``test_voting_stress_2``
-     - 2,500 cycles of spaced random upsets (state, outputs, covered state,
-       TCM) in every role at 20 times the write mix, fixed seeds.
+     - Spaced random upsets (state, outputs, covered state, TCM) in every
+       role at 20 times the write mix, fixed seeds, until a 900-operation
+       program ends (about 1,330 cycles). The 2,500-cycle cap is not
+       reached. After each upset the test waits for the read that takes a
+       TCM flip and then N + 4 cycles, so that the upset's broadcast has
+       happened, and places the next upset in a calm cycle 2N + 2 to
+       2N + 20 cycles after the last broadcast. No broadcast is then a
+       retry, so an escalation is a failure.
    * - ``test_voting_campaign``
-     - The long form of the stress run. It runs only when
-       ``PML_VOTING_CAMPAIGN`` gives a cycle count, outside CI.
+     - The long form of the stress run, outside CI, below.
 
 Every test but ``test_mode_inputs`` skips itself in the Small build, and
 each module logs why.
@@ -798,6 +840,8 @@ each module logs why.
      - ``test_double_degrades``
    * - Covered-state double found in the degrading broadcast too, each role
      - ``test_double_read_twice_degrades``
+   * - Covered-state double naming a discarded cycle, each role
+     - ``test_double_in_discarded_cycle``
    * - Degradation with a burst, a re-delivery, a TCM entry and a cut in
        flight
      - ``test_degradation_in_flight``
@@ -824,6 +868,82 @@ each module logs why.
      - ``test_tcm_after_degradation``
    * - Voting stress with upsets in every role
      - ``test_voting_stress_1``, ``test_voting_stress_2``
+   * - Degradation signature naming the odd channel, each kind in each
+       channel and role
+     - ``test_odd_channel_signature``
+   * - Escalation signature and suspect naming the odd channel, each channel
+       in each role
+     - ``test_odd_channel_signature``
+
+Voting-mode campaign
+~~~~~~~~~~~~~~~~~~~~
+
+The long campaign is ``test_voting_campaign``, the stress run of
+``test_voting_stress_1`` with a cycle count and seed from the environment. It
+runs only when ``VOTING_STRESS_CYCLES`` gives the cycle count, so it stays out
+of CI. The seed is ``VOTING_STRESS_SEED`` when that is set, and otherwise the
+job seed times 1,000 plus 700. The program has as many operations as the run
+has cycles, so the cycle count ends the stress and the rest of the program
+then runs to the golden check. To run one seed in a build folder of its own:
+
+.. code-block:: sh
+
+   export PATH=$PWD/build/venv/bin:$PATH
+   VOTING_STRESS_CYCLES=20000 make job JOB=top/large/test_voting SEED=1 \
+     FILTER=test_voting_campaign TEST_TIMEOUT=3000 BUILD=$PWD/build/campaign/s1
+
+To run a failing seed again with a shorter run, set ``VOTING_STRESS_SEED`` to
+the seed in the log and ``VOTING_STRESS_CYCLES`` to a little more than the
+failing cycle. A failing run logs its last eight upsets, its last eight
+broadcasts and the model's reports of its last 40 cycles.
+
+The campaign was run in the Large build with the job seeds 1 to 8 (seeds
+1,700 to 8,700), 20,000 cycles each, two jobs at a time.
+
+.. list-table:: Voting-mode campaign, 20,000 cycles per seed
+   :header-rows: 1
+
+   * - Run
+     - Seeds
+     - Upsets
+     - Broadcasts
+     - Escalations
+     - Programs checked at their end
+     - Seeds failed
+   * - First
+     - 8
+     - not counted
+     - not counted
+     - 7
+     - 1
+     - 7
+   * - Second, with the spacing below
+     - 8
+     - 4,843
+     - 4,752
+     - 0
+     - 8
+     - 0
+
+Every failure of the first run came from the stimulus, and each stopped the
+run at its first escalation:
+
+- In six seeds (2 to 7) a covered-state single was placed in a word that
+  its channel read in the broadcast cycle of a single placed two cycles
+  before in the same word, ahead of that single's repair. The read found a
+  double whose named cycle the broadcast had discarded. The model deferred
+  it and the design escalated at once with cause 7, which is the undecided
+  case that ``test_double_in_discarded_cycle`` now covers directly.
+- In seed 1 three TCM flips were armed within 12 cycles, because a TCM flip
+  waits for the next TCM read and gives no broadcast before it. Their
+  reports, with those of an output upset and a register-file single placed
+  between them, gave four broadcasts each within
+  N + 1 cycles of the one before, and the retry limit escalated with the
+  TCM signature. The model predicted the same escalation.
+
+The stress run now waits for each upset's broadcast before it looks for the
+next calm cycle (see ``test_voting_stress_1`` above), and every seed of the
+second run passed. The Small build has no voting mode and was not run.
 
 Undecided cases
 ~~~~~~~~~~~~~~~
@@ -850,7 +970,10 @@ specification before it is one for the design.
      - The verdict follows cause 7, the first in the order of causes.
    * - A double whose named cycle is discarded, while degradation is
        enabled
-     - Kept as a report of its channel, so it sets C like any other.
+     - Kept as a report of its channel, so it sets C like any other. The
+       design drops it and escalates at once with cause 7
+       (``test_double_in_discarded_cycle``, a known failure until the
+       specification decides).
    * - A double in two channels in one report cycle while degradation is
        enabled
      - Deferred like any cause 7, then escalated in k + 1 for want of a
