@@ -1180,9 +1180,9 @@ can become a degradation:
   scrubber the age of a read report of the scrub read's cycle, and one in a
   restored snapshot, found in the cycle after the restore, names the restore's
   target, as a restore check does. A double whose named cycle an earlier
-  broadcast has discarded is not a kept report, because the broadcast
-  cannot undo the stored word, so it escalates at once with cause 7 and its
-  own record, as in lockstep, and is not deferred. A kept restore-check report of channel c,
+  broadcast has discarded is not a kept report and sets no distance, so it
+  escalates at once with cause 7 and its own record, as in lockstep, and is
+  not deferred. A kept restore-check report of channel c,
   with no other channel's restore-check report kept in its report cycle, is
   also counted as a double of c. It keeps its own distance (C + 3, or C + 4
   after a re-strobe), and its signature is the restore check's (structure 8)
