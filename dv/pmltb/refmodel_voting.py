@@ -786,8 +786,11 @@ class VotingModel(RefModel):
         if in_deferral:
             fenced = self._verdict(r)[0]
             doubles = [double for double in doubles if double.channel != fenced]
-        if doubles and (not degrading or in_deferral):
-            double = doubles[0]
+
+        # Escalate on a double naming a discarded cycle, which sets no distance and is never deferred
+        stale = [double for double in doubles if degrading and self._double_discarded(double, r)]
+        if doubles and (not degrading or in_deferral or stale):
+            double = (stale or doubles)[0]
             self._escalate(r, f"double error in the {double.channel} {double.structure}", {7}, [])
             return
 
@@ -891,6 +894,23 @@ class VotingModel(RefModel):
         if not any(f.status == "double" and f.channel == channel for f in self.classifier.findings[r][:-1]):
             covered[channel] = covered_signature(channel, "restore", 0)
         return [double]
+
+    def _double_discarded(self, double, r):
+        """Whether an earlier broadcast has discarded the cycle that a double of report cycle r names."""
+        named = double.named
+        if named is None or double.kind == "restore_check":
+            return False
+
+        # A snapshot double names its restore's target, which only a later broadcast can discard
+        if double.kind == "restore":
+            distance = self.broadcasts.get(r)
+            return distance is not None and r - distance <= named
+
+        # A tag double moves to the channel's own cycle as a tag single does
+        if double.kind == "tag" and (named < 0 or self.discarded(named, r)):
+            named = r - (self.timeline.skew(double.channel, r) or 0)
+            return named < 0 or self.discarded(named, r)
+        return self.discarded(named, r)
 
     def _retarget_dropped(self, restore, target, r):
         """Whether a broadcast after the restore has discarded the new target of a state report."""
