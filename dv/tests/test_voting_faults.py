@@ -11,9 +11,9 @@ from pmltb.faultclass import (CAUSES, STATUS_DEGRADED, STATUS_ROLES, SUSPECT, SU
                               detector_of)
 from pmltb.held import flip, handle_at
 from pmltb.store import codeword_bit
-from test_voting import (DEGRADATION, FAULT_PC, REGISTER, SMALL, STATUS, VOTING, StuckOutput, alu_script, calm,
-                         channel_of_role, check_degradation, find_read, register_script, restart, single_read_script,
-                         start, stuck_word, wait_degradation)
+from test_voting import (DEGRADATION, ESCALATION_SIGNATURE, FAULT_PC, REGISTER, SMALL, STATUS, VOTING, StuckOutput,
+                         alu_script, calm, channel_of_role, check_degradation, find_read, register_script, restart,
+                         single_read_script, start, stuck_word, wait_degradation)
 
 # Skew-line fields of the Large build that parity covers, for the stage tests
 AWREADY_BIT = 409
@@ -21,6 +21,9 @@ AWREADY_PORT = "axi_awready"
 
 # Program point of the second permanent fault, after a degradation
 SECOND_FAULT_PC = 400
+
+# Log entry bits of the covered-state reports and doubles: [18:12], [7] and [6]
+COVERED_LOG_BITS = (0x7F << 12) | (3 << 6)
 
 if SMALL:
     logging.getLogger("cocotb.tb").info("test_voting_faults: degradation needs the third channel, which only the "
@@ -161,8 +164,8 @@ async def test_double_read_twice_degrades(dut):
 @cocotb.test(skip=SMALL)
 async def test_double_in_discarded_cycle(dut):
     """A second single in a register-file word of each role, read in the broadcast cycle of the first before its
-    repair, gives a double whose named cycle that broadcast discards. The model keeps the double as a report of
-    its channel, so the channel is fenced with cause 7."""
+    repair, gives a double whose named cycle that broadcast discards. It escalates at once with cause 7 and its own
+    record, and no channel is fenced."""
     ops = 500
     env, bench = await start(dut, seed=222, program_ops=ops, profile="noaxi", script=register_script(ops))
     for index, role in enumerate(("lead", "mid", "check")):
@@ -186,26 +189,42 @@ async def test_double_in_discarded_cycle(dut):
         bench.check(f"{role}: x{address} read from its file word in cycle {second}", (True, ("rf_word", location)),
                     (address in reads, where))
         bench.store.deposit(channel, "rf_word", location, [codeword_bit("rf_word", env.params, "data", 8)])
-        degradation = await wait_degradation(bench, 200)
-        bench.log.info("%s (%s): singles in x%d in cycles %d and %d, broadcasts %s", role, channel, address, cycle,
-                       second, env.broadcasts[-3:])
+        await wait_degradation(bench, 200)
+        await env.run(4)
         what = f"double in a discarded cycle of the {role} channel ({channel})"
-        ok = await check_degradation(bench, what, channel, CAUSES["stored"])
-        if ok:
-            await env.finish(check=False)
-        else:
-            # A block that escalates instead must still give the double's own record
-            await env.run(4)
-            outputs = tuple(read_int(getattr(dut, name)) for name in ("o_escalate_cause", "o_escalate_signature",
-                                                                       "o_escalate_suspect"))
-            words = await bench.entry()
-            bench.log.info("%s: escalation record (cause, signature, suspect) (%d, 0x%06x, %d), log entry %s", what,
-                           outputs[0], outputs[1], outputs[2], [hex(word) for word in words])
-            bench.check(f"{what}: escalation record of the double (cause, signature, suspect)",
-                        (CAUSES["stored"], hex(covered_signature(channel, "rf", address)), SUSPECT[channel]),
-                        (outputs[0], hex(outputs[1]), outputs[2]))
-        bench.cover(f"Covered-state double naming a discarded cycle, each role: {role}",
-                    ok and degradation is not None)
+        bench.log.info("%s: singles in x%d in cycles %d and %d, broadcasts %s", what, address, cycle, second,
+                       env.broadcasts[-3:])
+
+        # Check that the model escalates at once on the double of the read in the broadcast cycle
+        record = env.ref.classifier.record
+        bench.log.info("%s: %s", what, record or "no escalation")
+        bench.check(f"{what}: no degradation", None, env.ref.degradation)
+        bench.check(f"{what}: no deferred escalation", [], sorted(env.ref.deferrals))
+        bench.check(f"{what}: model record (report cycle, cause, signature, suspect, permanent)",
+                    (second + 1, CAUSES["stored"], hex(covered_signature(channel, "rf", address)), SUSPECT[channel],
+                     0),
+                    (record.report, record.cause, hex(record.signature), record.suspect, record.permanent)
+                    if record else None)
+
+        # Check the record in the registers and the escalation's log entry against the model
+        status = await bench.check_status(what)
+        cause = record.cause if record else 0
+        signature = record.signature if record else 0
+        bench.check(f"{what}: STATUS cause", cause, (status >> 8) & 7)
+        bench.check(f"{what}: ESCALATION_SIGNATURE", hex(signature), hex(await bench.read(ESCALATION_SIGNATURE)))
+        words = await bench.entry()
+        bench.log.info("%s: log entry %s", what, [hex(word) for word in words])
+        low = words[0]
+        bench.check(f"{what}: log entry escalation bit, cause, [11] permanent and [10:8] suspect",
+                    (1, cause, record.permanent, record.suspect) if record else None,
+                    ((low >> 28) & 1, low >> 29, (low >> 11) & 1, (low >> 8) & 7))
+        if record is not None:
+            bench.check(f"{what}: log entry [18:12], [7] and [6] covered state",
+                        hex(env.ref.covered_log_bits(record.report)), hex(low & COVERED_LOG_BITS))
+        bench.check(f"{what}: LOG_DATA3 of the escalation", hex(signature), hex(words[3]))
+        bench.check(f"{what}: the channel left running in the environment", False, channel in env.fence.prefixes)
+        bench.cover(f"Covered-state double naming a discarded cycle escalates at once, each role: {role}",
+                    record is not None and record.cause == CAUSES["stored"] and env.ref.degradation is None)
     bench.finish()
 
 
