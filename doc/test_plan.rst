@@ -661,7 +661,12 @@ channel's state, with the restore check's signature, so a stuck restore path
 degrades with cause 7. Reports of two or more channels' restore checks in one
 cycle stay ordinary reports. In the degrading broadcast cycle a double of the
 channel that the verdict fences is dropped with the fence, and a double of
-any other channel escalates at once. The environment takes the roles left by the fence from
+any other channel escalates at once. Outside that cycle, a double whose named
+cycle an earlier broadcast has discarded is not deferred and escalates at
+once with its own record, as in lockstep. The named cycle of a tag double
+moves to the channel's own cycle as that of a tag single does, and a double
+in a restored snapshot is discarded only by a broadcast in the cycle after
+the restore. The environment takes the roles left by the fence from
 the model in the cycle after the degrading broadcast, so the fenced channel
 is driven at random and checked from then on (its read data excepted), and
 the boundary model samples the new lead.
@@ -733,10 +738,12 @@ in the last runs, two jobs at a time on a shared machine: ``test_voting`` (traff
        program reads in every operation, and a second single in the same
        word at the start of the first one's broadcast cycle, ahead of its
        repair. The read of that cycle finds a double whose named cycle the
-       broadcast discards. The model fences the channel with cause 7 (see
-       Undecided cases). A block that escalates instead is checked for the
-       double's own record (cause 7, the covered-state signature of x6 and
-       the channel as the suspect).
+       broadcast discards, so it is not a kept report. It escalates in its
+       report cycle with cause 7 and the double's own record (the
+       covered-state signature of x6 and the channel as the suspect), with
+       no deferral and no channel fenced. The record is checked on the
+       outputs, in ``STATUS``, ``ESCALATION_SIGNATURE`` and the
+       escalation's log entry.
    * - ``test_degradation_in_flight``
      - A degradation of the mid channel with W beats held back on the
        egress, replay deliveries pending, a TCM correction entry live and
@@ -850,7 +857,8 @@ Cover points
      - ``test_double_degrades``
    * - Covered-state double found in the degrading broadcast too, each role
      - ``test_double_read_twice_degrades``
-   * - Covered-state double naming a discarded cycle, each role
+   * - Covered-state double naming a discarded cycle escalates at once,
+       each role
      - ``test_double_in_discarded_cycle``
    * - Degradation with a burst, a re-delivery, a TCM entry and a cut in
        flight
@@ -941,9 +949,11 @@ run at its first escalation:
 - In six seeds (2 to 7) a covered-state single was placed in a word that
   its channel read in the broadcast cycle of a single placed two cycles
   before in the same word, ahead of that single's repair. The read found a
-  double whose named cycle the broadcast had discarded. The model deferred
-  it and the design escalated at once with cause 7, which is the undecided
-  case that ``test_double_in_discarded_cycle`` now covers directly.
+  double whose named cycle the broadcast had discarded. The model of that
+  run deferred it and the design escalated at once with cause 7, which is
+  what the specification now requires (Degradation, in Voting mode). The
+  model has since been changed to match, and
+  ``test_double_in_discarded_cycle`` covers the case directly.
 - In seed 1 three TCM flips were armed within 12 cycles, because a TCM flip
   waits for the next TCM read and gives no broadcast before it. Their
   reports, with those of an output upset and a register-file single placed
@@ -978,12 +988,6 @@ specification before it is one for the design.
      - The strobe is given, with no stall beyond the void.
    * - Doubles in one report cycle together with a retry-limit escalation
      - The verdict follows cause 7, the first in the order of causes.
-   * - A double whose named cycle is discarded, while degradation is
-       enabled
-     - Kept as a report of its channel, so it sets C like any other. The
-       design drops it and escalates at once with cause 7
-       (``test_double_in_discarded_cycle``, a known failure until the
-       specification decides).
    * - A double in two channels in one report cycle while degradation is
        enabled
      - Deferred like any cause 7, then escalated in k + 1 for want of a
