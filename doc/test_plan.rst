@@ -678,8 +678,9 @@ lead fence, the odd-channel table and the verdict, and runs of the model
 against an ideal block that follows its predictions, with an upset in each
 role and a stuck output in each role ending in the expected degradation.
 
-The tests are in three modules, each a job of its own that took under 100 s
-in the last runs, two jobs at a time on a shared machine: ``test_voting`` (traffic, upsets, modes and stress),
+The tests are in three modules, each a job of its own that took 85 s to
+113 s in the last runs, two jobs at a time on a shared machine:
+``test_voting`` (traffic, upsets, modes and stress),
 ``test_voting_faults`` (degradation and the design review cases) and
 ``test_voting_targets``. The other two import their helpers from
 ``test_voting``.
