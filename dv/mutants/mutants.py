@@ -20,10 +20,19 @@ COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "status"]
 HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault that make mutants puts",
     "# into a copy of the RTL under build/, never into the source, to check that",
-    "# the named test catches it. Rows are only added, by mutants.py draw.",
+    "# the named test catches it. Rows are only added, by mutants.py draw, and a",
+    "# row whose line is gone from the RTL is retired with its reason, never removed.",
 ]
 SEED = 1
 SKIPPED_UNITS = {"pkg", "top", "common"}
+
+# Units without a unit testbench run their rows against top-level tests, the
+# quicker first, so that a fault is seen with two channels and with three.
+# The voting tests that fail without a fault are left out of the filter.
+TOP_LEVEL_TESTS = {
+    "roles": "top/small/test_split top/large/test_voting:"
+             "three_differ|every_mode|mode_inputs|fence|degradation_in_flight|reset_in_degradation",
+}
 
 # Declarations, connections, loop bounds and generate branches are never
 # drawn, because a fault there mostly fails to build.
@@ -101,6 +110,9 @@ def list_text(folder, name):
 
 
 def test_of(path, unit):
+    if unit in TOP_LEVEL_TESTS:
+        return TOP_LEVEL_TESTS[unit]
+
     # Prefer the unit's own test modules, then those of any other unit
     own = ROOT / "dv" / "unit" / unit
     folders = [own] + sorted(folder for folder in (ROOT / "dv" / "unit").iterdir()
@@ -253,6 +265,26 @@ def join(arguments):
     return 0
 
 
+def retire(arguments):
+    rows = read_table()
+    named = {row["id"]: row for row in rows if row["id"] in arguments.rows}
+    missing = sorted(set(arguments.rows) - set(named))
+    if missing:
+        print(f"mutants: no rows {' '.join(missing)} in {TABLE.relative_to(ROOT)}")
+        return 1
+
+    # Retire only a row whose line is gone from the tree
+    present = [row["id"] for row in named.values() if locate(row) is not None]
+    if present:
+        print(f"mutants: {' '.join(present)}: the line is still in the tree, so the row stays")
+        return 1
+    for row in named.values():
+        row["status"] = f"retired: {arguments.reason}"
+        print(f"mutants: {row['id']} retired: {arguments.reason}")
+    write_table(rows)
+    return 0
+
+
 # Running
 
 def run_test(test, source, build, timeout):
@@ -281,25 +313,89 @@ def run_test(test, source, build, timeout):
     return "survived", f"{len(rows)} tests passed", seconds
 
 
+def tests_of(row):
+    return row["test"].split()
+
+
+def folder_of(test):
+    # Keep make's archive and pattern characters out of the build path
+    return re.sub(r"[^\w/.-]", "_", test)
+
+
+def git(*arguments):
+    return subprocess.run(["git", "-C", str(ROOT), *arguments], capture_output=True,
+                          text=True, check=False).stdout
+
+
+def blame_origins(revision, path, first=None):
+    """Map each line of a file to the commit and line that it came from."""
+    command = ["blame", "--porcelain"]
+    if first:
+        command += ["-L", f"{first},{first}"]
+    command += [revision, "--", path] if revision else ["--", path]
+    origins = {}
+    for sha, origin, final in re.findall(r"^([0-9a-f]{40}) (\d+) (\d+)", git(*command), re.M):
+        origins[int(final)] = (sha, int(origin))
+    return origins
+
+
+def traced_line(row, lines):
+    """Follow a row's line through the history to its place in the tree.
+
+    The row was valid in the commit that wrote it to the table. Its line is
+    looked up there and followed by blame, so a line that moved is found even
+    where its text now appears more than once, and a rewritten line is not.
+    """
+    number = int(row["line"])
+    key = "\t".join(row[column] for column in ("id", "file", "line", "old")) + "\t"
+    commits = git("log", "--format=%H", "-S", key, "--", str(TABLE.relative_to(ROOT))).split()
+    for commit in commits:
+        text = git("show", f"{commit}:{row['file']}").splitlines()
+        if number <= len(text) and text[number - 1].strip() == row["old"]:
+            origin = blame_origins(commit, row["file"], number).get(number)
+            if origin is None:
+                return None
+            moved = [final for final, source in blame_origins(None, row["file"]).items()
+                     if source == origin]
+            if len(moved) == 1 and lines[moved[0] - 1].strip() == row["old"]:
+                return moved[0] - 1
+            return None
+    return None
+
+
+def locate(row, root=ROOT):
+    """Index of the row's line in the tree, or None if the line is gone.
+
+    The row's line number is tried first, then the one line that holds the
+    old text, then the row's line followed through the history.
+    """
+    target = root / row["file"]
+    if not target.is_file():
+        return None
+    lines = target.read_text().splitlines()
+    number = int(row["line"]) - 1
+    if 0 <= number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0]
+    return traced_line(row, lines) if matches else None
+
+
 def apply_row(row, copy):
     """Copy the tree and put the fault in; False if the line is gone."""
+    index = locate(row)
+    if index is None:
+        return False
     shutil.rmtree(copy, ignore_errors=True)
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, copy / folder,
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
     target = copy / row["file"]
-    if not target.is_file():
-        return False
     lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
-        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        number = matches[0]
-    text = lines[number]
+    text = lines[index]
     indent = text[:len(text) - len(text.lstrip())]
-    lines[number] = indent + row["new"] + "\n"
+    lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     return True
 
@@ -312,54 +408,109 @@ def proof_of(row):
     return None
 
 
+def kind_of(row):
+    status = row["status"]
+    for kind in ("joined", "drawn", "waived", "proved", "retired"):
+        if status == kind or status.startswith(kind + ":") or status.startswith(kind + " "):
+            return kind
+    return "unknown"
+
+
+def reason_of(row):
+    return row["status"].partition(":")[2].strip()
+
+
+def describe(row, verdict, detail):
+    print(f"mutants: {row['id']} {verdict:11} {row['file']}:{row['line']} "
+          f"{row['old']!r} -> {row['new']!r} ({detail})", flush=True)
+
+
 def run(arguments):
     build = Path(arguments.build).resolve()
     rows = read_table()
     if not rows:
         print(f"mutants: {TABLE.relative_to(ROOT)} holds no rows yet")
         return 1
-    active = [row for row in rows if row["status"] == "joined" or row["status"].startswith("waived")]
-    waived = [row for row in rows if row["status"].startswith("waived")]
-    proved = [row for row in rows if row["status"].startswith("proved")]
-    if not active:
-        print(f"mutants: none of {len(rows)} rows belongs to a joined unit")
+    if arguments.rows:
+        named = set(arguments.rows)
+        unknown = named - {row["id"] for row in rows}
+        if unknown:
+            print(f"mutants: no rows {' '.join(sorted(unknown))} in {TABLE.relative_to(ROOT)}")
+            return 1
+        rows = [row for row in rows if row["id"] in named]
+    kinds = {}
+    for row in rows:
+        kinds.setdefault(kind_of(row), []).append(row)
+
+    # Run joined and waived rows, and drawn rows only when named
+    runs = ("joined", "waived", "drawn") if arguments.rows else ("joined", "waived")
+    active = [row for row in rows if kind_of(row) in runs]
+    waived = kinds.get("waived", [])
+    print(f"mutants: {len(rows)} rows: "
+          + ", ".join(f"{len(kinds[kind])} {kind}" for kind in sorted(kinds))
+          + f", {len(active)} to run, {arguments.jobs} at a time")
+    if not active and not arguments.rows:
+        print("mutants: no row belongs to a joined unit")
         return 1
-    print(f"mutants: {len(active)} of {len(rows)} rows joined and {len(proved)} proved equivalent,"
-          f" {arguments.jobs} at a time")
 
     # List the rows proved equivalent, which make formal proves again
     checked = []
-    for row in proved:
+    for row in kinds.get("proved", []):
         proof = proof_of(row)
-        verdict, detail = ("proved", f"formal proof {proof}") if proof \
-            else ("no proof", "no proof in formal/ builds this mutant")
-        print(f"mutants: {row['id']} {verdict:11} {row['file']}:{row['line']} "
-              f"{row['old']!r} -> {row['new']!r} ({detail})")
+        if locate(row) is None:
+            verdict, detail = "line gone", f"{row['file']}:{row['line']} no longer holds the old text"
+        elif proof:
+            verdict, detail = "proved", f"formal proof {proof}"
+        else:
+            verdict, detail = "no proof", "no proof in formal/ builds this mutant"
+        describe(row, verdict, detail)
         checked.append((row, (verdict, detail)))
 
+    # List the retired rows with their reasons
+    for row in kinds.get("retired", []):
+        if locate(row) is not None:
+            verdict, detail = "not retired", "the old text is still in the tree"
+        else:
+            verdict, detail = "retired", reason_of(row) or "no reason given"
+        describe(row, verdict, detail)
+        checked.append((row, (verdict, detail)))
+
+    # Refuse a status that the table does not define
+    for row in kinds.get("unknown", []):
+        describe(row, "bad status", f"status {row['status']!r}")
+        checked.append((row, ("bad status", row["status"])))
+
     # Check each test without a fault, and time it
-    tests = sorted({row["test"] for row in active})
+    tests = sorted({test for row in active for test in tests_of(row)})
     with ThreadPoolExecutor(arguments.jobs) as pool:
         baselines = dict(zip(tests, pool.map(
-            lambda test: run_test(test, ROOT, build / "baseline" / test.replace(":", "_"),
+            lambda test: run_test(test, ROOT, build / "baseline" / folder_of(test),
                                   arguments.timeout), tests)))
     for test, (verdict, detail, seconds) in baselines.items():
         clean = verdict == "survived"
         print(f"mutants: baseline {test} {'passes' if clean else 'FAILS: ' + detail}"
-              f" ({seconds:.0f} s)")
+              f" ({seconds:.0f} s)", flush=True)
 
+    # Run a row's tests in turn until one fails
     def one(row):
-        test = row["test"]
-        verdict, detail, seconds = baselines[test]
-        if verdict != "survived":
-            result = ("not checked", "the test fails without the fault")
+        tests = tests_of(row)
+        broken = [test for test in tests if baselines[test][0] != "survived"]
+        if not tests:
+            result = ("no test", "the row names no test")
+        elif broken:
+            result = ("not checked", f"{broken[0]} fails without the fault")
         elif not apply_row(row, build / row["id"]):
             result = ("line gone", f"{row['file']}:{row['line']} no longer holds the old text")
         else:
-            limit = int(max(60, 5 * seconds))
-            result = run_test(test, build / row["id"], build / row["id"] / "out", limit)[:2]
-        print(f"mutants: {row['id']} {result[0]:11} {row['file']}:{row['line']} "
-              f"{row['old']!r} -> {row['new']!r} ({result[1]})", flush=True)
+            for number, test in enumerate(tests):
+                limit = int(max(60, 5 * baselines[test][2]))
+                out = build / row["id"] / ("out" if number == 0 else f"out{number}")
+                result = run_test(test, build / row["id"], out, limit)[:2]
+                if result[0] != "survived":
+                    break
+            if result[0] == "survived" and len(tests) > 1:
+                result = ("survived", f"{len(tests)} jobs passed")
+        describe(row, result[0], result[1])
         return row, result
 
     with ThreadPoolExecutor(arguments.jobs) as pool:
@@ -371,7 +522,7 @@ def run(arguments):
             report.write(f"{row['id']}\t{verdict}\t{detail}\n")
     tally = {}
     for row, (verdict, _) in results:
-        if verdict == "survived" and row["status"].startswith("waived"):
+        if verdict == "survived" and kind_of(row) == "waived":
             verdict = "waived"
         tally[verdict] = tally.get(verdict, 0) + 1
     print("mutants: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(tally.items())))
@@ -379,8 +530,8 @@ def run(arguments):
     if len(waived) > 2:
         print(f"mutants: {len(waived)} rows waived, at most 2 may be")
         status = 1
-    if any(verdict not in ("killed", "waived", "proved") for verdict in tally):
-        print("mutants: FAILED, every joined row must be killed, waived or proved")
+    if any(verdict not in ("killed", "waived", "proved", "retired") for verdict in tally):
+        print("mutants: FAILED, every row must be killed, waived, proved or retired")
         status = 1
     return status
 
@@ -395,12 +546,16 @@ def main():
     drawing.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     joining = commands.add_parser("join", help="mark a unit's rows as joined")
     joining.add_argument("unit")
-    running = commands.add_parser("run", help="run every joined row")
+    retiring = commands.add_parser("retire", help="mark rows whose line is gone as retired")
+    retiring.add_argument("reason")
+    retiring.add_argument("rows", nargs="+")
+    running = commands.add_parser("run", help="run every joined row, or the named rows")
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--timeout", type=int, default=900)
     running.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    running.add_argument("--rows", nargs="+", help="run these rows only, drawn ones included")
     arguments = parser.parse_args()
-    return {"draw": draw, "join": join, "run": run}[arguments.command](arguments)
+    return {"draw": draw, "join": join, "retire": retire, "run": run}[arguments.command](arguments)
 
 
 if __name__ == "__main__":
