@@ -1,10 +1,7 @@
 [tasks]
-m90_small m92_small m94_small m95_small : small
-m90_large m92_large m94_large m95_large : large
-m90_small m90_large : m90
-m92_small m92_large : m92
-m94_small m94_large : m94
-m95_small m95_large : m95
+copy_small : small
+copy_large : large
+copy_small copy_large : copy
 
 [options]
 mode prove
@@ -17,12 +14,9 @@ timeout 180
 abc read_aiger model/design_aiger.aig; strash; scorr -c -F 4; fold; pdr
 
 [script]
-m90: tcl mutant.tcl M90
-m92: tcl mutant.tcl M92
-m94: tcl mutant.tcl M94
-m95: tcl mutant.tcl M95
-small: read_slang -D FORMAL -D SYNTHESIS --top pml_coord_twin -G WINDOW=4 -G LINK_PORTS=1 pml_pkg.sv pml_fault_class.sv pml_coord.sv pml_coord_mutant.sv pml_coord_check.sv pml_coord_twin.sv
-large: read_slang -D FORMAL -D SYNTHESIS --top pml_coord_twin -G WINDOW=8 -G LINK_PORTS=2 pml_pkg.sv pml_fault_class.sv pml_coord.sv pml_coord_mutant.sv pml_coord_check.sv pml_coord_twin.sv
+copy: tcl mutant.tcl none
+small: read_slang -D FORMAL -D SYNTHESIS --top pml_coord_twin -G CHANNELS=2 -G WINDOW=4 -G LINK_PORTS=1 pml_pkg.sv pml_fault_class.sv pml_coord.sv pml_coord_mutant.sv pml_coord_check.sv pml_coord_twin.sv
+large: read_slang -D FORMAL -D SYNTHESIS --top pml_coord_twin -G CHANNELS=3 -G WINDOW=8 -G LINK_PORTS=2 pml_pkg.sv pml_fault_class.sv pml_coord.sv pml_coord_mutant.sv pml_coord_check.sv pml_coord_twin.sv
 prep -top pml_coord_twin
 chformal -assert -remove pml_coord_twin/u_original.u_check.*
 
