@@ -305,6 +305,12 @@ def run_test(test, source, build, timeout):
     statuses = {row[1] for row in rows}
     failed = [f"{row[0]}: {row[2]}" for row in rows if row[1] in ("fail", "known")]
     if "timeout" in statuses:
+        # A test that failed before the time-out still kills the row
+        log = build / "test" / job / "sim.log"
+        text = log.read_text(errors="replace") if log.is_file() else ""
+        early = re.findall(r"cocotb\.regression\s+(\S+) failed", text)
+        if early:
+            return "killed", f"{early[0]} failed before the wall-clock time-out", seconds
         return "timeout", "wall-clock time-out", seconds
     if "nobuild" in statuses:
         return "build error", next(row[2] for row in rows if row[1] == "nobuild"), seconds
