@@ -369,13 +369,13 @@ def traced_line(row, lines):
     return None
 
 
-def locate(row, root=ROOT):
+def locate(row):
     """Index of the row's line in the tree, or None if the line is gone.
 
     The row's line number is tried first, then the one line that holds the
     old text, then the row's line followed through the history.
     """
-    target = root / row["file"]
+    target = ROOT / row["file"]
     if not target.is_file():
         return None
     lines = target.read_text().splitlines()
