@@ -28,10 +28,10 @@ SKIPPED_UNITS = {"pkg", "top", "common"}
 
 # Units without a unit testbench run their rows against top-level tests, the
 # quicker first, so that a fault is seen with two channels and with three.
-# The voting tests that fail without a fault are left out of the filter.
+# The long voting traffic and stress tests are left out by the filter.
 TOP_LEVEL_TESTS = {
-    "roles": "top/small/test_split top/large/test_voting:"
-             "three_differ|every_mode|mode_inputs|fence|degradation_in_flight|reset_in_degradation",
+    "roles": "top/small/test_split top/large/test_voting_faults "
+             "top/large/test_voting:three_differ|every_mode|mode_inputs",
 }
 
 # Declarations, connections, loop bounds and generate branches are never
