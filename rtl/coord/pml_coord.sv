@@ -115,6 +115,12 @@ module pml_coord
   localparam int CLASS_LINK = CHANNELS + 3;
   localparam int CLASSES = CLASS_LINK + LINK_PORTS;
 
+  // Forms of a channel's late report
+  localparam int FORM_READ = 0;
+  localparam int FORM_TAG = 1;
+  localparam int FORM_SNAPSHOT = 2;
+  localparam int FORMS = 3;
+
   // Skew-line parity ages
   localparam int TAP1_AGE = 2;
   localparam int TAP2_AGE = 3;
@@ -132,6 +138,12 @@ module pml_coord
       1: return SIG_CHK_STORE;
       default: return SIG_THIRD_STORE;
     endcase
+  endfunction
+
+  // Slots of the channels' covered-state checks, whose flags come late
+  function automatic logic late_slot(input int slot);
+    return (slot >= SLOT_STORE && slot < SLOT_RESTORE)
+        || (slot >= SLOT_SNAPSHOT && slot < SLOT_LINK);
   endfunction
 
   // Parameter checks
@@ -197,6 +209,7 @@ module pml_coord
   logic      [ CHANNELS-1:0]                  double_other;
   logic      [ CHANNELS-1:0]                  double_snapshot;
   logic      [ CHANNELS-1:0]                  store_tagged;
+  logic      [ CHANNELS-1:0]                  store_valid;
 
   // Restore-check reports and the restored snapshot's doubles
   logic                                       broadcast_last_cycle;
@@ -221,6 +234,19 @@ module pml_coord
   logic      [  REACH_W-1:0]                  reach;
   logic      [  REACH_W-1:0]                  oldest;
   logic                                       any_kept;
+  logic      [  REACH_W-1:0]                  early_reach;
+  logic      [  REACH_W-1:0]                  late_reach;
+  logic                                       early_reset;
+  logic                                       late_reset;
+  logic                                       early_far;
+  logic                                       late_far;
+  logic                                       early_hard;
+  logic                                       late_hard;
+  logic                                       early_store;
+  logic                                       late_store;
+  logic                                       rollback_base;
+  logic                                       rollback_quiet;
+  logic                                       fence_base;
   logic                                       before_reset;
   logic                                       local_too_far;
   logic                                       link_too_far;
@@ -316,6 +342,7 @@ module pml_coord
       double_snapshot[c] = degrade_on && i_store_double[c] && i_store_where[c] == STORE_SNAPSHOT;
       double_other[c] = degrade_on && i_store_double[c] && !double_tag[c] && !double_snapshot[c];
       store_tagged[c] = i_store_tag[c] || double_tag[c];
+      store_valid[c] = i_store_report[c] || double_tag[c] || double_other[c];
     end
   end
 
@@ -348,6 +375,40 @@ module pml_coord
   assign restore_double = (doubles_report && restore_kept != '0
       && (restore_kept & (restore_kept - 1'b1)) == '0) ? restore_kept : '0;
   assign doubles = i_store_double | restore_double;
+
+  logic [CHANNELS-1:0][FORMS-1:0]              form_keep;
+  logic [CHANNELS-1:0][FORMS-1:0][  AGE_W-1:0] form_age;
+  logic [CHANNELS-1:0][FORMS-1:0][REACH_W-1:0] form_reach;
+  logic [CHANNELS-1:0][FORMS-1:0]              form_reset;
+  logic [CHANNELS-1:0][FORMS-1:0]              form_far;
+  logic [CHANNELS-1:0][FORMS-1:0]              form_select;
+
+  // Work out each channel's late report in every form
+  // A channel's covered-state flags come from its read checks late in the
+  // cycle, so the ages are compared from flops first and the flags only pick
+  // the result.
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      form_keep[c][FORM_READ] = active && !named_discarded[c];
+      form_age[c][FORM_READ] = named_age[c];
+      form_keep[c][FORM_TAG] = active && (!named_gone[c] || !own_gone[c]);
+      form_age[c][FORM_TAG] = named_gone[c] ? own_age[c] : named_age[c];
+      form_keep[c][FORM_SNAPSHOT] = active && !(rollback_r && AGE_W'(distance_r) >= snapshot_age_r);
+      form_age[c][FORM_SNAPSHOT] = snapshot_age_r;
+
+      for (int f = 0; f < FORMS; f++) begin
+        for (int j = 0; j < REACH_W; j++) begin
+          form_reach[c][f][j] = form_keep[c][f] && form_age[c][f] >= AGE_W'(j);
+        end
+        form_reset[c][f] = form_keep[c][f] && form_age[c][f] > cycle_r;
+        form_far[c][f]   = form_keep[c][f] && form_age[c][f] >= AGE_W'(WINDOW);
+      end
+
+      form_select[c][FORM_READ] = store_valid[c] && !store_tagged[c];
+      form_select[c][FORM_TAG] = store_valid[c] && store_tagged[c];
+      form_select[c][FORM_SNAPSHOT] = double_snapshot[c];
+    end
+  end
 
   // Collect the report slots
   always_comb begin
@@ -385,10 +446,8 @@ module pml_coord
     slot_age[SLOT_TCM] = i_tcm_age;
 
     for (int c = 0; c < CHANNELS; c++) begin
-      slot_valid[SLOT_STORE+c] = i_store_report[c] || double_tag[c] || double_other[c];
-      slot_keep[SLOT_STORE+c] = store_tagged[c] ? (!named_gone[c] || !own_gone[c])
-          : !named_discarded[c];
-      slot_age[SLOT_STORE+c] = (store_tagged[c] && named_gone[c]) ? own_age[c] : named_age[c];
+      slot_valid[SLOT_STORE+c] = store_valid[c];
+      slot_keep[SLOT_STORE+c] = store_tagged[c] ? form_keep[c][FORM_TAG] : form_keep[c][FORM_READ];
 
       // Drop a report whose target a broadcast in this cycle or the one before
       // undid, and a restore double in the cycle after a deferral
@@ -397,8 +456,7 @@ module pml_coord
       slot_age[SLOT_RESTORE+c] = restore_age_r[c];
 
       slot_valid[SLOT_SNAPSHOT+c] = double_snapshot[c];
-      slot_keep[SLOT_SNAPSHOT+c] = !(rollback_r && AGE_W'(distance_r) >= snapshot_age_r);
-      slot_age[SLOT_SNAPSHOT+c] = snapshot_age_r;
+      slot_keep[SLOT_SNAPSHOT+c] = form_keep[c][FORM_SNAPSHOT];
     end
 
     for (int p = 0; p < LINK_PORTS; p++) begin
@@ -414,25 +472,46 @@ module pml_coord
   // Bit j of the reach is set when some kept report names cycle r - j or
   // earlier, so the vector is a thermometer and its top bit gives C.
   always_comb begin
-    reach = '0;
-    before_reset = 1'b0;
-    local_too_far = 1'b0;
+    early_reach = '0;
+    early_reset = 1'b0;
+    early_far = 1'b0;
     link_too_far = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      for (int j = 0; j < REACH_W; j++) begin
-        if (kept[s] && slot_age[s] >= AGE_W'(j)) reach[j] = 1'b1;
-      end
-      if (kept[s] && slot_age[s] > cycle_r) before_reset = 1'b1;
-      if (kept[s] && slot_age[s] >= AGE_W'(WINDOW)) begin
-        if (s >= SLOT_LINK) link_too_far = 1'b1;
-        else local_too_far = 1'b1;
+      if (!late_slot(s)) begin
+        for (int j = 0; j < REACH_W; j++) begin
+          if (kept[s] && slot_age[s] >= AGE_W'(j)) early_reach[j] = 1'b1;
+        end
+        if (kept[s] && slot_age[s] > cycle_r) early_reset = 1'b1;
+        if (kept[s] && slot_age[s] >= AGE_W'(WINDOW)) begin
+          if (s >= SLOT_LINK) link_too_far = 1'b1;
+          else early_far = 1'b1;
+        end
       end
     end
   end
 
+  // Pick each channel's late report
+  always_comb begin
+    late_reach = '0;
+    late_reset = 1'b0;
+    late_far   = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int f = 0; f < FORMS; f++) begin
+        if (form_select[c][f]) begin
+          late_reach |= form_reach[c][f];
+          late_reset |= form_reset[c][f];
+          late_far |= form_far[c][f];
+        end
+      end
+    end
+  end
+
+  assign reach = early_reach | late_reach;
+  assign before_reset = early_reset || late_reset;
+  assign local_too_far = early_far || late_far;
   assign any_kept = reach[0];
-  assign oldest   = reach & ~(reach >> 1);
-  assign orphan   = (kept[SLOT_STATE] || kept[SLOT_PARITY_STATE]) && state_orphan;
+  assign oldest = reach & ~(reach >> 1);
+  assign orphan = (kept[SLOT_STATE] || kept[SLOT_PARITY_STATE]) && state_orphan;
 
   // Encode the distance
   always_comb begin
@@ -457,11 +536,16 @@ module pml_coord
     end
   end
 
+  // Every age term here belongs to a kept report, so none needs any_kept.
   assign overflow = |i_overflow;
   assign store_any = |doubles;
-  assign store_fault = |(doubles & ~fence_mask);
-  assign hard_fault = i_data_fault || overflow
-      || (any_kept && (before_reset || local_too_far || link_too_far || orphan));
+  assign early_store = |(restore_double & ~fence_mask);
+  assign late_store = |(i_store_double & ~fence_mask);
+  assign store_fault = early_store || late_store;
+  assign early_hard = i_data_fault || overflow || early_reset || early_far || link_too_far
+      || orphan;
+  assign late_hard = late_reset || late_far;
+  assign hard_fault = early_hard || late_hard;
   assign soft_fault = store_fault || (any_kept && retry_exhausted);
 
   // Defer a retry-limit or stored-state escalation into a broadcast
@@ -473,12 +557,20 @@ module pml_coord
   // An escalation of the cycle after the deferral takes precedence.
   assign deferred_fail = deferred_r && !verdict_valid;
   assign deferred_escalate = active && deferred_fail && !hard_fault && !store_fault;
-  assign fence = active && deferred_r && verdict_valid && !hard_fault && !store_fault;
+  assign fence_base = active && deferred_r && verdict_valid && !early_hard && !early_store;
+  assign fence = fence_base && !late_hard && !late_store;
 
   // Decide between rollback and escalation
   assign escalate = active && (hard_fault || (soft_fault && !(degrade_on && any_kept))
       || deferred_fail);
-  assign rollback_nxt = any_kept && !escalate;
+
+  // Take the channels' late terms at the last gates of the broadcast
+  // This is any_kept && !escalate, split into the terms known early in the
+  // cycle and those of the covered-state flags.
+  assign rollback_base = active && !deferred_fail && !early_hard;
+  assign rollback_quiet = !retry_exhausted && !early_store;
+  assign rollback_nxt = rollback_base && (early_reach[0] || late_reach[0]) && !late_hard
+      && (degrade_on || (rollback_quiet && !late_store));
 
   // Rank the escalation causes
   always_comb begin
