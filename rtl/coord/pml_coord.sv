@@ -447,7 +447,7 @@ module pml_coord
 
     for (int c = 0; c < CHANNELS; c++) begin
       slot_valid[SLOT_STORE+c] = store_valid[c];
-      slot_keep[SLOT_STORE+c] = store_tagged[c] ? form_keep[c][FORM_TAG] : form_keep[c][FORM_READ];
+      slot_keep[SLOT_STORE+c] = form_keep[c][store_tagged[c]?FORM_TAG : FORM_READ];
 
       // Drop a report whose target a broadcast in this cycle or the one before
       // undid, and a restore double in the cycle after a deferral
