@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from scrub_model import CSR_COUNT, REG_COUNT, WORDS, ScrubModel
+from unit.csr.csr_model import CsrModel
 
 PERIOD_NS = 10
 QUIET_INPUTS = (
@@ -773,3 +774,64 @@ async def fence_at_run_time(dut):
     assert int(dut.o_scrub_index.value) == index, "the scrubber stepped after the fence"
     dut.i_scrub_interval.value = 0
     dut._log.info("scrubber held on word %d under the fence", index)
+
+
+
+@cocotb.test()
+async def csr_overflow_flag(dut):
+    """A write granted against a full sparse buffer raises the overflow in the
+    next cycle while the channel is not fenced, and a fence hides it."""
+    bench = FindingBench(dut)
+    await bench.start()
+    bench.quiet()
+    rng = random.Random(511)
+    model = CsrModel(bench.window, int(dut.CSR_SLOTS.value))
+
+    async def cycle(fence=0, write=False):
+        dut.i_fence.value = fence
+        dut.i_csr_wr_valid.value = int(write)
+        dut.i_csr_wr_grant.value = int(write)
+        dut.i_csr_wr_addr.value = rng.randrange(CSR_COUNT)
+        dut.i_csr_wr_data.value = rng.getrandbits(bench.xlen)
+        await Timer(PERIOD_NS // 4, unit="ns")
+        flag = int(model.overflow and not fence)
+        seen = int(dut.o_csr_overflow.value)
+        assert seen == flag, f"cycle {model.cycle}, fence {fence}: overflow {seen}, expected {flag}"
+        if not fence:
+            ready = int(dut.o_csr_wr_ready.value)
+            assert ready == int(model.ready()), f"cycle {model.cycle}: ready {ready}, expected {int(model.ready())}"
+        await bench.step()
+        model.step(write, write, int(dut.i_csr_wr_addr.value))
+
+    # Fill the buffer with granted writes
+    while model.ready():
+        await cycle(write=True)
+    await cycle()
+    assert not model.overflow
+
+    # Force one more write past the ready
+    while model.ready():
+        await cycle()
+    await cycle(write=True)
+    assert model.overflow
+    for _ in range(2 * bench.window):
+        await cycle()
+    dut._log.info("overflow raised in the cycle after the forced write and held")
+
+    # Fence the channel with the overflow still set
+    for _ in range(bench.window):
+        await cycle(fence=1)
+    dut._log.info("overflow hidden from the first cycle of the fence")
+
+    # Overflow the buffer of a channel fenced from reset
+    dut.i_fence.value = 1
+    await ChanBench(dut).reset()
+    bench.quiet()
+    model.reset()
+    forced = 0
+    while not model.overflow:
+        await cycle(fence=1, write=True)
+        forced += 1
+    for _ in range(2 * bench.window):
+        await cycle(fence=1)
+    dut._log.info("fenced channel kept the overflow low after %d forced writes", forced)
