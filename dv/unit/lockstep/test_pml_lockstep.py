@@ -670,6 +670,42 @@ async def voting_pair_compare(dut):
         dut._log.info("lead %d: a stalled channel leaves one pair and no odd channel", lead)
 
 
+
+@cocotb.test(skip=SMALL)
+async def voting_lead_one_partner(dut):
+    """With the mid or the check channel stalled, the lead still takes part in
+    the other pair: its mismatch reports and names no channel, and its operand
+    parity is checked in that pair."""
+    h = await setup(dut, SEED + 12)
+    for lead in (CHAN_PRI, CHAN_CHK, CHAN_THIRD):
+        await h.reset(roles=voting_roles(lead))
+        await h.run(4)
+        for stalled in (MID, CHECK):
+            skew = {MID: 1, CHECK: 2}[stalled]
+            stalls = {skew: {f"{ROLE_NAMES[stalled]}_valid": 0}}
+
+            # Lead's state differs from the one partner that runs
+            seen = await mismatch_in_role(h, LEAD, "state", stalls=stalls)
+            assert seen[2]["o_report_state"] == 1, (lead, stalled)
+            assert seen[2]["o_parity_state"] == 0, (lead, stalled)
+            assert seen[3]["o_odd_valid"] == 1 and seen[3]["o_odd_channel"] == CHAN_NONE, (lead, stalled)
+            await h.run(2)
+
+            # Lead's parity of one group flipped, seen at its operand
+            for group in ("state", "csr_write"):
+                index = GROUPS.index(group)
+                cycles = [h.next_cycle(**stalls.get(i, {})) for i in range(5)]
+                cycles[0].parity[h.channel(cycles[0], LEAD)] ^= 1 << index
+                seen = [await h.cycle(c) for c in cycles]
+                report = 2 if group == "state" else 3
+                groups = seen[report]["o_parity_groups"] >> (8 * LEAD) & 0xFF
+                assert groups == 1 << index, (lead, stalled, group, seen[report])
+                assert seen[report]["o_report_groups"] == 0, (lead, stalled, group)
+                await h.run(2)
+            dut._log.info("lead %d with the %s channel stalled: mismatch reported, parity checked", lead,
+                          ROLE_NAMES[stalled])
+
+
 @cocotb.test(skip=SMALL)
 async def voting_odd_table(dut):
     """The groups of one report cycle name one channel only when they agree."""
