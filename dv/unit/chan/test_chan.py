@@ -799,7 +799,8 @@ async def csr_overflow_flag(dut):
         assert seen == flag, f"cycle {model.cycle}, fence {fence}: overflow {seen}, expected {flag}"
         if not fence:
             ready = int(dut.o_csr_wr_ready.value)
-            assert ready == int(model.ready()), f"cycle {model.cycle}: ready {ready}, expected {int(model.ready())}"
+            wanted = int(model.ready())
+            assert ready == wanted, f"cycle {model.cycle}: ready {ready}, expected {wanted}"
         await bench.step()
         model.step(write, write, int(dut.i_csr_wr_addr.value))
 
