@@ -3,12 +3,15 @@
 import os
 
 import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from pmltb.core import mix_profile, mix_write_rate
+from pmltb.core import mix_profile, mix_write_rate, read_int
 from pmltb.cover import cover
 from pmltb.env import build_of, make_env
 from pmltb.faultclass import STATUS_ROLES
-from pmltb.store import Store
+from pmltb.modes import CHANNELS, NAMED, Mode
+from pmltb.refmodel import SCRUB_WORDS
+from pmltb.store import SCRUB_INTERVAL, SCRUB_PROGRESS, Store
 from pmltb.stress import COUNT_BASE, SELFTEST_PERIOD, STATUS, Cover, StressBench
 import test_store
 from test_store import expect_escalation, find_read, read_single, tag_single
@@ -255,4 +258,150 @@ async def test_split_mode_change(dut):
     await env.finish(check=False)
     changed = env.mode_history[-1] == "checker" and not problems
     cover(env.log, "Mode changed by a core reset in mid-traffic, inputs outside reset ignored", changed)
+    finish_problems(env, problems)
+
+
+# Scrubber progress with another channel leading
+SCRUB_RESET = 256
+
+
+def scrub_modes(build):
+    modes = [NAMED["checker"], Mode(("pri", "chk"), "chk")]
+    if build == "large":
+        modes += [NAMED["third"], Mode(CHANNELS, "chk"), Mode(CHANNELS, "third")]
+    return modes
+
+
+async def timed_access(env, address, data=None):
+    """One APB access with no wait state, as (setup cycle, read data, PSLVERR); a write when data is given."""
+    dut = env.dut
+    await FallingEdge(dut.i_clk)
+    dut.i_apb_paddr.value = address
+    dut.i_apb_pwrite.value = int(data is not None)
+    if data is not None:
+        dut.i_apb_pwdata.value = data
+        dut.i_apb_pstrb.value = 0xF
+    dut.i_apb_psel.value = 1
+    dut.i_apb_penable.value = 0
+    await RisingEdge(dut.i_clk)
+    setup = env.cycle
+    await FallingEdge(dut.i_clk)
+    dut.i_apb_penable.value = 1
+    await Timer(1, "ps")
+    ready, value, error = read_int(dut.o_apb_pready), read_int(dut.o_apb_prdata), read_int(dut.o_apb_pslverr)
+    await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_apb_psel.value = 0
+    dut.i_apb_penable.value = 0
+    dut.i_apb_pwrite.value = 0
+    return setup, (value if ready == 1 else None), (error if ready == 1 else None)
+
+
+class Progress:
+    """SCRUB_PROGRESS reads against the scrub rule: sweeps in [31:16] and the next word in [6:0]."""
+
+    def __init__(self, env, problems):
+        self.env = env
+        self.problems = problems
+
+    async def read(self, what):
+        setup, value, error = await timed_access(self.env, SCRUB_PROGRESS)
+        if error != 0 or value is None:
+            self.problems.append(f"{self.env.mode}: SCRUB_PROGRESS {what} set up in cycle {setup} answered with "
+                                 f"PSLVERR {error}, data {value}")
+            return setup, None
+        if value & 0xFF80 or value & 0x7F >= SCRUB_WORDS:
+            self.problems.append(f"{self.env.mode}: SCRUB_PROGRESS {what} set up in cycle {setup} is 0x{value:08x}, "
+                                 f"[15:7] must be 0 and the word below {SCRUB_WORDS}")
+            return setup, None
+        return setup, (value >> 16) * SCRUB_WORDS + (value & 0x7F)
+
+    def expect(self, what, setup, position, expected):
+        if position is None:
+            return False
+        sweeps, word = divmod(expected, SCRUB_WORDS)
+        self.env.log.info("%s: SCRUB_PROGRESS %s set up in cycle %d, sweeps %d, word %d (expected %d, %d)",
+                          self.env.mode, what, setup, position // SCRUB_WORDS, position % SCRUB_WORDS, sweeps, word)
+        if position != expected:
+            self.problems.append(f"{self.env.mode}: SCRUB_PROGRESS {what} set up in cycle {setup} gives sweeps "
+                                 f"{position // SCRUB_WORDS}, word {position % SCRUB_WORDS}, expected sweeps "
+                                 f"{sweeps}, word {word}")
+            return False
+        return True
+
+    async def write_interval(self, interval):
+        setup, _, error = await timed_access(self.env, SCRUB_INTERVAL, interval)
+        if error != 0:
+            self.problems.append(f"{self.env.mode}: SCRUB_INTERVAL write of {interval} answered with PSLVERR {error}")
+        return setup + 1
+
+
+async def scrub_progress(env, problems):
+    """Walk the lead's scrubber from reset, once a cycle through two sweeps, then hold it."""
+    progress = Progress(env, problems)
+    passed = True
+
+    # Check the walker before and after the first read of cycle 255
+    setup, position = await progress.read("after reset")
+    if setup >= SCRUB_RESET - 1:
+        raise AssertionError(f"first SCRUB_PROGRESS read set up in cycle {setup}, after the first scrub read")
+    passed &= progress.expect("after reset", setup, position, 0)
+    await env.wait_cycle(SCRUB_RESET + 4)
+    setup, position = await progress.read("after the first scrub read")
+    passed &= progress.expect("after the first scrub read", setup, position, 1)
+
+    # Step once a cycle from the cycle after the write, with one fixed read latency
+    written = await progress.write_interval(1)
+    samples = []
+    while env.cycle < written + 2 * SCRUB_WORDS + 24:
+        samples.append(await progress.read("at interval 1"))
+    fits = [latency for latency in (0, 1)
+            if all(position == 1 + max(0, setup - 1 - latency - written) for setup, position in samples)]
+    env.log.info("%s: interval 1 from cycle %d, %d reads from cycle %d to %d, positions %s ... %s, latencies %s",
+                 env.mode, written + 1, len(samples), samples[0][0], samples[-1][0],
+                 [position for _, position in samples[:3]], [position for _, position in samples[-3:]], fits)
+    if not fits:
+        wrong = [(setup, position) for setup, position in samples
+                 if position != 1 + max(0, setup - 1 - written)][:4]
+        problems.append(f"{env.mode}: SCRUB_PROGRESS at interval 1 written in cycle {written} steps off the "
+                        f"walk, reads (setup cycle, position) {wrong}")
+        passed = False
+
+    # Hold the walker after the read of the write's own cycle
+    held = await progress.write_interval(0)
+    await env.run(4)
+    expected = 1 + held - written
+    setup, position = await progress.read("held")
+    passed &= progress.expect("held", setup, position, expected)
+    await env.run(SCRUB_RESET + 40)
+    setup, position = await progress.read("held later")
+    passed &= progress.expect("held later", setup, position, expected)
+    return passed and bool(fits) and expected >= 2 * SCRUB_WORDS
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_split_scrub_progress(dut):
+    """SCRUB_PROGRESS gives the lead's scrubber with a lead other than the primary, in split, lockstep and, in
+    the Large build, voting mode."""
+    problems = []
+    modes = scrub_modes(build_of(dut))
+    env = await make_env(dut, seed=85, program_ops=300, budget=4000, profile="noaxi", mode=modes[0])
+    if env.build != "large":
+        env.log.info("voting mode and the third channel exist only in the Large build, so the Small build runs the "
+                     "checker-leading modes alone")
+    reached = {}
+    for index, mode in enumerate(modes):
+        if index:
+            # Start the reset from a rising edge, because one begun in the falling-edge step that ends an APB
+            # access can run before the channel loop, which then still sees i_rst_n high and restarts the count
+            await RisingEdge(dut.i_clk)
+            await env.reset(mode=mode)
+        await check_mode(env, problems)
+        reached[mode.name] = await scrub_progress(env, problems)
+    env.log.info("SCRUB_PROGRESS followed the lead's scrubber: %s", reached)
+    cover(env.log, "SCRUB_PROGRESS gives the lead's scrubber with the checker leading in split mode",
+          reached.get("checker", False))
+    if env.build == "large":
+        cover(env.log, "SCRUB_PROGRESS gives the lead's scrubber in voting mode with the checker or the third "
+              "channel leading", all(reached[Mode(CHANNELS, lead).name] for lead in ("chk", "third")))
     finish_problems(env, problems)
