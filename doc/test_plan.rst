@@ -586,6 +586,18 @@ outputs is not injected, because no comparator would find it.
        checker leading, a control-register write in cycle 0 after it, and the
        mode inputs changed in running cycles with no effect on ``STATUS`` or
        on the checks.
+   * - ``test_split_scrub_progress``
+     - ``SCRUB_PROGRESS`` with a lead other than the primary: split mode and
+       lockstep with the checker leading and, in the Large build, split mode
+       with the third channel leading and voting mode with the checker and
+       with the third channel leading. In each mode the sweeps and next word
+       must be 0 after reset and one word on after the scrub read of cycle
+       255. At an interval of 1, every read must be one word further for each
+       cycle after the write's own, with the same read latency throughout (0
+       or 1 cycle, because the specification gives none). The walker held by
+       an interval of 0 must stay, over more than an interval of 256, at the
+       count that the scrub rule gives for the cycles of the two writes,
+       which is past two sweeps.
 
 The cross-domain bound with the checker leading is measured by
 ``test_link_hub_phases_checker_250`` and
@@ -622,6 +634,12 @@ Cover points
    * - Mode changed by a core reset in mid-traffic, inputs outside reset
        ignored
      - ``test_split_mode_change``
+   * - SCRUB_PROGRESS gives the lead's scrubber with the checker leading in
+       split mode
+     - ``test_split_scrub_progress``
+   * - SCRUB_PROGRESS gives the lead's scrubber in voting mode with the
+       checker or the third channel leading
+     - ``test_split_scrub_progress``
 
 Voting mode
 ~~~~~~~~~~~
