@@ -2685,7 +2685,7 @@ are also in the C header ``sw/pml_regs.h``.
    * - 0x084
      - ``SCRUB_PROGRESS``
      - RO
-     - [6:0] the primary scrubber's next word (0 to 31 register file, 32 to 95
+     - [6:0] the lead scrubber's next word (0 to 31 register file, 32 to 95
        control file), [31:16] sweeps completed since reset, wrapping
    * - 0x0A0
      - ``ESCALATION_SIGNATURE``
