@@ -760,7 +760,9 @@ The tests are in three modules, each a job of its own that took 85 s to
      - Every running set and lead of the Large build through reset (lockstep
        of the checker and the third channel and split mode of the third
        included), with traffic, one rollback where a comparator runs, and
-       the fenced channels driven at random.
+       the fenced channels driven at random. Each mode, the first included,
+       is entered by a core reset, and its ``STATUS`` roles are checked
+       against the mode as well as against the model.
    * - ``test_mode_inputs``
      - Both builds: raw mode inputs sampled by the rules (a missing channel
        dropped, the default for an empty set or a lead outside it), and the

@@ -574,10 +574,12 @@ async def stuck_word(bench, channel):
 async def test_every_mode(dut):
     """Every running set and lead through reset, with traffic, a rollback and the fenced channels driven."""
     env, bench = await start(dut, seed=209, program_ops=260, budget=60000, profile="traffic")
-    for index, mode in enumerate(every_mode("large")):
-        if index:
-            await restart(bench, mode, program_ops=260)
-        await bench.check_status(mode.name)
+    for mode in every_mode("large"):
+        # Reset into every mode, the first included, because the bench starts in voting mode
+        await restart(bench, mode, program_ops=260)
+        status = await bench.check_status(mode.name)
+        bench.check(f"{mode.name}: STATUS roles against the mode", hex(mode.status("large")),
+                    hex(status & STATUS_ROLES))
         if not mode.split:
             await calm(env)
             injection = env.inject("pri", "state")
@@ -585,7 +587,8 @@ async def test_every_mode(dut):
         fenced = env.fence.cycles
         await env.finish(check=False)
         bench.cover(f"Every running set and lead through reset: {mode.name}",
-                    not bench.problems and not env.ref.all_failures() and (mode.voting or env.fence.cycles > fenced))
+                    not bench.problems and not env.ref.all_failures() and env.roles == mode
+                    and (mode.voting or env.fence.cycles > fenced))
     bench.finish()
 
 
