@@ -731,9 +731,10 @@ The tests are in three modules, each a job of its own that took 85 s to
      - A double in a register-file word of each role, read once, fenced with
        cause 7.
    * - ``test_double_read_twice_degrades``
-     - A double in a register-file word that each role reads in every
-       operation, so that it is found again in the degrading broadcast cycle,
-       fenced with cause 7 and no escalation.
+     - A double in register-file word x6 of each role, deposited once the
+       scripted program reads x6 in every operation, so that it is found
+       again in the degrading broadcast cycle, fenced with cause 7 and no
+       escalation.
    * - ``test_double_in_discarded_cycle``
      - In each role, a single in register-file word x6, which the scripted
        program reads in every operation, and a second single in the same

@@ -142,7 +142,13 @@ async def test_double_read_twice_degrades(dut):
         if index:
             await restart(bench, VOTING["pri"], script=register_script(ops))
         channel = channel_of_role(env, role)
+        core = env.cores[channel]
+
+        # Wait until the program reads x6 in every operation
+        await env.run_until(lambda: core.pc > 30, 400, f"{channel} in the scripted reads")
         cycle, location, address = await find_read(env, channel)
+        while address != REGISTER:
+            cycle, location, address = await find_read(env, channel)
         bits = [codeword_bit("rf_word", env.params, "data", 3), codeword_bit("rf_word", env.params, "data", 8)]
         bench.store.deposit(channel, "rf_word", location, bits)
         degradation = await wait_degradation(bench, 200)
