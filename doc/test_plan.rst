@@ -749,7 +749,10 @@ The tests are in three modules, each a job of its own that took 85 s to
    * - ``test_degradation_in_flight``
      - A degradation of the mid channel with W beats held back on the
        egress, replay deliveries pending, a TCM correction entry live and
-       coprocessor traffic on both ports.
+       coprocessor traffic on both ports. The program reads the TCM at the
+       point after the stuck output, and the read of the replay after the
+       run's second broadcast takes a single, so that its correction entry
+       serves the requests of the fence's first cycle.
    * - ``test_degradation_disabled``
      - ``CONTROL`` [4] cleared: a stuck output escalates with cause 2 and no
        channel is fenced.

@@ -240,8 +240,9 @@ async def test_degradation_in_flight(dut):
     coprocessor cut in flight."""
     from test_links import Bench as LinkBench
     ops = 900
-    env, bench = await start(dut, seed=206, program_ops=ops, budget=40000, profile="traffic",
-                             script=alu_script(ops, [FAULT_PC]))
+    script = alu_script(ops, [FAULT_PC])
+    script[FAULT_PC + 1] = {"kind": "tcm"}
+    env, bench = await start(dut, seed=206, program_ops=ops, budget=40000, profile="traffic", script=script)
     links = LinkBench(env, 206, cop={"latency": 3, "depth": 8}, hub={"total": None, "rate": 0.3, "ready": 0.8})
     links.port.start()
     links.hub.start()
@@ -256,18 +257,29 @@ async def test_degradation_in_flight(dut):
             boundary = env.ref.boundary
             seen["burst"] = sample.get("o_m_axi_wvalid") == 1 or boundary.w_beats_in_burst > 0
             seen["redelivery"] = any(log.pointer < len(log.entries) for log in boundary.logs.values())
-            seen["tcm entry"] = any(entry.broadcast >= 0 for entry in boundary.tcm_entries)
             seen["cut"] = any(read_int(handle_at(dut, f"g_link[{p}].u_xdom.o_cut_wait")) == 1
                               for p in range(env.params["COP_PORTS"]))
 
-    # Flip a TCM word after the run's second broadcast, so that its correction entry is live at the fence
-    def tcm_in_run(cycle, distance):
-        if len(env.broadcasts) == 2 and "tcm" not in seen:
+    # Flip the next TCM read after the run's second broadcast, which its replay makes just after the fault.
+    # The flip is armed at the end of the broadcast cycle, because a read in that cycle is discarded.
+    def tcm_in_run(cycle, sample):
+        if len(env.broadcasts) == 2 and env.broadcasts[-1][0] == cycle and "tcm" not in seen:
             seen["tcm"] = cycle
             env.soc.inject_flip(bits=(7,))
 
+    # Look for a correction entry that serves the requests of the fence's first cycle
+    def tcm_at_fence(cycle, channel):
+        entries = env.ref.boundary.tcm_entries
+        window = env.params["WINDOW"]
+        live = [entry for entry in entries if 0 <= entry.broadcast <= cycle < entry.broadcast + window]
+        seen["tcm entry"] = bool(live)
+        bench.log.info("fence in %d: TCM reports %s, live correction entries %s", cycle,
+                       [report[:2] for report in env.ref.boundary.tcm_reports],
+                       [(entry.address, entry.allocated, entry.broadcast) for entry in live])
+
     env.at_cycle_end(on_deferral)
-    env.on_rollback(tcm_in_run)
+    env.at_cycle_end(tcm_in_run)
+    env.on_fence(tcm_at_fence)
     fault = StuckOutput(env, "chk", FAULT_PC)
     fault.start()
     await wait_degradation(bench)
