@@ -796,7 +796,10 @@ The tests are in three modules, each a job of its own that took 85 s to
      - Design review V3: a single in the lead's restored snapshot in the
        broadcast that fences it, with the egress checked and no escalation.
    * - ``test_tcm_after_degradation``
-     - Design review V4: a TCM single right after the fence, one rollback
+     - Design review V4: the program reads the TCM at the point after the
+       stuck output, and a single armed in the fence's first cycle is taken
+       by the replay's read. Its report falls within N cycles of the fence,
+       and it gives one broadcast with C = 3 in the cycle after the report
        and no escalation.
    * - ``test_voting_targets``
      - Error-free runs with each lead (W latency exactly N, no core-side

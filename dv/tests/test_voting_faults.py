@@ -635,8 +635,9 @@ async def test_fence_lead_with_restrobe(dut):
 async def test_tcm_after_degradation(dut):
     """A TCM single in the first N cycles after a degradation rolls back once with no escalation."""
     ops = 700
-    env, bench = await start(dut, seed=217, program_ops=ops, budget=30000, profile="traffic",
-                             script=alu_script(ops, [FAULT_PC]))
+    script = alu_script(ops, [FAULT_PC])
+    script[FAULT_PC + 1] = {"kind": "tcm"}
+    env, bench = await start(dut, seed=217, program_ops=ops, budget=30000, profile="traffic", script=script)
     fence = {}
     env.on_fence(lambda cycle, channel: (fence.setdefault("cycle", cycle), env.soc.inject_flip(bits=(13,))))
     fault = StuckOutput(env, "chk", FAULT_PC)
@@ -650,8 +651,11 @@ async def test_tcm_after_degradation(dut):
     bench.log.info("TCM flip armed at the fence in %s, reports %s, broadcasts after %s", fence.get("cycle"), reports,
                    after)
     bench.check("no escalation after the TCM single", None, env.ref.safe_from)
-    bench.check("one TCM rollback after the fence", 1, len([c for _, c in after if c == 3]))
+    rollbacks = [k for k, c in after if c == 3]
+    bench.check("one TCM rollback after the fence, in the cycle after its report",
+                [reports[0] + 1] if reports else "a TCM report", rollbacks)
     await env.finish(check=False)
     bench.cover("TCM single within N cycles of a degradation rolled back once",
-                bool(reports) and reports[0] < fence.get("cycle", 0) + n and env.ref.safe_from is None)
+                bool(reports) and reports[0] < fence.get("cycle", 0) + n and rollbacks == [reports[0] + 1]
+                and env.ref.safe_from is None)
     bench.finish()
