@@ -749,9 +749,10 @@ The tests are in three modules, each a job of its own that took 85 s to
      - A double in a register-file word of each role, read once, fenced with
        cause 7.
    * - ``test_double_read_twice_degrades``
-     - A double in a register-file word that each role reads in every
-       operation, so that it is found again in the degrading broadcast cycle,
-       fenced with cause 7 and no escalation.
+     - A double in register-file word x6 of each role, deposited once the
+       scripted program reads x6 in every operation, so that it is found
+       again in the degrading broadcast cycle, fenced with cause 7 and no
+       escalation.
    * - ``test_double_in_discarded_cycle``
      - In each role, a single in register-file word x6, which the scripted
        program reads in every operation, and a second single in the same
@@ -766,7 +767,10 @@ The tests are in three modules, each a job of its own that took 85 s to
    * - ``test_degradation_in_flight``
      - A degradation of the mid channel with W beats held back on the
        egress, replay deliveries pending, a TCM correction entry live and
-       coprocessor traffic on both ports.
+       coprocessor traffic on both ports. The program reads the TCM at the
+       point after the stuck output, and the read of the replay after the
+       run's second broadcast takes a single, so that its correction entry
+       serves the requests of the fence's first cycle.
    * - ``test_degradation_disabled``
      - ``CONTROL`` [4] cleared: a stuck output escalates with cause 2 and no
        channel is fenced.
@@ -778,7 +782,9 @@ The tests are in three modules, each a job of its own that took 85 s to
      - Every running set and lead of the Large build through reset (lockstep
        of the checker and the third channel and split mode of the third
        included), with traffic, one rollback where a comparator runs, and
-       the fenced channels driven at random.
+       the fenced channels driven at random. Each mode, the first included,
+       is entered by a core reset, and its ``STATUS`` roles are checked
+       against the mode as well as against the model.
    * - ``test_mode_inputs``
      - Both builds: raw mode inputs sampled by the rules (a missing channel
        dropped, the default for an empty set or a lead outside it), and the
@@ -808,7 +814,10 @@ The tests are in three modules, each a job of its own that took 85 s to
      - Design review V3: a single in the lead's restored snapshot in the
        broadcast that fences it, with the egress checked and no escalation.
    * - ``test_tcm_after_degradation``
-     - Design review V4: a TCM single right after the fence, one rollback
+     - Design review V4: the program reads the TCM at the point after the
+       stuck output, and a single armed in the fence's first cycle is taken
+       by the replay's read. Its report falls within N cycles of the fence,
+       and it gives one broadcast with C = 3 in the cycle after the report
        and no escalation.
    * - ``test_voting_targets``
      - Error-free runs with each lead (W latency exactly N, no core-side

@@ -142,7 +142,13 @@ async def test_double_read_twice_degrades(dut):
         if index:
             await restart(bench, VOTING["pri"], script=register_script(ops))
         channel = channel_of_role(env, role)
+        core = env.cores[channel]
+
+        # Wait until the program reads x6 in every operation
+        await env.run_until(lambda: core.pc > 30, 400, f"{channel} in the scripted reads")
         cycle, location, address = await find_read(env, channel)
+        while address != REGISTER:
+            cycle, location, address = await find_read(env, channel)
         bits = [codeword_bit("rf_word", env.params, "data", 3), codeword_bit("rf_word", env.params, "data", 8)]
         bench.store.deposit(channel, "rf_word", location, bits)
         degradation = await wait_degradation(bench, 200)
@@ -234,8 +240,9 @@ async def test_degradation_in_flight(dut):
     coprocessor cut in flight."""
     from test_links import Bench as LinkBench
     ops = 900
-    env, bench = await start(dut, seed=206, program_ops=ops, budget=40000, profile="traffic",
-                             script=alu_script(ops, [FAULT_PC]))
+    script = alu_script(ops, [FAULT_PC])
+    script[FAULT_PC + 1] = {"kind": "tcm"}
+    env, bench = await start(dut, seed=206, program_ops=ops, budget=40000, profile="traffic", script=script)
     links = LinkBench(env, 206, cop={"latency": 3, "depth": 8}, hub={"total": None, "rate": 0.3, "ready": 0.8})
     links.port.start()
     links.hub.start()
@@ -250,18 +257,29 @@ async def test_degradation_in_flight(dut):
             boundary = env.ref.boundary
             seen["burst"] = sample.get("o_m_axi_wvalid") == 1 or boundary.w_beats_in_burst > 0
             seen["redelivery"] = any(log.pointer < len(log.entries) for log in boundary.logs.values())
-            seen["tcm entry"] = any(entry.broadcast >= 0 for entry in boundary.tcm_entries)
             seen["cut"] = any(read_int(handle_at(dut, f"g_link[{p}].u_xdom.o_cut_wait")) == 1
                               for p in range(env.params["COP_PORTS"]))
 
-    # Flip a TCM word after the run's second broadcast, so that its correction entry is live at the fence
-    def tcm_in_run(cycle, distance):
-        if len(env.broadcasts) == 2 and "tcm" not in seen:
+    # Flip the next TCM read after the run's second broadcast, which its replay makes just after the fault.
+    # The flip is armed at the end of the broadcast cycle, because a read in that cycle is discarded.
+    def tcm_in_run(cycle, sample):
+        if len(env.broadcasts) == 2 and env.broadcasts[-1][0] == cycle and "tcm" not in seen:
             seen["tcm"] = cycle
             env.soc.inject_flip(bits=(7,))
 
+    # Look for a correction entry that serves the requests of the fence's first cycle
+    def tcm_at_fence(cycle, channel):
+        entries = env.ref.boundary.tcm_entries
+        window = env.params["WINDOW"]
+        live = [entry for entry in entries if 0 <= entry.broadcast <= cycle < entry.broadcast + window]
+        seen["tcm entry"] = bool(live)
+        bench.log.info("fence in %d: TCM reports %s, live correction entries %s", cycle,
+                       [report[:2] for report in env.ref.boundary.tcm_reports],
+                       [(entry.address, entry.allocated, entry.broadcast) for entry in live])
+
     env.at_cycle_end(on_deferral)
-    env.on_rollback(tcm_in_run)
+    env.at_cycle_end(tcm_in_run)
+    env.on_fence(tcm_at_fence)
     fault = StuckOutput(env, "chk", FAULT_PC)
     fault.start()
     await wait_degradation(bench)
@@ -617,8 +635,9 @@ async def test_fence_lead_with_restrobe(dut):
 async def test_tcm_after_degradation(dut):
     """A TCM single in the first N cycles after a degradation rolls back once with no escalation."""
     ops = 700
-    env, bench = await start(dut, seed=217, program_ops=ops, budget=30000, profile="traffic",
-                             script=alu_script(ops, [FAULT_PC]))
+    script = alu_script(ops, [FAULT_PC])
+    script[FAULT_PC + 1] = {"kind": "tcm"}
+    env, bench = await start(dut, seed=217, program_ops=ops, budget=30000, profile="traffic", script=script)
     fence = {}
     env.on_fence(lambda cycle, channel: (fence.setdefault("cycle", cycle), env.soc.inject_flip(bits=(13,))))
     fault = StuckOutput(env, "chk", FAULT_PC)
@@ -632,8 +651,11 @@ async def test_tcm_after_degradation(dut):
     bench.log.info("TCM flip armed at the fence in %s, reports %s, broadcasts after %s", fence.get("cycle"), reports,
                    after)
     bench.check("no escalation after the TCM single", None, env.ref.safe_from)
-    bench.check("one TCM rollback after the fence", 1, len([c for _, c in after if c == 3]))
+    rollbacks = [k for k, c in after if c == 3]
+    bench.check("one TCM rollback after the fence, in the cycle after its report",
+                [reports[0] + 1] if reports else "a TCM report", rollbacks)
     await env.finish(check=False)
     bench.cover("TCM single within N cycles of a degradation rolled back once",
-                bool(reports) and reports[0] < fence.get("cycle", 0) + n and env.ref.safe_from is None)
+                bool(reports) and reports[0] < fence.get("cycle", 0) + n and rollbacks == [reports[0] + 1]
+                and env.ref.safe_from is None)
     bench.finish()
