@@ -970,6 +970,15 @@ The campaign was run in the Large build with the job seeds 1 to 8 (seeds
      - 0
      - 8
      - 0
+   * - Third, on the design with the degradation rules of restore checks
+       and verdict-cycle doubles, the tap checks and the coordinator's early
+       ages
+     - 8
+     - 4,843
+     - 4,752
+     - 0
+     - 8
+     - 0
 
 Every failure of the first run came from the stimulus, and each stopped the
 run at its first escalation:
