@@ -338,97 +338,293 @@ async def test_fenced_at_random(dut):
 
 
 # Design review rows V1 to V4
-async def lead_fence_by_double(bench, channel):
-    """Fence the lead with a double found by its read check, which gives C = 2."""
+async def edge_ending(env, cycle):
+    """Wait for the rising edge that ends a cycle, then for its writes to settle. False when it has passed."""
+    while env.cycle is None or env.cycle < cycle:
+        await RisingEdge(env.dut.i_clk)
+    await ReadWrite()
+    return env.cycle == cycle
+
+
+async def double_before_read(bench, channel, read):
+    """Deposit a double in x6 of a channel ahead of its read in its own cycle read.
+
+    The read check reports in read + 1, so the degrading broadcast falls in read + 2.
+    """
     env = bench.env
-    cycle, location, address = await find_read(env, channel)
+    if not await edge_ending(env, read - 1):
+        bench.log.info("cycle %d passed before the double of %s could be placed", read - 1, channel)
+        return False
+    core = env.cores[channel]
+    reads, _ = core.model.read_addresses(core.layout.unpack(core.state))
+    where = env.ref.store_location(channel, "rf", REGISTER, read)
+    stalled = env.ref.timeline.stalled(channel, read)
+    if REGISTER not in reads or where != ("rf_word", REGISTER) or stalled:
+        bench.log.info("%s does not read x%d from its file word in cycle %d (reads %s, %s, stalled %s)", channel,
+                       REGISTER, read, sorted(reads), where, stalled)
+        return False
     bits = [codeword_bit("rf_word", env.params, "data", 4), codeword_bit("rf_word", env.params, "data", 6)]
-    bench.store.deposit(channel, "rf_word", location, bits)
-    return await wait_degradation(bench, 200)
+    bench.store.deposit(channel, "rf_word", REGISTER, bits)
+    return True
 
 
-async def old_target_state_report(bench, degradation):
-    """Flip the check channel's state in its first replayed cycle, so that a state report names the cycle
-    before the fence's target."""
+async def steady(env, channel):
+    """A calm cycle with the channel in the scripted reads of x6."""
+    core = env.cores[channel]
+    await env.run_until(lambda: core.pc > 30, 400, f"{channel} in the scripted reads")
+    return await calm(env)
+
+
+def check_fence(bench, what, channel, k, distance):
+    """The model's fence of a channel by the double's broadcast in k, with the distance of the case."""
     env = bench.env
-    check = env.cores[env.roles.check]
-    first = next(w for w in range(degradation.cycle, degradation.cycle + 8)
-                 if not env.ref.timeline.stalled(env.roles.check, w))
-    await env.wait_cycle(first - 1)
-    check.inject_state_flip(env.rng.randrange(env.params["STATE_W"]))
-    await env.run(env.params["WINDOW"] + 8)
-    return first
+    degradation = env.ref.degradation
+    predicted = next((rb.distance for rb in env.ref.rollbacks if rb.cycle == k), None)
+    bench.log.info("%s: model broadcast in %d with C = %s, %s", what, k, predicted, degradation)
+    ok = bench.check(f"{what}: model fence (cycle, channel, cause)", (k + 1, channel, CAUSES["stored"]),
+                     (degradation.cycle, degradation.channel, degradation.cause) if degradation else None)
+    ok &= bench.check(f"{what}: fence broadcast against the model", [(k, predicted)],
+                      [(c, d) for c, d in env.broadcasts if c == k])
+    return ok and predicted == distance
 
 
-async def old_target_link_report(bench, links, degradation):
-    """Roll the coprocessor back over the newest responses right after the fence."""
+def check_restores(bench, what, k, distance):
+    """Every running channel's rollback in the broadcast of k, by the model's own distance C - s(k - C)."""
     env = bench.env
-    for port in range(links.ports):
-        cop = links.port.cops[port]
-        cop.roll_back_at(cop.cycle + 1, links.reach)
-    await env.run(env.params["WINDOW"] + 12)
+    ref = env.ref
+    timeline = ref.timeline
+    ok = True
+    for channel in timeline.mode_at(k).running:
+        own = timeline.own_distance(channel, k, distance)
+        view = ref.tracks[channel].views.get(k)
+        expected = ref.tracks[channel].states.get(k - own) if own is not None else None
+        bench.log.info("%s: %s (skew %s in %d) restores its own cycle %s with distance %s", what, channel,
+                       timeline.skew(channel, k - distance), k - distance, k - own if own is not None else None,
+                       own)
+        ok &= bench.check(f"{what}: {channel} rollback valid and distance in {k}", (1, own),
+                          (view.rollback_valid, view.rollback_distance) if view else None)
+        ok &= bench.check(f"{what}: {channel} restore state against its own cycle {k - own if own else None}", True,
+                          view is not None and expected is not None and view.restore_valid == 1
+                          and view.restore_state == expected)
+    rollback = next((rb for rb in ref.rollbacks if rb.cycle == k), None)
+    ok &= bench.check(f"{what}: every running channel's state after the restore", True,
+                      rollback.state_ok if rollback else None)
+    return ok
+
+
+class VoidedDelivery:
+    """One coprocessor response on port 0, voided by the coprocessor's own rollback once the lead has it."""
+
+    def __init__(self, links, depth):
+        self.links = links
+        self.env = links.env
+        self.depth = depth
+        self.cop = links.port.cops[0]
+        self.sent = None
+        self.data = None
+        self.delivered = None
+
+    def _port(self, port, p, now, sample, drive):
+        if port or self.sent is not None or not (drive["rsp_valid"] and sample["rsp_ready"] == 1):
+            return
+        self.sent = p
+        self.data = drive["rsp_data"]
+        self.cop.roll_back_at(p + self.depth, self.depth)
+
+    def _hub(self, t, stall, rb_valid, rb_distance, samples, drive):
+        if t is None or self.data is None or self.delivered is not None or stall == 1 or rb_valid == 1:
+            return
+        if drive[0]["rsp_ready"] and samples[0]["rsp_valid"] == 1 and samples[0]["rsp_data"] == self.data:
+            self.delivered = t
+
+    async def run(self):
+        """Send one request once the links are idle and return the lead's delivery cycle of its response."""
+        env = self.env
+        hub = self.links.hub
+        ports = range(self.links.ports)
+        hub.enabled = [False] * self.links.ports
+        await env.run_until(lambda: all(hub.outstanding(p) == 0 for p in ports)
+                            and all(cop.pending() == 0 for cop in self.links.port.cops), 400, "idle links")
+        await env.run(4)
+        self.links.port.watchers.append(self._port)
+        hub.watchers.append(self._hub)
+        hub.total = [hub.state[p]["sent"] + (p == 0) for p in ports]
+        hub.enabled[0] = True
+        await env.run_until(lambda: self.delivered is not None, 200, "the delivery of the response")
+        return self.delivered
+
+    def stop(self):
+        hub = self.links.hub
+        self.links.port.watchers.remove(self._port)
+        hub.watchers.remove(self._hub)
+        hub.enabled = [True] * self.links.ports
+        hub.total = [None] * self.links.ports
+
+
+async def old_target_link_case(bench, links, role, depth):
+    """A response delivered in x and voided by the coprocessor, and a double fencing the role in k = x + 5.
+
+    The hub reports after it applies the port's cut, in k + 1 when the cut lands in k, and the report names x.
+    """
+    env = bench.env
+    n = env.params["WINDOW"]
+    channel = channel_of_role(env, role)
+    fence_distance = FENCE_DISTANCE[role]
+    await steady(env, channel)
+    voided = VoidedDelivery(links, depth)
+    x = await voided.run()
+    k = x + 5
+    placed = await double_before_read(bench, channel, k - 2)
+    await env.run_until(lambda: env.cycle >= k + n + 6 or env.ref.safe_from is not None, 3 * n + 40,
+                        "the broadcasts after the fence")
+    await env.run(4)
+    voided.stop()
+    what = f"{role} fence, link report (own rollback of {depth} port cycles)"
+    after = [(c, d) for c, d in env.broadcasts if c > k]
+    bench.log.info("%s: response sent in port cycle %s, delivered in %d, fence in %d, broadcasts after it %s, "
+                   "link broadcasts %s, escalation %s", what, voided.sent, x, k, after, env.ref.link_broadcasts[-2:],
+                   env.ref.safe_from)
+
+    # The link report can land before the double's broadcast, and the model then gives no fence in k
+    degradation = env.ref.degradation
+    if not placed or degradation is None or degradation.cycle != k + 1:
+        bench.log.info("%s: no fence from %d in the model, not the case", what, k + 1)
+        return False
+    if not check_fence(bench, what, channel, k, fence_distance) or not after or env.ref.safe_from is not None:
+        return False
+
+    # The case needs the first broadcast after the fence to be the link report's, naming x
+    link, distance = after[0]
+    target = link - distance
+    exact = (link, distance) == (k + 2, 7)
+    old = (link, distance) in env.ref.link_broadcasts and target == x and target < k - fence_distance
+    bench.log.info("%s: broadcast in %d with C = %d names %d, the fence's target is %d, %s", what, link, distance,
+                   target, k - fence_distance, "the case" if exact else "not the case")
+    if not old or not exact:
+        return False
+    return check_restores(bench, what, link, distance)
+
+
+async def old_target_state_case(bench, role):
+    """A double fencing the role in k, then a state flip of the check channel in its first replayed cycle."""
+    env = bench.env
+    n = env.params["WINDOW"]
+    channel = channel_of_role(env, role)
+    fence_distance = FENCE_DISTANCE[role]
+    read = await steady(env, channel) + 2
+    k = read + 2
+    what = f"{role} fence, state report"
+    if not await double_before_read(bench, channel, read):
+        return False
+    await env.run_until(lambda: env.cycle >= k + 1, 20, "the fence")
+    if not check_fence(bench, what, channel, k, fence_distance):
+        return False
+
+    # Flip the state that the check channel presents in its first cycle after its stalls
+    check = env.roles.check
+    first = next(w for w in range(k + 1, k + 8) if not env.ref.timeline.stalled(check, w))
+    if not await edge_ending(env, first - 1):
+        return False
+    bit = env.rng.randrange(env.params["STATE_W"])
+    env.cores[check].inject_state_flip(bit)
+    bench.log.info("%s: %s state bit %d flipped for its cycle %d", what, check, bit, first)
+    await env.run_until(lambda: env.cycle >= first + n + 6, 3 * n + 20, "the state report")
+    after = [(c, d) for c, d in env.broadcasts if c > k]
+    record = env.ref.classifier.record
+    bench.log.info("%s: broadcasts after the fence %s, escalation from %s, %s", what, after, env.ref.safe_from,
+                   record)
+    if role == "lead":
+        # The report of k + 4 names the lead void, whose restore is the fence's, so the target is k - 3
+        predicted = next(((rb.cycle, rb.distance) for rb in env.ref.rollbacks if rb.cycle > k), None)
+        ok = bench.check(f"{what}: broadcasts after the fence against the model", [predicted] if predicted else [],
+                         after[:1])
+        ok &= bench.check(f"{what}: no escalation", None, env.ref.safe_from)
+        if not ok or predicted != (k + 5, 8):
+            return False
+        return check_restores(bench, what, *predicted)
+
+    # After a check fence the report of k + 3 names the fence's own broadcast, and its retarget k - 5 is beyond N
+    escalation = env.ref.escalations[-1] if env.ref.escalations else None
+    named = min((cycle for _, cycle, _ in escalation[2]), default=None) if escalation else None
+    bench.log.info("%s: model escalation in report cycle %s naming %s", what, escalation[0] if escalation else None,
+                   named)
+    ok = bench.check(f"{what}: no broadcast after the fence", [], after)
+    ok &= bench.check(f"{what}: model escalation (first cycle, cause, report cycle)",
+                      (env.ref.safe_from, CAUSES["distance"], env.ref.safe_from - 1) if env.ref.safe_from else None,
+                      (record.cycle, record.cause, record.report) if record else None)
+    if not ok or (env.ref.safe_from, named) != (k + 4, k - 5):
+        return False
+    status = await bench.check_status(what)
+    bench.check(f"{what}: STATUS cause", record.cause, (status >> 8) & 7)
+    return True
+
+
+async def drain(links):
+    """Run the program to its end with the coprocessor traffic answered, against the golden run."""
+    hub = links.hub
+    hub.total = [hub.state[p]["sent"] for p in range(links.ports)]
+    await links.env.finish(check=False)
+    hub.total = [None] * links.ports
+
+
+FENCE_DISTANCE = {"lead": 2, "check": 4}
+LINK_POINTS = {"lead": "A restore to a target before a lead fence in every running channel, by a link report",
+               "check": "A restore to a target before a check fence in every running channel, by a link report"}
+STATE_POINTS = {"lead": "A restore to a target before a lead fence in every running channel, by a state report",
+                "check": "A state report naming a cycle before a check fence escalates by distance"}
 
 
 async def fence_then_old_target(dut, seed, role):
-    from test_links import REACH
-    from test_links import Bench as LinkBench
     from pmltb.cop import LinkReports
+    from test_links import Bench as LinkBench
     ops = 600
-    script = single_read_script if role == "lead" else register_script
-    env, bench = await start(dut, seed=seed, program_ops=ops, budget=30000, profile="noaxi", script=script(ops))
+    env, bench = await start(dut, seed=seed, program_ops=ops, budget=30000, profile="noaxi",
+                             script=register_script(ops))
     links = LinkBench(env, seed, cop={"latency": 2, "depth": 8}, hub={"total": None, "rate": 0.5, "ready": 1.0})
-    links.reach = REACH[env.build]
+
+    # The bench's checker watch assumes lockstep, and the voting model checks every channel's presentations
+    links.hub.watchers.remove(links._watch_checker)
     links.port.start()
     links.hub.start()
     reports = LinkReports(env, links.hub, links.port)
-    results = {}
-    for variant in ("link", "state"):
-        if variant == "state":
-            await restart(bench, VOTING["pri"], script=script(ops))
-            env.ref.link_check = reports.check
-        channel = channel_of_role(env, role)
-        if role == "lead":
-            degradation = await lead_fence_by_double(bench, channel)
-        else:
-            stuck, task = await stuck_word(bench, channel)
-            degradation = await wait_degradation(bench)
-            stuck.stop()
-        if degradation is None or degradation.channel != channel:
-            bench.check(f"{variant}: degradation fencing the {role} channel", channel,
-                        degradation.channel if degradation else None)
-            continue
-        before = len(env.broadcasts)
-        if variant == "state":
-            await old_target_state_report(bench, degradation)
-        else:
-            await old_target_link_report(bench, links, degradation)
-        fence_target = degradation.cycle - 1 - env.ref.broadcasts.get(degradation.cycle - 1, 0)
-        after = [(k, c) for k, c in env.broadcasts[before:] if k >= degradation.cycle]
-        old = [(k, c) for k, c in after if k - c < fence_target]
-        bench.log.info("%s fence in %d, then a %s report: broadcasts %s, older than the fence's target %s, "
-                       "escalation %s", role, degradation.cycle, variant, after, old, env.ref.safe_from)
-        results[variant] = bool(old) and env.ref.safe_from is None
-        if env.ref.safe_from is None:
-            links.hub.total = [links.hub.state[p]["sent"] for p in range(links.ports)]
-            await env.finish(check=False)
-            links.hub.total = [None] * links.ports
-    for variant, reached in results.items():
-        bench.cover(f"A restore to a target before a {role} fence in every running channel, by a {variant} report",
-                    reached)
+
+    async def again():
+        await restart(bench, VOTING["pri"], script=register_script(ops))
+        reports.clear()
+        env.ref.link_check = reports.check
+
+    # The phase of the port clock sets the cycle of the hub's report, so each attempt starts a cycle later
+    linked = False
+    for attempt in range(8):
+        if attempt:
+            await again()
+        await env.run(attempt)
+        linked = await old_target_link_case(bench, links, role, links.reach)
+        if linked:
+            break
+    bench.cover(LINK_POINTS[role], linked)
+    if linked:
+        await drain(links)
+
+    await again()
+    stated = await old_target_state_case(bench, role)
+    bench.cover(STATE_POINTS[role], stated)
+    if env.ref.safe_from is None:
+        await drain(links)
     bench.finish()
 
 
 @cocotb.test(skip=SMALL)
 async def test_fence_lead_then_old_target(dut):
-    """A lead fence followed within N cycles by a link report and by a state report naming a cycle before the
-    fence: every running channel restores its own cycle T + s(T)."""
+    """A lead fence with C = 2, then a link report and, after another fence, a state report of k + 4, each naming
+    a cycle before the fence's target: every running channel restores its own cycle T + s(T)."""
     await fence_then_old_target(dut, 212, "lead")
 
 
 @cocotb.test(skip=SMALL)
 async def test_fence_check_then_old_target(dut):
-    """A check fence followed within N cycles by a link report and by a state report naming a cycle before the
-    fence."""
+    """A check fence with C = 4, then a link report in k + 1 naming k - 5, and, after another fence, a state report
+    of k + 3 that escalates by distance."""
     await fence_then_old_target(dut, 213, "check")
 
 
