@@ -768,13 +768,31 @@ The tests are in three modules, each a job of its own that took 85 s to
    * - ``test_fenced_at_random``
      - A check-channel degradation with the fenced channel driven at random
        to the end of the program.
-   * - ``test_fence_lead_then_old_target``,
-       ``test_fence_check_then_old_target``
-     - Design review V1: a lead fence and a check fence, each followed by a
-       coprocessor rollback over the newest responses and, after a new
-       degradation, by a state flip of the check channel in its first
-       replayed cycle, so that a report names a cycle before the fence's
-       target. Every running channel must restore its own cycle T + s(T).
+   * - ``test_fence_lead_then_old_target``
+     - Design review V1, lead fence. A double in x6 of the lead, found by
+       its read check, fences it in the broadcast of cycle k with C = 2. In
+       the first case one coprocessor response is delivered to the lead in
+       cycle k - 5 and voided by the coprocessor's own rollback at the full
+       reach, so that the hub reports in the lead void k + 1 and the
+       broadcast of k + 2 has C = 7. The cycle of the hub's report depends
+       on the phase of the port clock, so this case is tried up to eight
+       times, each after a core reset and one cycle later, and only an
+       attempt that gives exactly these broadcasts counts for its cover
+       point. In the second case, after a core
+       reset, the check channel's state is flipped in its first replayed
+       cycle k + 4, and the state report of k + 4 names k - 3 (C = 8). In
+       both cases every running channel must roll back by the model's own
+       distance C - s(k - C) to its own cycle T + s(T), with no escalation,
+       and the program must end equal to the golden run.
+   * - ``test_fence_check_then_old_target``
+     - Design review V1, check fence. A double in x6 of the check channel
+       fences it in the broadcast of cycle k with C = 4. A response
+       delivered in k - 5 and voided as above gives a link report in k + 1
+       and the broadcast of k + 2 with C = 7, restored as above. After a
+       core reset, a state flip of the new check channel in its first
+       replayed cycle k + 3 gives a state report that names k - 5 through
+       its retarget. It must escalate in k + 4 with cause 1 and no
+       broadcast after the fence.
    * - ``test_stuck_shared_stage``
      - Design review V2: a bit held at each parity check point (a commit
        buffer ready in each skew-line stage, a state bit of the lead and mid
@@ -874,10 +892,18 @@ Cover points
      - ``test_mode_inputs``
    * - Degraded channel driven at random to the end of the program
      - ``test_fenced_at_random``
-   * - A restore to a target before a lead and a check fence in every running
-       channel, by a link report and by a state report
-     - ``test_fence_lead_then_old_target``,
-       ``test_fence_check_then_old_target``
+   * - A restore to a target before a lead fence in every running channel,
+       by a link report
+     - ``test_fence_lead_then_old_target``
+   * - A restore to a target before a lead fence in every running channel,
+       by a state report
+     - ``test_fence_lead_then_old_target``
+   * - A restore to a target before a check fence in every running channel,
+       by a link report
+     - ``test_fence_check_then_old_target``
+   * - A state report naming a cycle before a check fence escalates by
+       distance
+     - ``test_fence_check_then_old_target``
    * - Stuck delay-stage bit escalating with no channel named, each check
        point
      - ``test_stuck_shared_stage``
