@@ -769,21 +769,20 @@ The tests are in three modules, each a job of its own that took 85 s to
      - A check-channel degradation with the fenced channel driven at random
        to the end of the program.
    * - ``test_fence_lead_then_old_target``
-     - Design review V1, lead fence. A double in x6 of the lead, found by
-       its read check, fences it in the broadcast of cycle k with C = 2. In
-       the first case one coprocessor response is delivered to the lead in
-       cycle k - 5 and voided by the coprocessor's own rollback at the full
-       reach, so that the hub reports in the lead void k + 1 and the
-       broadcast of k + 2 has C = 7. The cycle of the hub's report depends
-       on the phase of the port clock, so this case is tried up to eight
-       times, each after a core reset and one cycle later, and only an
-       attempt that gives exactly these broadcasts counts for its cover
-       point. In the second case, after a core
-       reset, the check channel's state is flipped in its first replayed
-       cycle k + 4, and the state report of k + 4 names k - 3 (C = 8). In
-       both cases every running channel must roll back by the model's own
-       distance C - s(k - C) to its own cycle T + s(T), with no escalation,
-       and the program must end equal to the golden run.
+     - Design review V1, lead fence. A double in x6 of the lead, found by its
+       read check, fences it in the broadcast of cycle k with C = 2. In the
+       first case one coprocessor response is delivered to the lead in cycle
+       k - 5 and voided by the coprocessor's own rollback at the full reach,
+       so that the hub reports in the lead void k + 1 and the broadcast of
+       k + 2 has C = 7. The cycle of the hub's report depends on the phase of
+       the port clock, so this case is tried up to eight times, each after a
+       core reset and one cycle later, and only an attempt that gives exactly
+       these broadcasts counts for its cover point. In the second case, after
+       a core reset, the check channel's state is flipped in its first
+       replayed cycle k + 4, and the state report of k + 4 names k - 3
+       (C = 8). In both cases every running channel must roll back by the
+       model's own distance C - s(k - C) to its own cycle T + s(T), with no
+       escalation, and the program must end equal to the golden run.
    * - ``test_fence_check_then_old_target``
      - Design review V1, check fence. A double in x6 of the check channel
        fences it in the broadcast of cycle k with C = 4. A response
