@@ -1429,8 +1429,10 @@ The counters are read with these allowances:
   ``STATUS`` itself and the specification gives the retry count of the safe
   state no value.
 
-Cover points
-~~~~~~~~~~~~
+The stress test prints these points after its last run of each build, and
+the test plan reads them from its log. ``make coverage`` does not judge this
+table, because it names builds rather than tests and one point is required
+in the Large build only.
 
 .. list-table:: Stress cover points, each reached on the CI seed
    :header-rows: 1
