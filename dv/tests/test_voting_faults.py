@@ -25,6 +25,8 @@ SECOND_FAULT_PC = 400
 # Log entry bits of the covered-state reports and doubles: [18:12], [7] and [6]
 COVERED_LOG_BITS = (0x7F << 12) | (3 << 6)
 
+VERILATOR = cocotb.SIM_NAME.lower().startswith("verilator")
+
 if SMALL:
     logging.getLogger("cocotb.tb").info("test_voting_faults: degradation needs the third channel, which only the "
                                         "Large build has, so every test skips in the Small build")
@@ -94,7 +96,8 @@ async def degrade_case(bench, kind, role, second=False):
     return True
 
 
-@cocotb.test(skip=SMALL, timeout_time=4000, timeout_unit="us")
+# Verilator does not apply a force from the testbench, so the coverage run skips this test
+@cocotb.test(skip=SMALL or VERILATOR, timeout_time=4000, timeout_unit="us")
 async def test_permanent_faults_degrade(dut):
     """A stuck core output, covered-state word and restore path in the lead, the mid and the check each fence that
     channel, traffic goes on, and a second permanent fault escalates with its record."""
@@ -742,7 +745,8 @@ class StageFault:
 STAGE_C = {"tap1": 3, "tap2": 4, "lead": 4, "mid": 4, "check": 4}
 
 
-@cocotb.test(skip=SMALL, timeout_time=3000, timeout_unit="us")
+# Verilator does not apply a force from the testbench, so the coverage run skips this test
+@cocotb.test(skip=SMALL or VERILATOR, timeout_time=3000, timeout_unit="us")
 async def test_stuck_shared_stage(dut):
     """A bit held stuck at each parity check point ends with no channel fenced and an escalation whose record
     names no channel."""
@@ -776,7 +780,8 @@ async def test_stuck_shared_stage(dut):
     bench.finish()
 
 
-@cocotb.test(skip=SMALL, timeout_time=3000, timeout_unit="us")
+# Verilator does not apply a force from the testbench, so the coverage run skips this test
+@cocotb.test(skip=SMALL or VERILATOR, timeout_time=3000, timeout_unit="us")
 async def test_shared_stage_flip(dut):
     """A single flip at each parity check point rolls back once with the C of its check point."""
     env, bench = await start(dut, seed=215, program_ops=900, budget=40000, profile="traffic")
