@@ -1,13 +1,13 @@
-# Mutant of one RTL file
+# Mutant of the coordinator
 
 # Find the row of the deliberate test bug, or for the ID none copy the coordinator as it is
 if {$argc != 1} {
     error "usage: tcl mutant.tcl ID|none"
 }
 set id [lindex $argv 0]
-set name pml_coord.sv
-set row {}
+set faulty {}
 if {$id ne "none"} {
+    set row {}
     set table [open mutants.tsv r]
     foreach entry [split [read $table] "\n"] {
         set fields [split $entry "\t"]
@@ -20,41 +20,58 @@ if {$id ne "none"} {
         error "mutant: $id is not a row of mutants.tsv"
     }
     lassign $row _ path number old new
-    set name [file tail $path]
-}
-set source [open $name r]
-set lines [split [read -nonewline $source] "\n"]
-close $source
-
-# Put the new text in place of the old, on its line or on the one line that holds it
-if {$id ne "none"} {
-    set index [expr {$number - 1}]
-    if {[string trim [lindex $lines $index]] ne $old} {
-        set found [lsearch -all -exact [lmap line $lines {string trim $line}] $old]
-        if {[llength $found] != 1} {
-            error "mutant: $path:$number no longer holds the old text of $id"
-        }
-        set index [lindex $found 0]
+    set faulty [file tail $path]
+    if {$faulty ni {pml_coord.sv pml_fault_class.sv}} {
+        error "mutant: $id changes $path, which is not part of the coordinator"
     }
-    set text [lindex $lines $index]
-    regexp {^\s*} $text indent
-    lset lines $index "$indent$new"
 }
 
-# Rename the module so that it can sit beside the original
-set module [file rootname $name]
-set header [lsearch -regexp $lines "^module\\s+$module\\M"]
-if {$header < 0} {
-    error "mutant: $name declares no module $module"
-}
-lset lines $header [regsub "^module\\s+$module\\M" [lindex $lines $header] "module ${module}_mutant"]
+# Write both files of the coordinator as renamed copies, the faulty one with the fault
+# The classifier copy is always written, so that the coordinator copy can
+# instantiate it whichever file the row changes.
+foreach name {pml_fault_class.sv pml_coord.sv} {
+    set source [open $name r]
+    set lines [split [read -nonewline $source] "\n"]
+    close $source
 
-# Write the mutant beside the original
-set target [open ${module}_mutant.sv w]
-puts $target [join $lines "\n"]
-close $target
+    # Put the new text in place of the old, on its line or on the one line that holds it
+    if {$name eq $faulty} {
+        set index [expr {$number - 1}]
+        if {[string trim [lindex $lines $index]] ne $old} {
+            set found [lsearch -all -exact [lmap line $lines {string trim $line}] $old]
+            if {[llength $found] != 1} {
+                error "mutant: $path:$number no longer holds the old text of $id"
+            }
+            set index [lindex $found 0]
+        }
+        set text [lindex $lines $index]
+        regexp {^\s*} $text indent
+        lset lines $index "$indent$new"
+        yosys log "mutant: $id written to [file rootname $name]_mutant.sv, line [expr {$index + 1}]: $new\n"
+    }
+
+    # Rename the module so that it can sit beside the original
+    set module [file rootname $name]
+    set header [lsearch -regexp $lines "^module\\s+$module\\M"]
+    if {$header < 0} {
+        error "mutant: $name declares no module $module"
+    }
+    lset lines $header [regsub "^module\\s+$module\\M" [lindex $lines $header] "module ${module}_mutant"]
+
+    # Point the coordinator copy at the classifier copy
+    if {$name eq "pml_coord.sv"} {
+        set instance [lsearch -all -regexp $lines {^\s*pml_fault_class\M}]
+        if {[llength $instance] != 1} {
+            error "mutant: $name does not instantiate pml_fault_class exactly once"
+        }
+        set index [lindex $instance 0]
+        lset lines $index [regsub {pml_fault_class\M} [lindex $lines $index] pml_fault_class_mutant]
+    }
+
+    set target [open ${module}_mutant.sv w]
+    puts $target [join $lines "\n"]
+    close $target
+}
 if {$id eq "none"} {
-    yosys log "mutant: plain copy written to ${module}_mutant.sv\n"
-} else {
-    yosys log "mutant: $id written to ${module}_mutant.sv, line [expr {$index + 1}]: $new\n"
+    yosys log "mutant: plain copies written to pml_fault_class_mutant.sv and pml_coord_mutant.sv\n"
 }
