@@ -523,6 +523,7 @@ def run(arguments):
         results = list(pool.map(one, active)) + checked
 
     # Count and judge
+    build.mkdir(parents=True, exist_ok=True)
     with open(build / "report.tsv", "w") as report:
         for row, (verdict, detail) in results:
             report.write(f"{row['id']}\t{verdict}\t{detail}\n")
