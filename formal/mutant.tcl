@@ -1,4 +1,4 @@
-# Mutant of the coordinator
+# Mutant of one unit for an equivalence miter
 
 # Find the row of the deliberate test bug, or for the ID none copy the coordinator as it is
 if {$argc != 1} {
@@ -21,15 +21,16 @@ if {$id ne "none"} {
     }
     lassign $row _ path number old new
     set faulty [file tail $path]
-    if {$faulty ni {pml_coord.sv pml_fault_class.sv}} {
-        error "mutant: $id changes $path, which is not part of the coordinator"
-    }
 }
 
-# Write both files of the coordinator as renamed copies, the faulty one with the fault
-# The classifier copy is always written, so that the coordinator copy can
-# instantiate it whichever file the row changes.
-foreach name {pml_fault_class.sv pml_coord.sv} {
+# Write the faulty file as a renamed copy with the fault
+# For the coordinator both of its files are written, so that the coordinator
+# copy can instantiate the classifier copy whichever file the row changes.
+set names [list $faulty]
+if {$id eq "none" || $faulty in {pml_coord.sv pml_fault_class.sv}} {
+    set names {pml_fault_class.sv pml_coord.sv}
+}
+foreach name $names {
     set source [open $name r]
     set lines [split [read -nonewline $source] "\n"]
     close $source
