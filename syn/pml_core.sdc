@@ -107,8 +107,10 @@ foreach port [get_ports -quiet i_cop_rst_n*] {
       -clock cop_clk$index $port
 }
 
-# Board resets are asynchronous and reach only the first stage of a reset
-# synchronizer, so their paths there are not timed.
+# Board resets are asynchronous and are sampled by every stage of their one
+# reset synchronizer, so that reset asserts at the first edge that samples the
+# pin low. Only the first stage decides the release, because every later stage
+# takes its predecessor too. These paths are not timed.
 set_false_path -from [get_ports -quiet {i_rst_n i_cop_rst_n*}] \
     -to [get_cells -quiet *reset_sync.stage_r*]
 

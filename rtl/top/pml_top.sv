@@ -374,16 +374,18 @@ module pml_top
 
   // Release the coordinator and the ports one cycle after the other units
   // Every registered ready has then settled before cycle 0, so an access in
-  // the first unstalled cycle is accepted.
+  // the first unstalled cycle is accepted. The late reset is a register of the
+  // synchronized one, never a second synchronizer of the pin, so both leave
+  // reset at edges one cycle apart. It asserts with the synchronized reset.
+  logic late_release_r;
   logic late_rst_n;
 
-  pml_reset_sync #(
-      .STAGES(3)
-  ) u_coord_reset_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_rst_n(late_rst_n)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) late_release_r <= 1'b0;
+    else late_release_r <= 1'b1;
+  end
+
+  assign late_rst_n = late_release_r & rst_n;
 
   // Coordinator command, fence and records
   logic                                                    rollback_valid;
