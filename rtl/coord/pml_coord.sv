@@ -300,13 +300,15 @@ module pml_coord
   // Retarget a state report on the first cycle after a restore
   // The state seen then was loaded from the snapshot of cycle k' - C', so the
   // suspect work is the cycle before the snapshot and the age grows by C' + 1.
+  // A later restore that reaches the snapshot's cycle redoes the load and
+  // replaces that state, so it drops the report.
   assign restore_seen = restored_now[CMP_AGE];
   assign remap_age = AGE_W'(distance_now[CMP_AGE]) + AGE_W'(CMP_AGE + 1);
 
   always_comb begin
     remap_undone = 1'b0;
     for (int j = 0; j < CMP_AGE; j++) begin
-      if (restored_now[j] && AGE_W'(distance_now[j]) + AGE_W'(j) >= remap_age) begin
+      if (restored_now[j] && AGE_W'(distance_now[j]) + AGE_W'(j + 1) >= remap_age) begin
         remap_undone = 1'b1;
       end
     end

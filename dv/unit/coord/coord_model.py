@@ -280,7 +280,7 @@ class CoordModel:
             # A re-strobe restores the snapshot of its broadcast, one cycle later
             target = x - restores[x] - 1
             for k, c in restores.items():
-                if x < k <= r and k - c <= target:
+                if x < k <= r and k - c <= target + 1:
                     return None
             return target, target in restores
         if self._discarded_now(x):
