@@ -531,10 +531,14 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
 - An output-group, TCM or link report whose named cycle is discarded is
   dropped, because its evidence came from discarded work.
 - A state-group report names x = r - 3 and concerns the state at the start of
-  cycle x + 1. If x is a broadcast cycle, the state was produced by that
-  restore from the snapshot of cycle x - C', so the report names x - C' - 1
-  instead, and escalates if that cycle is itself a broadcast cycle. Otherwise,
-  if x is discarded, the report is dropped.
+  cycle x + 1. If x is a restore cycle, the state was produced by that restore
+  from the snapshot of cycle x - C'. A re-strobe in x is a restore with C' one
+  above its broadcast's distance (see Restore). The report is dropped if a
+  later restore, up to the broadcast presented in cycle r, has gone back to
+  cycle x - C' or earlier, because that restore replaced the state.
+  Otherwise it names x - C' - 1 instead, and escalates if that cycle is
+  itself a restore cycle. If x is not a restore cycle but is discarded, the
+  report is dropped.
 - A covered-state report of a channel concerns the reads of its own cycle
   w = r - 1 and names the lead's cycle x = w - s(w), with s(w) the channel's
   skew in that cycle. With a steady skew s that is x = r - 1 - s: r - 1 for
@@ -564,9 +568,11 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   would be (see Delay-stage parity).
 - The kept report that names the oldest cycle sets C = r + 1 - x.
 - A state report in the first cycle after a restore of C' therefore gives
-  C = C' + 5. That is within N only after a TCM rollback in the Large build, so
-  such a report almost always escalates. A retargeted report whose new target
-  a later broadcast has already discarded is dropped.
+  C = C' + 5, which is within N only after a TCM rollback in the Large build.
+  A restore that loaded wrong check bits is found first by its restore
+  check (see Restore check). Where C' + 3 is within N, that broadcast is
+  presented in the state report's cycle, redoes the restore and drops the
+  report, and above N the restore check escalates.
 - A C above N escalates. A named cycle before cycle 0 escalates.
 - A broadcast that follows the previous one within the retry window below is
   a retry. A rollback that would take the count above ``RETRY_LIMIT``
