@@ -127,11 +127,14 @@ Cycle 0 is the first core cycle in which the lead's stall is low (see Modes).
 From the first rising edge at which ``i_rst_n`` is sampled low until cycle 0,
 every channel's stall is high and every core-domain valid and ready that the
 block drives is low
-(``o_apb_pready`` included), so no core-domain port accepts a transfer. The
-coprocessor ports follow their own resets and the link rules below. An
-access presented in cycle 0 is accepted. A channel of skew s is stalled in
-cycles 0 to s - 1, because it executes the lead's cycle 0 in cycle s, so the
-checker in lockstep is stalled in cycles 0 and 1.
+(``o_apb_pready`` included), so no core-domain port accepts a transfer.
+``o_safe_state_req``, the escalation record (``o_escalate_*``) and the
+degradation record (``o_degrade_*``) are zero from the second rising edge at
+which ``i_rst_n`` is sampled low. The coprocessor ports follow their own
+resets and the link rules below. An access presented in cycle 0 is accepted.
+A channel of skew s is stalled in cycles 0 to s - 1, because it executes the
+lead's cycle 0 in cycle s, so the checker in lockstep is stalled in cycles 0
+and 1.
 
 A core-domain reset drops every uncommitted egress entry and every replay-log
 entry. A write burst never leaves in part because of a reset: a burst whose
@@ -364,7 +367,7 @@ In the broadcast cycle:
   control registers, state list) is loaded with its value at the start of
   cycle k - C;
 - the work of cycles k - C to k is discarded, and every unit ignores the writes
-  and handshakes that any channel presents in cycle k;
+  and handshakes that a rolled-back channel presents in cycle k;
 - a channel of skew s is restored to its own state of cycle k - C + s, which
   is its state at the start of the lead's cycle k - C. For C above s it sees
   its own rollback with distance C - s. For C = s it sees a rollback with
@@ -1540,7 +1543,8 @@ it is low in a stalled cycle. Writes discarded by a rollback no longer count. A 
 only stall the block imposes on error-free work. A write offered in a broadcast
 cycle is not accepted. An accepted write that the buffer cannot hold (only
 possible in a channel whose state differs from the lead's) is an overflow and
-escalates, in voting mode too.
+escalates, in voting mode too. What the control file holds after such a write
+is free.
 
 State list
 ~~~~~~~~~~
@@ -1560,8 +1564,8 @@ ring, the sparse buffer, the register file and the control file.
 Codes
 ~~~~~
 
-- A 64-bit word or snapshot slice uses the (72,64) code of the TCM (see TCM
-  checker). A word of any other width, the 32-bit registers of the Small
+- A 64-bit word or snapshot slice uses the (72,64) code of the TCM (see
+  TCM). A word of any other width, the 32-bit registers of the Small
   build included, uses the extended Hamming code of the held data (see
   Held-data protection): 7 check bits on 32 bits.
 - The valid bit and the tag of each delayed-write entry form one codeword:
@@ -1909,9 +1913,9 @@ requests go only to the comparator.
   cycle h + N, and exactly in cycle h + N when no entry is ahead of it and the
   queue's egress ready allows. With the egress always ready, one write beat per
   cycle is sustained with exactly N cycles of added latency.
-- In cycle h + N the entry's valid is gated by the broadcast, because a rollback
-  of C = N discards it. Once a valid is presented it stays high with a stable
-  payload until accepted.
+- In cycle h + N the entry's valid is gated by a broadcast of C = N, which
+  discards the entry. A broadcast of smaller C does not delay it. Once a valid
+  is presented it stays high with a stable payload until accepted.
 - A rollback of C in cycle k removes the entries handshaked in cycles k - C to
   k - 1. Nothing rolled back ever leaves.
 - The order within each of the AW, W and AR queues is the handshake order. The
@@ -1944,7 +1948,8 @@ the primary from it. The checker gets each presentation two cycles later.
   newer arrival.
 - An entry is freed N cycles after its delivery, unless a rollback discards
   that delivery first. A re-delivery starts the entry's window again.
-- The SoC-side ready of a log falls only when the log is full.
+- The SoC-side ready of a log falls only when the log is full. In both builds
+  the logs hold 16 R beats, 8 B responses and 4 interrupts.
 - Each log keeps its own order. The order between R, B and interrupts is free.
 
 Held-data protection
@@ -2265,6 +2270,11 @@ egress like every other write, so they are committed first. Ordering a TCM read
 behind an earlier write to the same address is the core's job, which it does by
 waiting for the write response.
 
+The word on ``i_tcm_rdata`` is a codeword of the (72,64) Hsiao code. Data bits 0
+to 55 take the 8-bit columns of weight 3 in increasing order, data bits 56 to 63
+the first eight columns of weight 5 in increasing order, and check bit j
+(codeword bit 64 + j) the column with bit j alone set.
+
 - The primary's request passes straight to ``o_tcm_req`` and ``o_tcm_addr``.
   The codeword arrives in the next cycle and its 64 data bits go to the
   primary in that cycle without correction. This is a live word.
@@ -2286,7 +2296,8 @@ waiting for the write response.
   whether or not it was read again. A read of a word that is still bad starts
   a new correction. With every entry live, a new error replaces the oldest.
 - A request in a discarded cycle still reaches the TCM, but its result makes no
-  report and no entry.
+  report and no entry. Whether that result, or the result of a request in the
+  safe state, is counted in ``COUNT[2]`` or ``COUNT[3]`` is free.
 - A request that hits a live entry makes no report, because it gets a good
   word. An entry allocated from a report whose broadcast is cycle k serves the
   requests of cycles k to k + N - 1. A request in the cycle in which an entry is
@@ -2363,7 +2374,8 @@ cycles later like every other input.
   stalled. A response is delivered when ``o_pri_cop_rsp_valid`` and
   ``i_pri_cop_rsp_ready`` are high in such a cycle.
 - ``o_pri_cop_rsp_data`` is zero while the link offers no response, so the
-  presentation is stable within the core cycle.
+  presentation is stable within the core cycle. In the safe state the data is
+  free.
 - On the port side the usual valid and ready rules hold on ``o_cop_req_*`` and
   ``i_cop_rsp_*``, with three exceptions in which ``o_cop_req_valid`` falls
   before its handshake: in the port cycle in which a cut is applied, when the
@@ -2629,7 +2641,9 @@ are also in the C header ``sw/pml_regs.h``.
      - ``IRQ_STATUS``
      - W1C
      - [0] rollback, [1] escalation, [2] latent fault, [3] degradation. An
-       event in the same cycle as the clearing write keeps its bit set.
+       event in the same cycle as the clearing write keeps its bit set. The
+       cycle of a rollback, escalation or degradation is the one in which its
+       log entry is written, and the cycle of a write is its access phase.
    * - 0x01C
      - ``IRQ_ENABLE``
      - RW
