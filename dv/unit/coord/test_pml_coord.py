@@ -1077,6 +1077,53 @@ async def restrobe_stall_and_discard(dut):
 
 
 @cocotb.test()
+async def restore_check_drops_state_report(dut):
+    """A restore check's broadcast redoes its restore, so the state report about that restore is dropped."""
+    h = await setup(dut)
+    n = h.window
+    for channel in ("lead", "check"):
+        for c_first in range(1, min(n, 5) + 1):
+            if channel == "check" and c_first < 3:
+                continue
+            await h.reset()
+            if c_first == 4:
+                await h.run_to(39)
+                await h.cycle(Reports(output=True))
+                k = h.now
+            else:
+                k = await broadcast_at(h, c_first)
+            await h.cycle()
+            await h.cycle()
+            seen = await h.cycle(Reports(**{f"{channel}_restore": True}))
+            assert h.now == k + 3
+            want = c_first + 3
+            seen = await h.cycle(Reports(state=True))
+            if want <= n:
+                # The restore check's broadcast is presented with the state report and reaches k - C'
+                assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want, (channel, c_first)
+                seen = await h.cycle()
+                assert seen["o_rollback_valid"] == 0 and seen["o_escalate_valid"] == 0, (channel, c_first, seen)
+                dut._log.info("%s restore check of C = %d: rollback of %d, state report dropped",
+                              channel, c_first, want)
+            else:
+                assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == ESC_DISTANCE
+                dut._log.info("%s restore check of C = %d: escalation by distance", channel, c_first)
+            await h.idle_cycles(n + 4)
+
+    # A later broadcast that stays after the restore keeps the report
+    if n >= 8:
+        await h.reset()
+        k = await broadcast_at(h, 2)
+        await h.idle_cycles(2)
+        await h.cycle(Reports(tcm=True, tcm_age=0))  # names k + 2, broadcast k + 3, C = 1
+        seen = await h.cycle(Reports(state=True))
+        assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == 1, seen
+        seen = await h.cycle()
+        assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == 7, seen
+        dut._log.info("state report kept when the later broadcast does not reach the snapshot's cycle")
+
+
+@cocotb.test()
 async def restrobe_state_report(dut):
     """A state report about the re-strobe's state names the cycle before the snapshot's cycle."""
     h = await setup(dut)
@@ -1090,14 +1137,19 @@ async def restrobe_state_report(dut):
             await h.run_to(k + 3 + int(late))
             await h.cycle(Reports(state=True))
             seen = await h.cycle()
-            # In k + 3 the report is about the broadcast's state, in k + 4 about the re-strobe's
-            want = c + 5 + int(late)
-            if want <= n:
-                assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want
-                assert h.model.broadcasts[h.now - 1] == want
+            # In k + 3 the report is about the broadcast's state, which the re-strobe loaded again from
+            # the same snapshot, so it is dropped. In k + 4 it is about the re-strobe's state.
+            if not late:
+                assert seen["o_rollback_valid"] == 0 and seen["o_escalate_valid"] == 0, (c, seen)
+                dut._log.info("C = %d, state report in k + 3 dropped by the re-strobe", c)
             else:
-                assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == ESC_DISTANCE
-            dut._log.info("C = %d, state report in k + %d gives %d", c, 3 + int(late), want)
+                want = c + 6
+                if want <= n:
+                    assert seen["o_rollback_valid"] == 1 and seen["o_rollback_distance"] == want
+                    assert h.model.broadcasts[h.now - 1] == want
+                else:
+                    assert seen["o_escalate_valid"] == 1 and seen["o_escalate_cause"] == ESC_DISTANCE
+                dut._log.info("C = %d, state report in k + 4 gives %d", c, want)
             await h.idle_cycles(n + 4)
 
     # The snapshot's cycle follows a broadcast cycle: escalate
