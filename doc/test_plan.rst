@@ -410,6 +410,15 @@ Top-level tests
      - AW, W and AR handshakes, a register, control-register or TCM access,
        an interrupt arrival and an APB read of ``ID``, all in cycle 0, are
        taken in that cycle.
+   * - ``test_reset``
+     - ``test_release_one_edge_late``
+     - A release of ``i_rst_n`` taken at its usual edge, then one that the
+       units' reset synchronizer (``u_reset_sync``) takes one edge late,
+       because its first stage is cleared right after the edge that took the
+       release. In both, the lead's stall falls one edge after the units
+       leave reset and not before, valids and readies stay low until then,
+       an AW, a W beat and an AR presented in cycle 0 are taken in cycle 0,
+       and the run ends equal to the golden run.
    * - ``test_throttle``
      - ``test_no_error_free_stalls``
      - Without faults and with the egress always ready, no stall, no
@@ -479,6 +488,8 @@ Cover points
      - ``test_reset_mid_traffic``
    * - Access on each port in cycle 0
      - ``test_access_in_first_cycle``
+   * - Release taken one edge late by the units' synchronizer
+     - ``test_release_one_edge_late``
    * - Retired-word upset corrected, and escalated with cause 7 when double
      - ``test_retired_word_upset``
    * - Single upset corrected in every covered structure of each channel

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from pmltb.env import make_env
-from pmltb.core import read_int
+from pmltb.core import read_int, write_int
 from pmltb.cover import cover
 from pmltb.modes import build_channels
 from test_regs import ID, ID_VALUE
@@ -51,6 +51,13 @@ class ResetWatch:
         if wrong:
             self.errors.append(f"reset {self.env.resets}, cycle after edge {edge - 1} of the reset: "
                                + ", ".join(wrong))
+
+
+def boot_access(model):
+    """AW with two W beats and an AR, pending from cycle 0."""
+    return {"aw_pending": 1, "aw_id": 1, "aw_offset": 5, "aw_len": 1, "aw_attr": model._attr(0),
+            "w_left": 2, "w_seed": 0x1234_5678, "b_pending": 1,
+            "ar_pending": 1, "ar_id": 2, "ar_offset": 9, "ar_len": 0, "ar_attr": model._attr(0), "r_left": 1}
 
 
 def check_cycle0(env, watch):
@@ -134,11 +141,7 @@ async def apb_read_from_cycle0(env, address):
 async def test_access_in_first_cycle(dut):
     """Register, control-register, AXI, TCM, interrupt and APB accesses in cycle 0."""
     env = await make_env(dut, seed=32, program_ops=300, budget=3000)
-    model = env.pri.model
-    boot = {"aw_pending": 1, "aw_id": 1, "aw_offset": 5, "aw_len": 1, "aw_attr": model._attr(0),
-            "w_left": 2, "w_seed": 0x1234_5678, "b_pending": 1,
-            "ar_pending": 1, "ar_id": 2, "ar_offset": 9, "ar_len": 0, "ar_attr": model._attr(0), "r_left": 1}
-    env.set_core_option("boot", boot)
+    env.set_core_option("boot", boot_access(env.pri.model))
     problems = []
     taken = set()
 
@@ -199,4 +202,77 @@ async def test_access_in_first_cycle(dut):
     cover(env.log, "Access on each port in cycle 0", ports <= taken)
     for problem in problems:
         env.log.error("%s", problem)
+    assert not problems, problems
+
+
+async def follow_release(env, late):
+    """Read the units' synchronizer at six edges of a release and, if late, clear its first stage after edge 1."""
+    dut = env.dut
+    sync = dut.u_top.u_reset_sync.stage_r
+    taken = None
+    values = []
+    await RisingEdge(dut.i_rst_n)
+    for edge in range(1, 7):
+        await RisingEdge(dut.i_clk)
+        await Timer(1, "ps")
+        value = read_int(sync)
+        if late and edge == 1:
+            # Clear the first stage just after the edge that took the release,
+            # as a first flop that resolved to the old level would leave it
+            taken = value
+            write_int(sync, len(sync), value & ~1)
+            await Timer(1, "ps")
+            value = read_int(sync)
+            env.log.info("stage_r cleared after edge 1, %s before and %s after", taken, value)
+        values.append(value)
+    return taken, values
+
+
+@cocotb.test()
+async def test_release_one_edge_late(dut):
+    """Cycle 0 and an AXI access in it after a release that the units' synchronizer takes one edge late."""
+    env = await make_env(dut, seed=33, program_ops=300, budget=3000)
+    env.set_core_option("boot", boot_access(env.pri.model))
+    watch = ResetWatch(env)
+    first = {}
+    env.at_cycle_end(lambda cycle, sample: first.update(sample) if cycle == 0 else None)
+    problems = []
+    reached = False
+
+    for late in (False, True):
+        case = "late release" if late else "usual release"
+        first.clear()
+        follow = cocotb.start_soon(follow_release(env, late))
+        await env.reset(cycles=RESET_CYCLES, during=watch)
+        taken, values = await follow
+
+        # Find the edge at which the units leave reset
+        units = next((edge for edge, value in enumerate(values, 1) if value is not None and value & 2), None)
+        env.log.info("%s: stage_r after edges 1 to 6 %s, units out of reset at edge %s, cycle 0 at edge %d",
+                     case, values, units, env.cycle0_edge)
+        if late and not (taken is not None and taken & 1 and values[0] == 0):
+            problems.append(f"{case}: stage_r {taken} after edge 1 not cleared to 0 (read {values[0]})")
+        if units != 2 + late:
+            problems.append(f"{case}: units out of reset at edge {units}, expected {2 + late}")
+        if units is None or env.cycle0_edge != units + 1:
+            problems.append(f"{case}: o_pri_stall fell at edge {env.cycle0_edge}, units out of reset at {units}")
+
+        # Check the access presented in cycle 0
+        handshakes = {name: (first.get(f"i_pri_axi_{name}valid"), first.get(f"o_pri_axi_{name}ready"))
+                      for name in ("aw", "w", "ar")}
+        env.log.info("%s: cycle 0 valid and ready %s", case, handshakes)
+        for name, (valid, ready) in handshakes.items():
+            if valid != 1 or ready != 1:
+                problems.append(f"{case}: cycle 0 {name} valid {valid}, ready {ready}, expected both high")
+        reached = reached or (late and units == 3)
+
+        await env.finish(check=False)
+        env.check()
+
+    cover(env.log, "Release taken one edge late by the units' synchronizer", reached)
+    for error in watch.errors:
+        env.log.error("%s", error)
+    for problem in problems:
+        env.log.error("%s", problem)
+    assert not watch.errors, watch.errors[:4]
     assert not problems, problems
