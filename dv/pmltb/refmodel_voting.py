@@ -799,13 +799,15 @@ class VotingModel(RefModel):
         for source, named, groups in self.reports_now:
             kind = groups[0] if groups else ""
             if source in ("state",) or kind == "parity_state":
-                restored = self.broadcasts.get(named, self.restrobe_cycles.get(named))
+                restores = self._restores(r)
+                restored = restores.get(named)
                 if restored is not None:
-                    earlier = named - restored - 1
-                    if earlier in self.broadcasts:
-                        escalate = escalate or "state after a restore names a broadcast cycle"
-                    if not self._retarget_dropped(named, earlier, r):
-                        kept.append((source, earlier, groups))
+                    snapshot = named - restored
+                    if self._retarget_dropped(named, snapshot, r):
+                        continue
+                    if snapshot - 1 in restores:
+                        escalate = escalate or "state after a restore names a restore cycle"
+                    kept.append((source, snapshot - 1, groups))
                 elif not self.discarded(named, r):
                     kept.append((source, named, groups))
             elif source.startswith("stored_") and groups == ("tag",):
@@ -912,9 +914,16 @@ class VotingModel(RefModel):
             return named < 0 or self.discarded(named, r)
         return self.discarded(named, r)
 
-    def _retarget_dropped(self, restore, target, r):
-        """Whether a broadcast after the restore has discarded the new target of a state report."""
-        return any(restore < k <= r and k - c <= target <= k for k, c in self.broadcasts.items())
+    def _restores(self, upto):
+        """Restore cycles up to a cycle with their C: broadcasts, and lead re-strobes and lead voids at C + 1."""
+        restores = {cycle: distance for cycle, distance in self.restrobe_cycles.items() if cycle <= upto}
+        restores.update((cycle, distance) for cycle, distance in self.broadcasts.items() if cycle <= upto)
+        return restores
+
+    def _retarget_dropped(self, restore, snapshot, r):
+        """Whether a restore after the one in cycle restore, up to cycle r, went back to its snapshot or earlier."""
+        return any(restore < cycle and cycle - distance <= snapshot
+                   for cycle, distance in self._restores(r).items())
 
     def _escalate(self, r, cause, codes, kept):
         self.predicted.pop(r + 1, None)

@@ -32,13 +32,19 @@ if SMALL:
                                         "Large build has, so every test skips in the Small build")
 
 
-async def degrade_case(bench, kind, role, second=False):
-    """A permanent fault of one kind in one role, ending in a degradation that fences that channel."""
+async def degrade_case(bench, kind, role, second=False, comparator=False):
+    """A permanent fault of one kind in one role, ending in a degradation that fences that channel.
+
+    With comparator set, a stuck restore path is first reached by a comparator rollback (C = 4).
+    """
     from test_permanent import RestoreForce
     env = bench.env
     channel = channel_of_role(env, role)
     what = f"{kind} stuck in the {role} channel ({channel})"
+    if comparator:
+        what += " after a comparator rollback"
     stopper = None
+    injection = None
     if kind == "output":
         fault = StuckOutput(env, channel, FAULT_PC)
         fault.start()
@@ -51,10 +57,16 @@ async def degrade_case(bench, kind, role, second=False):
         force = RestoreForce(bench, channel, 333)
         task = cocotb.start_soon(force.run())
         stopper = force.stop
-        # Roll back with C = 3 by a single that the mid channel reads. After a comparator rollback (C = 4) the
-        # state report of the wrong restore has C = 9 and escalates in the broadcast that would degrade.
         mid = env.roles.mid
-        for _ in range(4):
+        if comparator:
+            # Flip the state of another role for the comparator
+            await calm(env)
+            injection = env.inject("mid" if role == "lead" else "lead", "state")
+            bench.log.info("%s: state flip for cycle %d, comparator rollback due in %d", what, injection.cycle,
+                           injection.broadcast)
+
+        # Roll back with C = 3 by a single that the mid channel reads
+        for _ in range(0 if comparator else 4):
             found = await find_read(env, mid, ended=True)
             if found is None:
                 break
@@ -65,11 +77,23 @@ async def degrade_case(bench, kind, role, second=False):
     degradation = await wait_degradation(bench)
     stopper()
 
+    # Check the comparator rollback and the restore check's rollback of C = 7 that degrades
+    ok = True
+    if injection is not None:
+        k = injection.broadcast
+        seen = [(cycle, distance) for cycle, distance in env.broadcasts if injection.cycle <= cycle <= k + 3]
+        ok &= bench.check(f"{what}: broadcasts", [(k, 4), (k + 3, 7)], seen)
+        ok &= check_fence(bench, what, channel, k + 3, 7)
+
     # The restore check of one channel alone counts as a double in its state
     cause = CAUSES["stored"] if kind == "restore" else CAUSES["retry"]
-    ok = await check_degradation(bench, what, channel, cause)
-    bench.cover(f"Degradation fencing the faulty channel, for a stuck core output, covered-state word and restore "
-                f"path in each role: {kind}, {role}", ok and degradation is not None)
+    ok &= await check_degradation(bench, what, channel, cause)
+    if comparator:
+        bench.cover(f"Degradation fencing a channel whose stuck restore path a comparator rollback reaches, in each "
+                    f"role: {role}", ok and degradation is not None)
+    else:
+        bench.cover(f"Degradation fencing the faulty channel, for a stuck core output, covered-state word and "
+                    f"restore path in each role: {kind}, {role}", ok and degradation is not None)
     if not ok:
         return False
 
@@ -111,6 +135,21 @@ async def test_permanent_faults_degrade(dut):
                 await restart(bench, VOTING["pri"], script=register_script(ops))
             first = False
             await degrade_case(bench, kind, role, second=(role == "check"))
+    bench.finish()
+
+
+# Verilator does not apply a force from the testbench, so the coverage run skips this test
+@cocotb.test(skip=SMALL or VERILATOR, timeout_time=2000, timeout_unit="us")
+async def test_stuck_restore_after_comparator(dut):
+    """A restore data bit stuck in the lead, the mid and the check channel, first reached by a comparator rollback
+    (C = 4): the restore check's rollback of C = 7 fences that channel with cause 7, and traffic goes on."""
+    ops = 500
+    env, bench = await start(dut, seed=224, program_ops=ops, budget=40000, profile="noaxi",
+                             script=register_script(ops))
+    for index, role in enumerate(("lead", "mid", "check")):
+        if index:
+            await restart(bench, VOTING["pri"], script=register_script(ops))
+        await degrade_case(bench, "restore", role, comparator=True)
     bench.finish()
 
 
