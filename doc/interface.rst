@@ -535,8 +535,9 @@ k - C <= x <= k, including the broadcast being presented in cycle r itself.
   dropped, because its evidence came from discarded work.
 - A state-group report names x = r - 3 and concerns the state at the start of
   cycle x + 1. If x is a restore cycle, the state was produced by that restore
-  from the snapshot of cycle x - C'. A re-strobe in x is a restore with C' one
-  above its broadcast's distance (see Restore). The report is dropped if a
+  from the snapshot of cycle x - C'. A lead re-strobe in x, or the lead void
+  after a lead fence, is a restore with C' one above its broadcast's
+  distance (see Restore and Degradation). The report is dropped if a
   later restore, up to the broadcast presented in cycle r, has gone back to
   cycle x - C' or earlier, because that restore replaced the state.
   Otherwise it names x - C' - 1 instead, and escalates if that cycle is
