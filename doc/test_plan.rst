@@ -246,12 +246,13 @@ Top-level tests
        error (C = 3) whose restore is flipped in one bit is found by the
        restore check in k + 1 and reported in k + 2, naming the target
        k - 3. That is an escalation by distance from k + 3 in Small. In
-       Large it is a rollback of C = 6 in k + 3, and because the checker
-       runs in k + 3 the state group also sees the bad restore there and
-       names the cycle before the snapshot, a rollback of exactly 8 = N in
-       k + 4. Large: a restore flip of four bits that leaves the check bits
-       unchanged passes the restore check, and the state group alone gives
-       the rollback of 8 in k + 4.
+       Large it is a rollback of C = 6 in k + 3 and nothing more. The
+       checker runs in k + 3, so the state group also sees the bad restore
+       there, but that rollback reloads the snapshot of k - 3 and the state
+       report is dropped. Large: a restore flip of four bits that leaves
+       the check bits unchanged passes the restore check, and the state
+       group alone names the cycle before the snapshot, a rollback of
+       exactly 8 = N in k + 4.
    * - ``test_rollback``
      - ``test_register_written_twice``
      - A register written twice within the window (in Large also by both
@@ -274,12 +275,14 @@ Top-level tests
      - A restore flipped in one bit, in either channel, after a comparator
        rollback (C = 4) is found by that channel's restore check in k + 1,
        reported in k + 2 and naming k - 4. C = 7 escalates from k + 3 in
-       Small. In Large it is a rollback in k + 3, where the checker runs
-       and the state group names the cycle before the snapshot, k - 5, so
-       C = 9 escalates from k + 4. A restore flipped in four bits that
-       leave the check bits unchanged passes the restore check. The state
-       group then names the cycle before the snapshot, C = 9 escalates, the
-       block stalls from k + 4, and ``STATUS`` gives the distance cause.
+       Small. In Large it is a rollback of C = 7 in k + 3. The checker runs
+       there and the state group sees the bad restore, but the rollback
+       reloads the snapshot of k - 4, so the state report is dropped and
+       the run goes on with no escalation. A restore flipped in four bits
+       that leave the check bits unchanged passes the restore check. The
+       state group then names the cycle before the snapshot, k - 5, C = 9
+       escalates, the block stalls from k + 4, and ``STATUS`` gives the
+       distance cause.
    * - ``test_lockstep``
      - ``test_retry_limit``
      - A value that is wrong on every replay, in either channel, gives exactly
@@ -294,6 +297,42 @@ Top-level tests
      - ``test_checker_skew``
      - After each of a dozen rollbacks the checker is stalled in k + 1 and
        k + 2 only, and its state in k + 3 is the primary's of k + 1.
+   * - ``test_restore_load``
+     - ``test_primary_load_primary_leading``,
+       ``test_checker_load_primary_leading``,
+       ``test_checker_load_checker_leading``,
+       ``test_primary_load_checker_leading``
+     - One channel loads the restore of a comparator rollback (C = 4) with
+       one bit flipped, in lockstep with the primary or the checker
+       leading, under traffic, backpressure and interrupts. Each test takes
+       one channel and one lead, and flips five bits spread from the bottom
+       to the top of the state list, with the mismatch presented by either
+       channel. In Large the restore check reports in k + 2 naming k - 4,
+       and the rollback of C = 7 in k + 3 drops the state report of that
+       cycle. No escalation follows, and the program runs to its end with
+       the registers, the egress and the replay checked against the model
+       and the golden run. In Small the restore check escalates by distance
+       from k + 3, and the record names that channel's restore check and
+       the channel as the suspect, on the outputs in every cycle and in
+       ``STATUS``.
+   * - ``test_restore_load``
+     - ``test_lead_restrobe_load``
+     - With each channel leading, a data single is placed in the lead's
+       snapshot that a comparator rollback (C = 4) restores, so the lead
+       re-strobes in k + 1, and the lead loads the re-strobe with one bit
+       flipped, three times at bits spread over the state list. The
+       restore check of the re-strobe reports in k + 3 naming k - 4. In
+       Large the rollback of C = 8 in k + 4 drops the state report of that
+       cycle, which names the re-strobe cycle, and the program runs to its
+       end against the golden run. In Small C = 8 escalates from k + 4 with
+       the lead's restore-check record.
+   * - ``test_restore_load``
+     - ``test_check_restrobe_load``
+     - The same with the check channel's snapshot and re-strobe. The check
+       channel is not stalled in k + 3, so its state report comes there,
+       names the broadcast cycle k and is retargeted to k - 5 before the
+       restore check's rollback is presented. C = 9 escalates from k + 4 in
+       both builds, with the check channel's restore-check record.
    * - ``test_store``
      - ``test_single_upsets``
      - One flipped bit in a register-file word, a delayed-write entry, a
@@ -467,6 +506,15 @@ Cover points
    * - Bad restore found by the restore check, and by the state group when
        the check bits agree
      - ``test_restored_state_mismatch``
+   * - Wrong restore load after a comparator rollback, rolled back with
+       C = 7 in Large and escalated in Small
+     - ``test_primary_load_primary_leading``,
+       ``test_checker_load_primary_leading``,
+       ``test_checker_load_checker_leading``,
+       ``test_primary_load_checker_leading``
+   * - Wrong re-strobe load after a comparator rollback, the lead's rolled
+       back with C = 8 in Large and the check channel's escalated
+     - ``test_lead_restrobe_load``, ``test_check_restrobe_load``
    * - Retry window held while a link awaits the answer to a hub cut, to the
        limit and past it, with a fast and a slow port clock
      - ``test_retry_limit_fast_answer``, ``test_retry_limit_slow_answer``,
@@ -752,10 +800,9 @@ The tests are in three modules, each a job of its own that took 85 s to
        word, cause 7 for the restore path), with the record in the
        registers and the fence's log entry, and traffic to the end of the
        program. The restore path is driven by rollbacks of C = 3 from a
-       single that the mid channel reads, because after a comparator
-       rollback the state report of the wrong restore has C = 9 and
-       escalates. After each check-channel case a stuck output in the new
-       lead escalates with a permanent retry-limit record.
+       single that the mid channel reads. After each check-channel case a
+       stuck output in the new lead escalates with a permanent retry-limit
+       record.
    * - ``test_double_degrades``
      - A double in a register-file word of each role, read once, fenced with
        cause 7.
@@ -1136,11 +1183,10 @@ test.
      - A bit of ``o_pri_restore_state`` and then of ``o_chk_restore_state``
        held at a value in every restore cycle after a TCM rollback (C = 3).
        The restore check reports the channel, in Small with C = 6 above N.
-       In Large it gives C = 6, the state group then a rollback of 8, and
-       the restore check of that rollback C = 11, so the escalation by
-       distance names that channel in both builds. A comparator rollback
-       would let the state group escalate first in Large, with the channel
-       unknown.
+       In Large it gives a rollback of C = 6, which drops the state report
+       of its own cycle, and the restore check of that rollback gives
+       C = 9, so the escalation by distance names that channel in both
+       builds.
    * - ``test_stuck_state_bit``
      - Bit 7 of the program counter in one channel's ``i_X_state``, driven at
        0 by the testbench, in each channel. The program first sets the bit at
@@ -1192,13 +1238,6 @@ test.
      - The log entry of a restore-check report marks the physical channel
        that reported it in [18:17], for each role in lockstep and with the
        checker leading.
-
-The tests of a restore check next to a broadcast of C = 1 check the
-re-strobe on the channel's restore port, the cycles of the tag report and of
-the restore check in the model, every broadcast against the distances of the
-specification, and the cycle stamp, C and cause of the case's three log
-entries, so a run that misses a step fails. The program then runs to its end
-against the golden run.
    * - ``test_record_overflow``
      - A control-register burst leaves M writes in the cycles a - 1 to a + 2
        around its first write a, and a checker output flip rolls the primary
@@ -1227,6 +1266,13 @@ against the golden run.
        primary's consumption of the voided response escalates instead, with
        cause 5, the port's link signature and no suspect, on each port. The
        egress entries that were never presented stay off the egress.
+
+The tests of a restore check next to a broadcast of C = 1 check the
+re-strobe on the channel's restore port, the cycles of the tag report and of
+the restore check in the model, every broadcast against the distances of the
+specification, and the cycle stamp, C and cause of the case's three log
+entries, so a run that misses a step fails. The program then runs to its end
+against the golden run.
 
 The escalation record of a retry-limit escalation is also checked by
 ``test_escalation`` of ``test_regs``, where a persistent fault gives the same
@@ -1763,7 +1809,7 @@ Each failing test of the fourth run passes when run again with these fixes
 (``STRESS_CYCLES=20000``, same seed and test).
 
 Sixth run: lockstep and both split modes
-""""""""""""""""""""""""""""""""""""""""""
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The sixth run was made on the design with the commit queues' early codeword
 registers and the per-channel restore-check ages. Besides the three stress

@@ -719,10 +719,16 @@ class RefModel:
         kept = []
         escalate = None
         for source, named, groups in self.reports_now:
-            if source == "state" and (named in self.broadcasts or named in self.restrobe_cycles):
-                earlier = named - self.broadcasts.get(named, self.restrobe_cycles.get(named)) - 1
-                if earlier in self.broadcasts:
-                    escalate = escalate or "state after a restore names a broadcast cycle"
+            restored = self._restore_distance(named) if source == "state" else None
+            if restored is not None:
+                # Drop the report once a later restore has reached the snapshot and replaced the state, before
+                # its new target can escalate
+                snapshot = named - restored
+                if self._restored_since(named, snapshot, r):
+                    continue
+                earlier = snapshot - 1
+                if self._restore_distance(earlier) is not None:
+                    escalate = escalate or "state after a restore names a restore cycle"
                 kept.append((source, earlier, groups))
             elif source.startswith("stored_") and groups == ("tag",) and (named < 0 or self.discarded(named, r)):
                 # The reads of the next cycle used the flipped tag too. A tag report counts a cycle
@@ -771,6 +777,17 @@ class RefModel:
             return
         self.predicted[k] = distance
         self.rollbacks.append(Rollback(k, distance, kept))
+
+    def _restore_distance(self, cycle):
+        """C' of the lead's restore in cycle, one above the broadcast's for a re-strobe, or None."""
+        if cycle in self.broadcasts:
+            return self.broadcasts[cycle]
+        return self.restrobe_cycles.get(cycle)
+
+    def _restored_since(self, cycle, snapshot, r):
+        """Whether a restore after cycle, up to the broadcast of r, went back to snapshot or earlier."""
+        restores = list(self.broadcasts.items()) + list(self.restrobe_cycles.items())
+        return any(cycle < k <= r and k - distance <= snapshot for k, distance in restores)
 
     def _retry_options(self, k):
         """Whether a broadcast in cycle k can be a retry: True, False or both."""

@@ -191,12 +191,15 @@ async def test_restored_state_mismatch(dut):
         env.log.info("%s restore flipped in broadcast cycle %d; the restore check names cycle %d, C = 7, N = %d",
                      channel, k, k - 4, n)
         if n >= 7:
-            # The checker runs in k + 3, so the state group sees the bad restore of k there too. It names
-            # the cycle before the snapshot, k - 5, which the rollback of k + 3 keeps: C = 9 escalates.
-            causes.append(await expect_escalation(env, k + 4, CAUSE_DISTANCE, f"{channel} restore check"))
+            # The checker runs in k + 3, so the state group sees the bad restore of k there too. The
+            # rollback of k + 3 reloads the snapshot of k - 4, which drops that report, and the run goes on.
+            await env.quiet()
             seen = [b for b in env.broadcasts if b[0] >= k]
             expected = [(k, 4), (k + 3, 7)]
+            env.log.info("%s restore check: broadcasts %s, expected %s, safe state %s", channel, seen, expected,
+                         "none" if env.ref.safe_from is None else f"from {env.ref.safe_from}")
             assert seen == expected, f"{channel} restore check: expected {expected}, seen {seen}"
+            assert env.ref.safe_from is None, f"{channel} restore check: escalation after the rollback of C = 7"
             outcomes.append("rollback")
         else:
             causes.append(await expect_escalation(env, k + 3, CAUSE_DISTANCE, f"{channel} restore check"))

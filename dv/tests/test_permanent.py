@@ -610,8 +610,8 @@ async def test_stuck_restore_path(dut):
         force = RestoreForce(bench, channel, bit)
         task = cocotb.start_soon(force.run())
 
-        # Start from a TCM rollback (C = 3). After a comparator rollback the checker runs in k + 3, and in
-        # Large the state group escalates there by C = 9 before any restore check can.
+        # Start from a TCM rollback (C = 3). In Large its restore check rolls back with C = 6, and the check of
+        # that restore escalates with C = 9.
         env.soc.inject_flip(bits=(9,))
         env.log.info("cycle %d: single-bit TCM flip armed with the %s restore bit %d held", env.cycle, channel, bit)
         record = await bench.wait_escalation(400, f"{channel} restore data bit {bit} stuck")
@@ -764,8 +764,8 @@ async def test_record_causes(dut):
     env, bench = await start(dut, seed=148, ops=400, budget=9000, profile=None)
     seen = {}
 
-    # Distance: a restore flip on every rollback, found by the restore check (in Large the state group
-    # escalates first)
+    # Distance: a restore flip on every rollback, found by the restore check (in Large the first check
+    # rolls back with C = 7 and the check of that restore escalates with C = 10)
     await env.quiet()
     flips = {"left": 3}
 

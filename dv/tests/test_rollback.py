@@ -86,12 +86,12 @@ async def test_rollback_of_exactly_n(dut):
         return [bit]
 
     # Expect the restore check of k + 1 to report in k + 2 and name the target k - 3 (C = 6). In Large the
-    # checker is not stalled in k + 3, so the state group then sees the bad restore of k and names the
-    # cycle before its snapshot, k - 4 (C = 8 = N).
+    # checker is not stalled in k + 3, so the state group also sees the bad restore of k there, but the
+    # rollback of C = 6 presented in k + 3 reloads the snapshot of k - 3 and drops that report.
     k, later = await tcm_with_bad_restore(one_bit, "one-bit")
     if n >= 8:
-        expected = [(k, 3), (k + 3, 6), (k + 4, 8)]
-        assert later == expected, f"restore check and state group: expected {expected}, seen {later}"
+        expected = [(k, 3), (k + 3, 6)]
+        assert later == expected, f"restore check: expected {expected}, seen {later}"
     else:
         assert later == [(k, 3)], f"restore check: expected one rollback of C = 3, seen {later}"
         await expect_escalation(env, k + 3, CAUSE_DISTANCE, "restore check after the TCM rollback")

@@ -11,6 +11,7 @@ from pmltb.core import read_int
 from pmltb.env import build_of, make_env
 from pmltb.held import flip
 from pmltb.stress import Cover, StressBench
+from test_lockstep import silent_restore_flip
 from test_regs import (CAUSE_STORE, CSR_TAG, CSR_WORD, RF_TAG, RF_WORD, SCRUB_INTERVAL, SCRUB_READ, STATUS,
                        STORE_DOUBLE, STORE_DOUBLE_CHK, StoreBench, check_bits)
 
@@ -95,7 +96,10 @@ async def test_link_up_after_escalation(dut):
         env.chk.inject_state_flip(env.chk.layout.trace_offset + 40 + round_index)
         env.ref.state_flips[("chk", env.cycle + 1)] = 1 << (env.chk.layout.trace_offset + 40 + round_index)
         await env.run(8)
-        env.pri.inject_restore_flip(env.pri.layout.trace_offset + 3)
+
+        # Keep the check bits of the bad restore, so that the state group escalates by distance in both
+        # builds. The rollback of a one-bit flip's restore check reloads the snapshot in Large.
+        silent_restore_flip(env.pri, env.rng)
         env.inject("pri", "output", "rf_write")
         await env.run_until(lambda: env.ref.safe_from is not None, 100, "the escalation")
         bench.log.info("round %d: broadcasts %s, escalation in cycle %d (%s)", round_index,
