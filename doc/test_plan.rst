@@ -732,7 +732,11 @@ broadcast cycle from the run's candidates or the channel of the doubles, and
 then either fences the channel from the next cycle, with its record on
 ``o_degrade_channel``, ``o_degrade_cause`` and ``o_degrade_signature``, in
 ``DEGRADATION`` and in ``STATUS``, or escalates a cycle later with the record
-of the report cycle. While degradation is enabled, a kept restore-check
+of the report cycle. A comparator state report on the state that a restore
+of C' loaded in cycle x is dropped when a later restore up to the report
+cycle (a broadcast, a lead re-strobe or the lead void, each with its own C)
+has gone back to cycle x - C' or earlier. Otherwise it names x - C' - 1 and
+escalates when that cycle is itself a restore cycle. While degradation is enabled, a kept restore-check
 report of exactly one channel in a report cycle is taken as a double in that
 channel's state, with the restore check's signature, so a stuck restore path
 degrades with cause 7. Reports of two or more channels' restore checks in one
@@ -755,12 +759,13 @@ lead fence, the odd-channel table and the verdict, and runs of the model
 against an ideal block that follows its predictions, with an upset in each
 role and a stuck output in each role ending in the expected degradation.
 
-The tests are in three modules, each a job of its own that took 85 s to
+The tests are in four modules, each a job of its own that took 35 s to
 113 s in the last runs, two jobs at a time on a shared machine:
 ``test_voting`` (traffic, upsets, modes and stress),
-``test_voting_faults`` (degradation and the design review cases) and
-``test_voting_targets``. The other two import their helpers from
-``test_voting``.
+``test_voting_faults`` (degradation and the design review cases),
+``test_voting_restore`` (a restore loaded wrong after a comparator
+rollback) and ``test_voting_targets``. The other three import their helpers
+from ``test_voting``.
 
 .. list-table:: Voting-mode tests (Large build)
    :header-rows: 1
@@ -799,10 +804,22 @@ The tests are in three modules, each a job of its own that took 85 s to
        degradation that fences that channel (cause 2 for the output and the
        word, cause 7 for the restore path), with the record in the
        registers and the fence's log entry, and traffic to the end of the
-       program. The restore path is driven by rollbacks of C = 3 from a
-       single that the mid channel reads. After each check-channel case a
-       stuck output in the new lead escalates with a permanent retry-limit
-       record.
+       program. The restore path is first reached by rollbacks of C = 3
+       from a single that the mid channel reads, so the restore check's
+       rollback has C = 6. After each check-channel case a stuck output in
+       the new lead escalates with a permanent retry-limit record.
+   * - ``test_stuck_restore_after_comparator``
+     - A restore data bit held by a simulator force in the lead, the mid and
+       the check channel, first reached by a comparator rollback (C = 4) in
+       cycle k from a state flip of another role. The block must broadcast
+       (k, 4) and (k + 3, 7). The restore check's report of k + 2 counts as a
+       double of the channel and is deferred into the broadcast of k + 3,
+       which drops the comparator's report on the wrongly restored state.
+       The channel is fenced from k + 4 with cause 7 and the restore check's
+       signature, the record is checked in the registers and in the fence's
+       log entry, and traffic goes on to the end of the program. The
+       coverage run skips this test, because Verilator does not apply a
+       force from the testbench.
    * - ``test_double_degrades``
      - A double in a register-file word of each role, read once, fenced with
        cause 7.
@@ -894,6 +911,27 @@ The tests are in three modules, each a job of its own that took 85 s to
        by the replay's read. Its report falls within N cycles of the fence,
        and it gives one broadcast with C = 3 in the cycle after the report
        and no escalation.
+   * - ``test_wrong_restore_degrades``
+     - With the primary leading, a state flip of one role gives a comparator
+       rollback (C = 4) in cycle k, and the core of another role (the lead,
+       the mid and the check channel in turn) loads that restore with one
+       bit flipped below the trace. The block must broadcast (k, 4) and
+       (k + 3, 7) and fence that channel from k + 4 with cause 7 and the
+       restore check's signature (structure 8), because the broadcast of
+       k + 3 drops the state report of k + 3 on the wrong state. Every
+       running channel's restore in k + 3, the roles that the fence table
+       leaves, ``STATUS``, ``DEGRADATION``, ``ESCALATION_SIGNATURE`` at
+       zero, ``IRQ_STATUS`` [3], the fence's log entry, ``COUNT[13]`` to
+       ``COUNT[18]`` and the traffic to the end of the program are checked
+       against the model and the golden run.
+   * - ``test_wrong_restore_degrades_other_leads``
+     - The cases of ``test_wrong_restore_degrades`` with the checker and
+       with the third channel leading.
+   * - ``test_wrong_restore_degradation_disabled``
+     - The same faults with each lead and role and ``CONTROL`` [4] clear.
+       The rollback of C = 7 in k + 3 restores every channel, no channel is
+       fenced, nothing escalates, and the program ends equal to the golden
+       run.
    * - ``test_voting_targets``
      - Error-free runs with each lead (W latency exactly N, no core-side
        ready low, stalls only in the mid's cycle 0 and the check's cycles 0
@@ -956,6 +994,16 @@ Cover points
      - ``test_permanent_faults_degrade``
    * - Second permanent fault after a degradation escalates with its record
      - ``test_permanent_faults_degrade``
+   * - Degradation fencing a channel whose stuck restore path a comparator
+       rollback reaches, in each role
+     - ``test_stuck_restore_after_comparator``
+   * - Restore loaded wrong after a comparator rollback, degrading, each
+       lead and role
+     - ``test_wrong_restore_degrades``,
+       ``test_wrong_restore_degrades_other_leads``
+   * - Restore loaded wrong after a comparator rollback, rolled back with
+       degradation disabled, each lead and role
+     - ``test_wrong_restore_degradation_disabled``
    * - Covered-state double degrading each role
      - ``test_double_degrades``
    * - Covered-state double found in the degrading broadcast too, each role
