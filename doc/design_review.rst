@@ -8,8 +8,10 @@ from a review of the later work on per-channel decoding and on check bits in
 covered state, a fourth (S) from a review of split mode, write-time
 encoding and the TCM history codewords, and a fifth (V) from a review of
 three-channel voting mode. Each fault below was fixed in the
-plan, and the last column names the test or run that covers it. The rules themselves are in
-the interface specification.
+plan, and the last column names the test or run that covers it. The faults
+D1 and D2 were found in the design after it was built, and were fixed in the
+specification and the RTL. The rules themselves are in the interface
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -419,3 +421,31 @@ the interface specification.
      - ``test_voting_faults`` (``test_tcm_after_degradation``: a TCM single in the
        first N cycles after a degradation rolls back once with no
        escalation)
+   * - D1
+     - Large build, lockstep. A comparator rollback of C = 4 in cycle k
+       restores the primary, and its core loads the restore with one bit
+       wrong. The restore check reports in k + 2 and broadcasts C = 7 in
+       k + 3. The comparator's state report of k + 3 on the wrong state is
+       retargeted to the cycle before the snapshot, k - 5, which that
+       broadcast does not discard, so C = 9 escalates. In voting mode the
+       same case escalates instead of fencing the channel.
+     - Needless escalation
+     - A retargeted state report is dropped once a later restore has gone
+       back to the snapshot's cycle, because that restore replaced the
+       state.
+     - ``test_restore_load`` (a bad load of either channel with either
+       lead), ``test_voting_restore`` (every role and lead, with and
+       without degradation), ``test_voting_faults``
+       (``test_stuck_restore_after_comparator``), coordinator unit test
+       (``restore_check_drops_state_report``)
+   * - D2
+     - Two synchronizers sample ``i_rst_n``, one for the units and a longer
+       one for the coordinator and the port gates. A release near an edge
+       can be taken by their first stages at different edges, so cycle 0
+       begins while the commit queues' readies are still in reset (an
+       access in cycle 0 is refused) or one edge late.
+     - Lost access in cycle 0
+     - One synchronizer decides the release. The late reset is a register
+       behind the synchronized reset, and asserts with it.
+     - ``test_reset`` (``test_release_one_edge_late``: the units'
+       synchronizer takes the release one edge late)
