@@ -2886,6 +2886,11 @@ Limitations
   unchanged (an even number of flips in one slice whose code columns cancel)
   passes it. In lockstep the state comparison still finds it, with the earlier
   distance plus 5, and in split mode nothing does.
+- A re-strobe that a channel other than the lead loads wrong is reported by
+  its restore check in k + 3 and broadcast in k + 4, while the comparator's
+  report on the wrong state comes in k + 3. After a broadcast of C, that
+  report names k - C - 1 and is not dropped, so after a comparator rollback it
+  escalates by distance even in the Large build.
 - A bit stuck in one snapshot slot is corrected by the re-strobe on every
   restore from that slot, so it never escalates and is never marked
   permanent. Only the channel's single-error counter (``COUNT[9]``,
