@@ -1110,6 +1110,14 @@ The campaign was run in the Large build with the job seeds 1 to 8 (seeds
      - 0
      - 8
      - 0
+   * - Fourth, on the design that drops a state report about a restore
+       once a later restore has reached its snapshot, job seeds 11 to 14
+     - 4
+     - 1,865
+     - 1,821
+     - 1
+     - 3
+     - 1
 
 Every failure of the first run came from the stimulus, and each stopped the
 run at its first escalation:
@@ -1132,6 +1140,15 @@ run at its first escalation:
 The stress run now waits for each upset's broadcast before it looks for the
 next calm cycle (see ``test_voting_stress_1`` above), and every seed of the
 second run passed. The Small build has no voting mode and was not run.
+
+The failure of the fourth run (seed 13,700, cycle 1,321) also comes from the
+stimulus. An output upset of the mid channel in cycle 1,318 gave that
+channel a control-register write that its sparse buffer could not hold, and
+the overflow escalated with cause 3 in the cycle after the comparator's
+broadcast. The model predicted the same escalation, and the specification
+requires it, but the stress run takes every escalation as a failure. The
+seed fails in the same way on the design before that run's change. It is
+listed as a known issue.
 
 Undecided cases
 ~~~~~~~~~~~~~~~
@@ -1978,6 +1995,47 @@ own upsets are left to the directed TCM tests.
 The second and third runs checked the counters 4,621 times and read
 ``STATUS`` in traffic 22,083 times. No run showed a coprocessor that took none
 of the requests that the hub accepted.
+
+Seventh run: lockstep, after the change to restored-state reports
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The seventh run was made on the design that drops a state report about a
+restore once a later restore has reached that restore's snapshot, and takes
+the late core reset from the one reset synchronizer. It ran the three
+stress tests in lockstep on the job seeds 71 and 72 in both builds, with
+the commands of the sixth run, four jobs at a time beside the voting
+campaign. The split-mode stress tests were not run again.
+
+.. list-table:: Seventh run, 20,000 cycles per seed
+   :header-rows: 1
+
+   * - Mode
+     - Build
+     - Seeds
+     - Cycles
+     - Injections, of them restore flips
+     - Broadcasts, from link reports
+     - Escalations
+     - Programs checked at their end
+     - Seeds failed
+   * - Lockstep
+     - Large
+     - 6
+     - 122,865
+     - 2,597, 26
+     - 1,314, 25
+     - 188
+     - 87
+     - 0
+   * - Lockstep
+     - Small
+     - 6
+     - 122,078
+     - 2,569, 24
+     - 1,194, 0
+     - 185
+     - 94
+     - 0
 
 Results
 -------
