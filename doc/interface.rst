@@ -2375,8 +2375,9 @@ cycles later like every other input.
   stalled. A response is delivered when ``o_pri_cop_rsp_valid`` and
   ``i_pri_cop_rsp_ready`` are high in such a cycle.
 - ``o_pri_cop_rsp_data`` is zero while the link offers no response, so the
-  presentation is stable within the core cycle. In the safe state the data is
-  free.
+  presentation is stable within the core cycle. While the lead is stalled, its
+  valid is low and the data is that of the response the link offers, or zero.
+  In the safe state the data is free.
 - On the port side the usual valid and ready rules hold on ``o_cop_req_*`` and
   ``i_cop_rsp_*``, with three exceptions in which ``o_cop_req_valid`` falls
   before its handshake: in the port cycle in which a cut is applied, when the
