@@ -1,6 +1,7 @@
 pkg/pml_pkg.sv
 common/pml_checks_on.sv
 common/pml_ram_ar.sv
+common/pml_ram_sel.sv
 common/pml_sync.sv
 common/pml_reset_sync.sv
 common/pml_async_fifo.sv

@@ -27,21 +27,23 @@ module pml_async_fifo #(
     output logic [PTR_W-1:0] o_rd_wr_ptr
 );
 
-  logic [PTR_W-1:0]             wr_bin_r;
-  logic [PTR_W-1:0]             wr_bin_nxt;
-  logic [PTR_W-1:0]             wr_gray_r;
-  logic [PTR_W-1:0]             rd_gray_sync;
-  logic [PTR_W-1:0]             rd_bin_seen;
-  logic                         push;
+  logic [PTR_W-1:0]            wr_bin_r;
+  logic [PTR_W-1:0]            wr_bin_nxt;
+  logic [PTR_W-1:0]            wr_gray_r;
+  logic [PTR_W-1:0]            rd_gray_sync;
+  logic [PTR_W-1:0]            rd_bin_seen;
+  logic                        push;
 
-  logic [PTR_W-1:0]             rd_bin_r;
-  logic [PTR_W-1:0]             rd_bin_nxt;
-  logic [PTR_W-1:0]             rd_gray_r;
-  logic [PTR_W-1:0]             wr_gray_sync;
-  logic [PTR_W-1:0]             wr_bin_seen;
-  logic                         pop;
-  logic [      1:0][ADDR_W-1:0] rd_addr;
-  logic [      1:0][ WIDTH-1:0] rd_data;
+  logic [PTR_W-1:0]            rd_bin_r;
+  logic [PTR_W-1:0]            rd_bin_nxt;
+  logic [PTR_W-1:0]            rd_gray_r;
+  logic [PTR_W-1:0]            wr_gray_sync;
+  logic [PTR_W-1:0]            wr_bin_seen;
+  logic                        pop;
+  logic [DEPTH-1:0]            rd_row_r;
+  logic [DEPTH-1:0]            rd_row_nxt;
+  logic [      1:0][DEPTH-1:0] rd_sel;
+  logic [      1:0][WIDTH-1:0] rd_data;
 
   // Convert Gray to binary
   function automatic logic [PTR_W-1:0] gray_to_bin(input logic [PTR_W-1:0] gray);
@@ -71,11 +73,13 @@ module pml_async_fifo #(
     end
   end
 
-  // Storage, read combinationally at the head and the entry behind it
-  assign rd_addr[0] = rd_bin_r[ADDR_W-1:0];
-  assign rd_addr[1] = rd_bin_r[ADDR_W-1:0] + ADDR_W'(1);
+  // Storage, read combinationally at the head and the entry behind it. The
+  // head's row is kept one-hot beside the read pointer, so that no address
+  // decode lies on the read.
+  assign rd_sel[0] = rd_row_r;
+  assign rd_sel[1] = {rd_row_r[DEPTH-2:0], rd_row_r[DEPTH-1]};
 
-  pml_ram_ar #(
+  pml_ram_sel #(
       .WIDTH (WIDTH),
       .DEPTH (DEPTH),
       .READS (2),
@@ -85,7 +89,7 @@ module pml_async_fifo #(
       .i_wr_en  (push),
       .i_wr_addr(wr_bin_r[ADDR_W-1:0]),
       .i_wr_data(i_wr_data),
-      .i_rd_addr(rd_addr),
+      .i_rd_sel (rd_sel),
       .o_rd_data(rd_data)
   );
 
@@ -118,6 +122,7 @@ module pml_async_fifo #(
   assign o_rd_valid = i_rd_live & (rd_bin_r != wr_bin_seen);
   assign pop = i_rd_pop & o_rd_valid;
   assign rd_bin_nxt = rd_bin_r + PTR_W'(pop);
+  assign rd_row_nxt = pop ? rd_sel[1] : rd_row_r;
   assign o_rd_ptr = rd_bin_r;
   assign o_rd_wr_ptr = wr_bin_seen;
 
@@ -125,9 +130,11 @@ module pml_async_fifo #(
     if (!i_rd_rst_n) begin
       rd_bin_r  <= '0;
       rd_gray_r <= '0;
+      rd_row_r  <= DEPTH'(1);
     end else begin
       rd_bin_r  <= rd_bin_nxt;
       rd_gray_r <= rd_bin_nxt ^ (rd_bin_nxt >> 1);
+      rd_row_r  <= rd_row_nxt;
     end
   end
 
@@ -194,6 +201,11 @@ module pml_async_fifo #(
   assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_started)
       i_rd_live |-> 32'(rd_used) <= DEPTH)
   else $error("read side sees more than %0d entries", DEPTH);
+
+  a_read_row :
+  assert property (@(posedge i_rd_clk) disable iff (!i_rd_rst_n || !rd_started)
+      rd_row_r == DEPTH'(1) << rd_bin_r[ADDR_W-1:0])
+  else $error("read row %b does not match read pointer %0d", rd_row_r, rd_bin_r);
 
   // Each side moves its own Gray pointer by at most one bit a cycle
   a_gray_write :

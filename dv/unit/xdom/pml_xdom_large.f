@@ -1,6 +1,7 @@
 ../../../rtl/pkg/pml_pkg.sv
 ../../../rtl/common/pml_checks_on.sv
 ../../../rtl/common/pml_ram_ar.sv
+../../../rtl/common/pml_ram_sel.sv
 ../../../rtl/common/pml_sync.sv
 ../../../rtl/common/pml_reset_sync.sv
 ../../../rtl/common/pml_async_fifo.sv
