@@ -94,7 +94,7 @@ module pml_irf
   logic [ISSUE-1:0][CODE_W-1:0] retire_word;
   logic [ISSUE-1:0] retire_repair;
 
-  logic [2*READ_PORTS:0][REG_COUNT-1:0] file_rd_sel;
+  logic [2*READ_PORTS:0][REG_ADDR_W-1:0] file_rd_addr;
   logic [2*READ_PORTS:0][CODE_W-1:0] file_rd_word;
   logic [ISSUE:0] file_wr_en;
   logic [ISSUE:0][REG_ADDR_W-1:0] file_wr_addr;
@@ -105,8 +105,6 @@ module pml_irf
   logic [READ_PORTS-1:0][XLEN-1:0] read_data_r;
   logic [READ_PORTS-1:0][ENTRIES-1:0] read_pick_r;
   logic [READ_PORTS-1:0][CHECK_W-1:0] read_check;
-  logic [READ_PORTS-1:0][REG_COUNT-1:0] read_row_r;
-  logic [READ_PORTS-1:0][REG_COUNT-1:0] read_row_nxt;
   logic [READ_PORTS-1:0] read_checked_r;
   logic [READ_PORTS-1:0] read_checked_nxt;
   target_t [READ_PORTS-1:0] read_target_r;
@@ -346,18 +344,15 @@ module pml_irf
   assign file_wr_en   = {retire_en, repair_file_en};
   assign file_wr_addr = {retire_addr, repair_target_r.addr};
   assign file_wr_word = {retire_word, repair_word_r};
-
-  // Select file rows one-hot: the reads and the scrub by their addresses, the
-  // check-bit fetches from a register of the row (see below)
   always_comb begin
     for (int read = 0; read < READ_PORTS; read++) begin
-      file_rd_sel[READ_PORTS+1+read] = read_row_r[read];
-      file_rd_sel[read] = REG_COUNT'(1) << i_rd_addr[read];
+      file_rd_addr[READ_PORTS+1+read] = read_target_r[read].addr;
     end
-    file_rd_sel[READ_PORTS] = REG_COUNT'(1) << i_scrub_addr;
+    file_rd_addr[READ_PORTS] = i_scrub_addr;
+    file_rd_addr[READ_PORTS-1:0] = i_rd_addr;
   end
 
-  pml_ram_sel #(
+  pml_ram_ar #(
       .WIDTH (CODE_W),
       .DEPTH (REG_COUNT),
       .READS (2 * READ_PORTS + 1),
@@ -367,7 +362,7 @@ module pml_irf
       .i_wr_en  (file_wr_en),
       .i_wr_addr(file_wr_addr),
       .i_wr_data(file_wr_word),
-      .i_rd_sel (file_rd_sel),
+      .i_rd_addr(file_rd_addr),
       .o_rd_data(file_rd_word)
   );
 
@@ -469,14 +464,10 @@ module pml_irf
     // Fetch the check bits a cycle later, off the read path, from where the
     // word is then. An entry that retired under a new write of its slot is
     // fetched from its file word, because the write replaced its check bits.
-    // Otherwise only a repair of the same word can have changed them. The
-    // file row is registered one-hot, zero unless the word is in the file,
-    // so that no address decode lies in front of the check.
-    assign read_row_nxt[read] = {REG_COUNT{read_target_nxt[read].file}} &
-        (REG_COUNT'(1) << read_target_nxt[read].addr);
-
+    // Otherwise only a repair of the same word can have changed them.
     always_comb begin
-      read_check[read] = file_rd_word[READ_PORTS+1+read][CODE_W-1:XLEN];
+      read_check[read] = {CHECK_W{read_target_r[read].file}} &
+          file_rd_word[READ_PORTS+1+read][CODE_W-1:XLEN];
       for (int index = 0; index < ENTRIES; index++) begin
         read_check[read] |= {CHECK_W{read_pick_r[read][index] & ~read_target_r[read].file}} &
             entry_check[index];
@@ -545,13 +536,11 @@ module pml_irf
     if (!i_rst_n) begin
       read_checked_r  <= '0;
       read_target_r   <= '0;
-      read_row_r      <= '0;
       scrub_checked_r <= 1'b0;
       scrub_target_r  <= '0;
     end else begin
       read_checked_r  <= read_checked_nxt;
       read_target_r   <= read_target_nxt;
-      read_row_r      <= read_row_nxt;
       scrub_checked_r <= i_scrub_valid & written_r[i_scrub_addr] & ~i_fence;
       scrub_target_r  <= scrub_target_nxt;
     end

@@ -19,12 +19,10 @@ module pml_ram_sel #(
 
   logic [WIDTH-1:0] mem_r[DEPTH];
 
-  // Write each row from the highest port that names it
-  for (genvar row = 0; row < DEPTH; row++) begin : g_row
-    always_ff @(posedge i_clk) begin
-      for (int port = 0; port < WRITES; port++) begin
-        if (i_wr_en[port] && i_wr_addr[port] == ADDR_W'(row)) mem_r[row] <= i_wr_data[port];
-      end
+  // Write rows, the highest port last so that it wins
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < WRITES; port++) begin
+      if (i_wr_en[port]) mem_r[i_wr_addr[port]] <= i_wr_data[port];
     end
   end
 

@@ -1,7 +1,6 @@
 ../../../rtl/pkg/pml_pkg.sv
 ../../../rtl/common/pml_checks_on.sv
 ../../../rtl/common/pml_ram_ar.sv
-../../../rtl/common/pml_ram_sel.sv
 ../../../rtl/common/pml_ecc_enc.sv
 ../../../rtl/common/pml_word_enc.sv
 ../../../rtl/common/pml_word_syn.sv
