@@ -78,13 +78,23 @@ gatesyn $(ROOT)/tools/synth.tcl -top $2 -list $1 -libs $(LIB_DIR) -out $3 -sdc $
   || { tail -20 $3/synth.log; echo "synth: $2 FAILED, log in $3/synth.log"; exit 1; }; }
 endef
 
-# Synthesize a top and report its named paths
+# Synthesize a top, report its named paths, and fail on a negative worst
+# slack, a layout estimate that misses the clock or one that is not given
 define synth_top
 $(call synth_run,$1,$2,$3) && \
 sed -n 's/^Note: \[FLOW-040\] /  estimate: /p' $3/synth.log && \
 sed 's/^/  /' $3/summary.txt && \
 echo "  reports in $3" && \
-if grep -qE 'not found|no path' $3/summary.txt; then echo "synth: $2 lacks a named path"; exit 1; fi
+status=0 && \
+if grep -qE 'not found|no path' $3/summary.txt; then echo "synth: $2 lacks a named path"; status=1; fi && \
+slack=$$(sed -n 's/^worst slack (ps) *//p' $3/summary.txt) && \
+if [ -z "$$slack" ]; then echo "synth: $2 gives no worst slack"; status=1; \
+elif awk -v slack="$$slack" 'BEGIN { exit !(slack < 0) }'; then \
+  echo "synth: $2 worst slack $$slack ps, target not negative, MISSED"; status=1; \
+else echo "synth: $2 worst slack $$slack ps, target not negative, met"; fi && \
+if grep -q '^Note: \[FLOW-040\] .* is met with ' $3/synth.log; then echo "synth: $2 layout estimate meets the clock"; \
+else echo "synth: $2 layout estimate does not meet the clock, or is missing, MISSED"; status=1; fi && \
+exit $$status
 endef
 
 # Measure the sparse buffer at M and at the window, without the 64-register
