@@ -109,7 +109,14 @@ mutants:
 	@$(PYTHON) $(ROOT)/dv/mutants/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants
 
 # Synthesize both builds and measure the sparse buffer
-synth: $(BUILDS:%=synth-%) synth-csr
+# Every part runs, so that one report shows all that misses.
+synth:
+	@status=0; \
+	for part in $(BUILDS) csr; do \
+	  $(MAKE) --no-print-directory synth-$$part || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "synth: FAILED"; else echo "synth: every target met"; fi; \
+	exit $$status
 
 synth-%: synth-libs
 	@$(call synth_top,$(SRC)/rtl/$*.f,$(call top_of,$*),$(BUILD)/synth/$*)
