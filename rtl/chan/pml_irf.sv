@@ -44,6 +44,10 @@ module pml_irf
   localparam int CHECK_W = word_check_w(XLEN);
   localparam int CODE_W = CHECK_W + XLEN;
   localparam int TAG_CHECK_W = RF_TAG_CODE_W - RF_TAG_W;
+  localparam int GROUP_W = 3;
+  localparam int GROUPS = 1 << GROUP_W;
+  localparam int GROUP_ROWS = REG_COUNT / GROUPS;
+  localparam int ROW_W = REG_ADDR_W - GROUP_W;
 
   // Repair or read target: one buffer entry, or a file word
   typedef struct packed {
@@ -94,8 +98,9 @@ module pml_irf
   logic [ISSUE-1:0][CODE_W-1:0] retire_word;
   logic [ISSUE-1:0] retire_repair;
 
-  logic [2*READ_PORTS:0][REG_ADDR_W-1:0] file_rd_addr;
-  logic [2*READ_PORTS:0][CODE_W-1:0] file_rd_word;
+  logic [READ_PORTS+REG_COUNT:0][REG_ADDR_W-1:0] file_rd_addr;
+  logic [READ_PORTS+REG_COUNT:0][CODE_W-1:0] file_rd_word;
+  logic [REG_COUNT-1:0][CHECK_W-1:0] file_row_check;
   logic [ISSUE:0] file_wr_en;
   logic [ISSUE:0][REG_ADDR_W-1:0] file_wr_addr;
   logic [ISSUE:0][CODE_W-1:0] file_wr_word;
@@ -105,6 +110,8 @@ module pml_irf
   logic [READ_PORTS-1:0][XLEN-1:0] read_data_r;
   logic [READ_PORTS-1:0][ENTRIES-1:0] read_pick_r;
   logic [READ_PORTS-1:0][CHECK_W-1:0] read_check;
+  logic [READ_PORTS-1:0][GROUPS-1:0] read_group_r;
+  logic [READ_PORTS-1:0][GROUPS-1:0] read_group_nxt;
   logic [READ_PORTS-1:0] read_checked_r;
   logic [READ_PORTS-1:0] read_checked_nxt;
   target_t [READ_PORTS-1:0] read_target_r;
@@ -344,9 +351,11 @@ module pml_irf
   assign file_wr_en   = {retire_en, repair_file_en};
   assign file_wr_addr = {retire_addr, repair_target_r.addr};
   assign file_wr_word = {retire_word, repair_word_r};
+
+  // Read the words of the read ports and the scrubber, then every row
   always_comb begin
-    for (int read = 0; read < READ_PORTS; read++) begin
-      file_rd_addr[READ_PORTS+1+read] = read_target_r[read].addr;
+    for (int row = 0; row < REG_COUNT; row++) begin
+      file_rd_addr[READ_PORTS+1+row] = REG_ADDR_W'(row);
     end
     file_rd_addr[READ_PORTS] = i_scrub_addr;
     file_rd_addr[READ_PORTS-1:0] = i_rd_addr;
@@ -355,7 +364,7 @@ module pml_irf
   pml_ram_ar #(
       .WIDTH (CODE_W),
       .DEPTH (REG_COUNT),
-      .READS (2 * READ_PORTS + 1),
+      .READS (READ_PORTS + REG_COUNT + 1),
       .WRITES(ISSUE + 1)
   ) u_file (
       .i_clk    (i_clk),
@@ -365,6 +374,16 @@ module pml_irf
       .i_rd_addr(file_rd_addr),
       .o_rd_data(file_rd_word)
   );
+
+  // Keep the check bits of every row for the read checks
+  logic unused_rows;
+  always_comb begin
+    unused_rows = 1'b0;
+    for (int row = 0; row < REG_COUNT; row++) begin
+      file_row_check[row] = file_rd_word[READ_PORTS+1+row][CODE_W-1:XLEN];
+      unused_rows ^= ^file_rd_word[READ_PORTS+1+row][XLEN-1:0];
+    end
+  end
 
   // Track written registers so that the file reads zero after reset
   always_comb begin
@@ -465,20 +484,27 @@ module pml_irf
     // word is then. An entry that retired under a new write of its slot is
     // fetched from its file word, because the write replaced its check bits.
     // Otherwise only a repair of the same word can have changed them.
+    // The top address bits of a file word are also registered one-hot, zero
+    // unless the word is in the file, so that their decode stays off the
+    // check. A full one-hot row makes the register-file proof too slow.
+    assign read_group_nxt[read] = {GROUPS{read_target_nxt[read].file}} &
+        (GROUPS'(1) << read_target_nxt[read].addr[REG_ADDR_W-1-:GROUP_W]);
+
     always_comb begin
-      read_check[read] = {CHECK_W{read_target_r[read].file}} &
-          file_rd_word[READ_PORTS+1+read][CODE_W-1:XLEN];
+      read_check[read] = '0;
+      for (int group = 0; group < GROUPS; group++) begin
+        read_check[read] |= {CHECK_W{read_group_r[read][group]}} &
+            file_row_check[group*GROUP_ROWS+int'(read_target_r[read].addr[ROW_W-1:0])];
+      end
       for (int index = 0; index < ENTRIES; index++) begin
         read_check[read] |= {CHECK_W{read_pick_r[read][index] & ~read_target_r[read].file}} &
             entry_check[index];
       end
     end
 
-    // Only the data of the read and only the check bits of the fetch are used
+    // Only the data of the read is used
     logic unused_halves;
-    assign unused_halves = ^{
-      file_rd_word[read][CODE_W-1:XLEN], file_rd_word[READ_PORTS+1+read][XLEN-1:0]
-    };
+    assign unused_halves = ^file_rd_word[read][CODE_W-1:XLEN];
 
     // Check the codeword a cycle later
     pml_word_dec #(
@@ -536,11 +562,13 @@ module pml_irf
     if (!i_rst_n) begin
       read_checked_r  <= '0;
       read_target_r   <= '0;
+      read_group_r    <= '0;
       scrub_checked_r <= 1'b0;
       scrub_target_r  <= '0;
     end else begin
       read_checked_r  <= read_checked_nxt;
       read_target_r   <= read_target_nxt;
+      read_group_r    <= read_group_nxt;
       scrub_checked_r <= i_scrub_valid & written_r[i_scrub_addr] & ~i_fence;
       scrub_target_r  <= scrub_target_nxt;
     end
@@ -801,6 +829,12 @@ module pml_irf
     logic data_known;
     assign address_known = !$isunknown(i_rd_addr[read]);
     assign data_known = !$isunknown(o_rd_data[read]);
+
+    a_group_matches_target :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+      read_group_r[read] == ({GROUPS{read_target_r[read].file}} &
+          (GROUPS'(1) << read_target_r[read].addr[REG_ADDR_W-1-:GROUP_W])))
+    else $error("read port %0d holds a check-bit group that is not its target's", read);
 
     a_read_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) address_known |-> data_known)
