@@ -48,6 +48,8 @@ module pml_csr
   localparam int CHECK_W = word_check_w(XLEN);
   localparam int WORD_W = CHECK_W + XLEN;
   localparam int TAG_CHECK_W = CSR_TAG_CODE_W - CSR_TAG_W;
+  localparam int ADDR_HALF = CSR_ADDR_W / 2;
+  localparam int ADDR_ROWS = 1 << ADDR_HALF;
 
   // A one-entry buffer has one row, and its pointers, random before the first
   // reset, must not name another
@@ -114,8 +116,6 @@ module pml_csr
 
   logic [WORD_W-1:0] read_word_r;
   logic read_source_entry_r;
-  logic [SLOT_W-1:0] read_source_slot_r;
-  logic [CSR_ADDR_W-1:0] read_source_addr_r;
   logic read_checked_r;
   target_t read_target_r;
   logic [WORD_W-1:0] scrub_word_r;
@@ -173,6 +173,7 @@ module pml_csr
   logic [WORD_W-1:0] read_word;
   logic read_checked;
   target_t read_target;
+  target_t read_target_nxt;
   target_t scrub_target;
   target_t read_follow;
   target_t scrub_follow;
@@ -398,12 +399,20 @@ module pml_csr
       .o_rd_data(file_rd_check)
   );
 
-  // Track written registers so that the file reads zero after reset
-  always_comb begin
-    written_nxt = written_r;
-    if (retire_write) begin
-      written_nxt[retire_addr] = 1'b1;
-    end
+  // Track written registers so that the file reads zero after reset. Decode
+  // the retire address in halves, because that synthesizes smaller than an
+  // indexed write.
+  logic [ADDR_ROWS-1:0] retire_high;
+  logic [ADDR_ROWS-1:0] retire_low;
+
+  for (genvar row = 0; row < ADDR_ROWS; row++) begin : g_retire_decode
+    assign retire_high[row] = retire_write & (retire_addr[CSR_ADDR_W-1:ADDR_HALF] == ADDR_HALF'(row));
+    assign retire_low[row] = retire_addr[ADDR_HALF-1:0] == ADDR_HALF'(row);
+  end
+
+  for (genvar word = 0; word < CSR_COUNT; word++) begin : g_written
+    assign written_nxt[word] = written_r[word] |
+        (retire_high[word/ADDR_ROWS] & retire_low[word%ADDR_ROWS]);
   end
 
   // Shift the write monitor
@@ -507,7 +516,32 @@ module pml_csr
   // have been written.
   assign read_checked = ~i_fence & (file_pick | |(pick & ~tag_report & ~tag_double));
 
+  // Keep the read address in the target of an entry that retires now. The
+  // entry of a checked read has a right tag, so it lands in that word.
+  always_comb begin
+    read_target_nxt      = follow(read_target, retire_write, head_r, retire_addr, entry_clear);
+    read_target_nxt.addr = i_rd_addr;
+  end
+
   assign scrub_target = '{live: 1'b1, entry: 1'b0, slot: '0, addr: i_scrub_addr};
+
+  // Look up the scrubbed word's written flag with AND-OR on the decoded
+  // address halves, because that synthesizes smaller than an index.
+  logic [ADDR_ROWS-1:0] scrub_high;
+  logic [ADDR_ROWS-1:0] scrub_low;
+  logic [CSR_COUNT-1:0] scrub_flag;
+  logic scrub_written;
+
+  for (genvar row = 0; row < ADDR_ROWS; row++) begin : g_scrub_decode
+    assign scrub_high[row] = i_scrub_addr[CSR_ADDR_W-1:ADDR_HALF] == ADDR_HALF'(row);
+    assign scrub_low[row]  = i_scrub_addr[ADDR_HALF-1:0] == ADDR_HALF'(row);
+  end
+
+  for (genvar word = 0; word < CSR_COUNT; word++) begin : g_scrub_flag
+    assign scrub_flag[word] = written_r[word] & scrub_high[word/ADDR_ROWS] & scrub_low[word%ADDR_ROWS];
+  end
+
+  assign scrub_written = |scrub_flag;
 
   // Register the read and scrub codewords for the check in the next cycle
   always_ff @(posedge i_clk) begin
@@ -516,18 +550,16 @@ module pml_csr
       scrub_checked_r <= 1'b0;
     end else begin
       read_checked_r  <= read_checked;
-      scrub_checked_r <= i_scrub_valid & written_r[i_scrub_addr] & ~i_fence;
+      scrub_checked_r <= i_scrub_valid & scrub_written & ~i_fence;
     end
   end
 
   always_ff @(posedge i_clk) begin
     read_source_entry_r <= read_target.entry;
-    read_source_slot_r  <= read_target.slot;
-    read_source_addr_r  <= i_rd_addr;
-    read_word_r    <= read_word;
-    read_target_r  <= follow(read_target, retire_write, head_r, retire_addr, entry_clear);
-    scrub_word_r   <= file_rd[1];
-    scrub_target_r <= follow(scrub_target, retire_write, head_r, retire_addr, entry_clear);
+    read_word_r         <= read_word;
+    read_target_r       <= read_target_nxt;
+    scrub_word_r        <= file_rd[1];
+    scrub_target_r      <= follow(scrub_target, retire_write, head_r, retire_addr, entry_clear);
   end
 
   // Check the registered codewords
@@ -611,7 +643,7 @@ module pml_csr
   sig_store_e read_structure;
 
   assign read_structure  = read_source_entry_r ? SIG_CSR_DATA : SIG_CSR_WORD;
-  assign read_word_index = read_source_entry_r ? 7'(read_source_slot_r) : 7'(read_source_addr_r);
+  assign read_word_index = read_source_entry_r ? 7'(read_target_r.slot) : 7'(read_target_r.addr);
 
   // Find the lowest entry with a tag report and with a tag double
   always_comb begin
