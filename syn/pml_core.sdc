@@ -34,7 +34,7 @@ foreach port [get_ports -quiet i_cop_clk*] {
 # figures because either tree can come out the slower.
 if {[llength $cop_clocks] > 1} {
   set latency_min [dict create core_clk 160 cop_clk0 50 cop_clk1 50]
-  set latency_max [dict create core_clk 470 cop_clk0 230 cop_clk1 230]
+  set latency_max [dict create core_clk 470 cop_clk0 290 cop_clk1 290]
 } else {
   set latency_min [dict create core_clk 110 cop_clk0 40]
   set latency_max [dict create core_clk 330 cop_clk0 180]
