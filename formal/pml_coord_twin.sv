@@ -75,6 +75,8 @@ module pml_coord_twin
 
   outputs_t original;
   outputs_t mutant;
+  chan_e    original_target;
+  chan_e    mutant_target;
   logic     settled_r = 1'b0;
 
   // Drive both copies from the same inputs
@@ -89,6 +91,7 @@ module pml_coord_twin
       .o_lead_stall        (original.lead_stall),
       .o_fence_valid       (original.fence_valid),
       .o_fence_channel     (original.fence_channel),
+      .o_fence_target      (original_target),
       .o_safe_state        (original.safe_state),
       .o_safe_request      (original.safe_request),
       .o_escalate_valid    (original.escalate_valid),
@@ -116,6 +119,7 @@ module pml_coord_twin
       .o_lead_stall        (mutant.lead_stall),
       .o_fence_valid       (mutant.fence_valid),
       .o_fence_channel     (mutant.fence_channel),
+      .o_fence_target      (mutant_target),
       .o_safe_state        (mutant.safe_state),
       .o_safe_request      (mutant.safe_request),
       .o_escalate_valid    (mutant.escalate_valid),
@@ -139,5 +143,10 @@ module pml_coord_twin
 
   a_same_outputs :
   assert property (@(posedge i_clk) !settled_r || original == mutant);
+
+  // Compare the fence target only beside a fence, the one cycle it is used
+  a_same_target :
+  assert property (@(posedge i_clk) !settled_r || !original.fence_valid
+      || original_target == mutant_target);
 
 endmodule

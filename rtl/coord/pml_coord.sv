@@ -65,9 +65,11 @@ module pml_coord
     output logic [DIST_W-1:0] o_rollback_distance,
     output logic              o_lead_stall,
 
-    // Fence of a degradation, in the broadcast cycle that decides it
+    // Fence of a degradation, in the broadcast cycle that decides it, and the
+    // channel that the verdict names, set ahead of the fence
     output logic  o_fence_valid,
     output chan_e o_fence_channel,
+    output chan_e o_fence_target,
 
     // Safe state
     output logic o_safe_state,
@@ -130,15 +132,6 @@ module pml_coord
   localparam int REACH_W = 2 ** DIST_W - 1;
   localparam int GAP_MAX = WINDOW + 1;
   localparam int GAP_W = $clog2(GAP_MAX + 1);
-
-  // Covered-state source of a physical channel
-  function automatic sig_source_e store_source(input int channel);
-    unique case (channel)
-      0: return SIG_PRI_STORE;
-      1: return SIG_CHK_STORE;
-      default: return SIG_THIRD_STORE;
-    endcase
-  endfunction
 
   // Slots of the channels' covered-state checks, whose flags come late
   function automatic logic late_slot(input int slot);
@@ -247,6 +240,9 @@ module pml_coord
   logic                                       rollback_base;
   logic                                       rollback_quiet;
   logic                                       fence_base;
+  logic      [    SLOTS-1:0]                  slot_hard;
+  logic                                       fence_early;
+  logic                                       fence_late;
   logic                                       before_reset;
   logic                                       local_too_far;
   logic                                       link_too_far;
@@ -383,6 +379,7 @@ module pml_coord
   logic [CHANNELS-1:0][FORMS-1:0][REACH_W-1:0] form_reach;
   logic [CHANNELS-1:0][FORMS-1:0]              form_reset;
   logic [CHANNELS-1:0][FORMS-1:0]              form_far;
+  logic [CHANNELS-1:0][FORMS-1:0]              form_hard;
   logic [CHANNELS-1:0][FORMS-1:0]              form_select;
 
   // Work out each channel's late report in every form
@@ -404,6 +401,7 @@ module pml_coord
         end
         form_reset[c][f] = form_keep[c][f] && form_age[c][f] > cycle_r;
         form_far[c][f]   = form_keep[c][f] && form_age[c][f] >= AGE_W'(WINDOW);
+        form_hard[c][f]  = form_reset[c][f] || form_far[c][f];
       end
 
       form_select[c][FORM_READ] = store_valid[c] && !store_tagged[c];
@@ -559,8 +557,32 @@ module pml_coord
   // An escalation of the cycle after the deferral takes precedence.
   assign deferred_fail = deferred_r && !verdict_valid;
   assign deferred_escalate = active && deferred_fail && !hard_fault && !store_fault;
-  assign fence_base = active && deferred_r && verdict_valid && !early_hard && !early_store;
-  assign fence = fence_base && !late_hard && !late_store;
+  assign fence_base = active && deferred_r && verdict_valid;
+
+  // Find the reports of the other slots that would escalate
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_hard[s] = !late_slot(s) && slot_keep[s] &&
+          (slot_age[s] > cycle_r || slot_age[s] >= AGE_W'(WINDOW));
+    end
+  end
+
+  assign fence_early = i_data_fault || overflow || |(slot_valid & slot_hard) || orphan
+      || early_store;
+
+  // Take the channels' flags at the last gates of the fence
+  // The fence falls only in the cycle after a deferral, where a double is no
+  // report, so each channel's read and tag flags pick a result of flops alone.
+  always_comb begin
+    fence_late = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      fence_late |= i_store_double[c] && !fence_mask[c];
+      fence_late |= i_store_report[c]
+          && (i_store_tag[c] ? form_hard[c][FORM_TAG] : form_hard[c][FORM_READ]);
+    end
+  end
+
+  assign fence = fence_base && !fence_early && !fence_late;
 
   // Decide between rollback and escalation
   assign escalate = active && (hard_fault || (soft_fault && !(degrade_on && any_kept))
@@ -591,9 +613,10 @@ module pml_coord
   // The classifier registers the kept slots beside the decision and works on
   // them a cycle later, so it adds no logic before or after the decision. The
   // verdict on a deferral comes from that later cycle too.
-  logic       [CLASSES-1:0] class_kept;
-  signature_t [CLASSES-1:0] class_signature;
-  signature_t               parity_signature;
+  logic       [ CLASSES-1:0] class_kept;
+  signature_t [ CLASSES-1:0] class_signature;
+  logic       [CHANNELS-1:0] class_restore;
+  signature_t                parity_signature;
 
   // Name the first parity check point with an error
   always_comb begin
@@ -618,12 +641,7 @@ module pml_coord
     for (int c = 0; c < CHANNELS; c++) begin
       class_kept[c] = kept[SLOT_STORE+c] || kept[SLOT_RESTORE+c] || kept[SLOT_SNAPSHOT+c];
       class_signature[c] = i_store_signature[c];
-      if (restore_double[c] && !i_store_double[c]) begin
-        class_signature[c] = '{
-            source: store_source(c),
-            location: SIG_LOCATION_W'(SIG_RESTORE) << 8
-        };
-      end
+      class_restore[c] = restore_double[c] && !i_store_double[c];
     end
     class_kept[CLASS_PARITY] = kept[SLOT_PARITY_STATE] || kept[SLOT_PARITY_OUTPUT]
         || kept[SLOT_TAP1] || kept[SLOT_TAP2];
@@ -648,6 +666,7 @@ module pml_coord
       .i_rst_n            (i_rst_n),
       .i_kept             (class_kept),
       .i_signature        (class_signature),
+      .i_restore_signature(class_restore),
       .i_store_double     (doubles),
       .i_repair_written   (i_repair_written),
       .i_broadcast        (rollback_nxt),
@@ -793,6 +812,7 @@ module pml_coord
   assign o_lead_stall = !i_rst_n || safe_r || i_lead_restrobe;
   assign o_fence_valid = fence;
   assign o_fence_channel = fence ? verdict_channel : CHAN_NONE;
+  assign o_fence_target = verdict_channel;
   assign o_safe_state = safe_r;
   assign o_safe_request = safe_request_r;
   assign o_escalate_valid = escalate_r;

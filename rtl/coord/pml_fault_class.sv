@@ -13,6 +13,7 @@ module pml_fault_class
     // Kept reports of the report cycle, one a detector slot
     input logic       [   SLOTS-1:0] i_kept,
     input signature_t [   SLOTS-1:0] i_signature,
+    input logic       [CHANNELS-1:0] i_restore_signature,
     input logic       [CHANNELS-1:0] i_store_double,
     input logic       [CHANNELS-1:0] i_repair_written,
 
@@ -53,6 +54,15 @@ module pml_fault_class
   localparam int SLOT_PARITY = CHANNELS;
   localparam int SLOT_CMP = CHANNELS + 1;
 
+  // Covered-state source of a physical channel
+  function automatic sig_source_e store_source(input int channel);
+    unique case (channel)
+      0: return SIG_PRI_STORE;
+      1: return SIG_CHK_STORE;
+      default: return SIG_THIRD_STORE;
+    endcase
+  endfunction
+
   // Covered-state structures that take a repair
   function automatic logic takes_repair(input signature_t signature);
     logic [3:0] structure;
@@ -84,6 +94,7 @@ module pml_fault_class
   // Report cycle, registered
   logic       [   SLOTS-1:0] kept_r;
   signature_t [   SLOTS-1:0] signature_r;
+  logic       [CHANNELS-1:0] restore_signature_r;
   logic       [CHANNELS-1:0] store_double_r;
   logic       [CHANNELS-1:0] repair_written_r;
   logic                      broadcast_r;
@@ -138,6 +149,7 @@ module pml_fault_class
     if (!i_rst_n) begin
       kept_r              <= '0;
       signature_r         <= '0;
+      restore_signature_r <= '0;
       store_double_r      <= '0;
       repair_written_r    <= '0;
       broadcast_r         <= 1'b0;
@@ -149,6 +161,7 @@ module pml_fault_class
     end else begin
       kept_r              <= i_kept;
       signature_r         <= i_signature;
+      restore_signature_r <= i_restore_signature;
       store_double_r      <= i_store_double;
       repair_written_r    <= i_repair_written;
       broadcast_r         <= i_broadcast;
@@ -160,9 +173,19 @@ module pml_fault_class
     end
   end
 
-  // Add the odd channel, known a cycle after the comparator report
+  // Put in the restore check's signatures and the odd channel
+  // A restore double takes its signature only after the register, because a
+  // channel's own double, which keeps the channel's signature, comes late.
   always_comb begin
     signature_now = signature_r;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (restore_signature_r[c]) begin
+        signature_now[c] = '{
+            source: store_source(c),
+            location: SIG_LOCATION_W'(SIG_RESTORE) << 8
+        };
+      end
+    end
     signature_now[SLOT_CMP].location[9:8] = i_odd_valid ? i_odd_channel : CHAN_NONE;
   end
 

@@ -26,7 +26,8 @@ module pml_roles
     output logic   [    CHANNELS-1:0][SKEW_CODE_W-1:0] o_skew,
     output logic   [    CHANNELS-1:0]                  o_fence,
 
-    // Coordinator: the lead's command and stall, the safe state and the fence
+    // Coordinator: the lead's command and stall, the safe state, and the fence
+    // with its channel, which may be set without the fence
     input  logic               i_rollback_valid,
     input  logic  [DIST_W-1:0] i_rollback_distance,
     input  logic               i_lead_stall,
@@ -251,7 +252,10 @@ module pml_roles
   role_state_t                                                      mode_state;
   role_state_t                                                      kept_state;
   role_state_t [    CHANNELS-1:0]                                   fence_state;
-  logic        [    CHANNELS-1:0]                                   fenced;
+  logic        [    CHANNELS-1:0]                                   fence_pick;
+  role_state_t                                                      fence_target;
+  role_state_t                                                      base_state;
+  logic                                                             fenced;
   role_state_t                                                      state_nxt;
   role_state_t                                                      state_r;
   logic        [    CHANNELS-1:0]                                   lead_r;
@@ -308,7 +312,8 @@ module pml_roles
   // Work out the roles after a fence of each channel, ahead of the fence
   // Every fence empties the mid role: a fenced lead or check channel hands
   // its role to the mid channel. The coordinator decides the fence late in
-  // the cycle, so only its decode and one select lie in front of the flops.
+  // the cycle and names its channel early, so the fence valid alone drives
+  // the last select in front of the flops.
   assign kept_state = settle(lead_r, mid_r, check_r, fence_r, 1'b0);
 
   for (genvar f = 0; f < CHANNELS; f++) begin : g_fence_state
@@ -321,15 +326,19 @@ module pml_roles
         fence_r | HIT,
         lead_r[f]
     );
-    assign fenced[f] = i_fence_valid && i_rst_n && voting_r && i_fence_channel == chan_e'(f + 1);
+    assign fence_pick[f] = i_fence_channel == chan_e'(f + 1);
   end
 
   always_comb begin
-    state_nxt = (!i_rst_n ? mode_state : kept_state) & {$bits(role_state_t) {~|fenced}};
+    fence_target = '0;
     for (int f = 0; f < CHANNELS; f++) begin
-      state_nxt |= fence_state[f] & {$bits(role_state_t) {fenced[f]}};
+      fence_target |= fence_state[f] & {$bits(role_state_t) {fence_pick[f]}};
     end
   end
+
+  assign base_state = !i_rst_n ? mode_state : kept_state;
+  assign fenced = i_fence_valid && i_rst_n && voting_r && fence_pick != '0;
+  assign state_nxt = fenced ? fence_target : base_state;
 
   // Register the roles, from the mode inputs in every reset cycle
   // Each role of each channel has its own flop, so that every select below

@@ -397,6 +397,7 @@ module pml_top
   logic                                                    safe_request;
   logic                                                    fence_valid;
   chan_e                                                   fence_channel;
+  chan_e                                                   fence_target;
   logic                                                    degrade_valid;
   chan_e                                                   degrade_channel;
   escalate_e                                               degrade_cause;
@@ -1395,7 +1396,7 @@ module pml_top
       .i_lead_stall               (coord_lead_stall),
       .i_safe_state               (safe_state),
       .i_fence_valid              (fence_valid),
-      .i_fence_channel            (fence_channel),
+      .i_fence_channel            (fence_target),
       .o_lead_stall               (lead_stall),
       .o_lead_restrobe            (lead_restrobe),
       .i_request                  (request),
@@ -1638,6 +1639,7 @@ module pml_top
       .o_lead_stall(coord_lead_stall),
       .o_fence_valid(fence_valid),
       .o_fence_channel(fence_channel),
+      .o_fence_target(fence_target),
       .o_safe_state(safe_state),
       .o_safe_request(safe_request),
       .o_escalate_valid(escalate_valid),
@@ -1989,6 +1991,11 @@ module pml_top
   assert property (@(posedge i_clk) disable iff (!rst_n || !checks_on)
       safe_state |-> !rollback_valid)
   else $error("broadcast in the safe state");
+
+  a_fence_target :
+  assert property (@(posedge i_clk) disable iff (!rst_n || !checks_on)
+      fence_valid |-> fence_target == fence_channel)
+  else $error("fence of a channel other than the one the roles select");
 `endif
 
 endmodule
